@@ -1,0 +1,502 @@
+Interface specification
+=======================
+
+The engine, ``lmj_engine``, has one clock and one reset. Samples arrive on an
+AXI4-Stream slave, software programs it through an APB4 slave, and it masters
+two AXI4 buses, one to LPDDR for coefficients and coded streams and one to
+mass memory for packets. Everything seen at these ports is specified here.
+The coded stream and the LPDDR cube layout are in the algorithm chapter.
+
+Ports
+-----
+
+The request and response types are parameters of the module, with the
+defaults from ``lmj_pkg``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - clk_i
+     - in
+     - logic
+     - engine clock, 333 MHz
+   * - rst_ni
+     - in
+     - logic
+     - asynchronous active-low reset of the engine and of all its interfaces
+   * - sensor_req_i
+     - in
+     - axis_req_t
+     - tdata[15:0], tlast, tuser, tvalid
+   * - sensor_rsp_o
+     - out
+     - axis_rsp_t
+     - tready
+   * - apb_req_i
+     - in
+     - apb_req_t
+     - paddr[11:0], pprot, psel, penable, pwrite, pwdata, pstrb
+   * - apb_rsp_o
+     - out
+     - apb_rsp_t
+     - pready, prdata, pslverr
+   * - lpddr_req_o
+     - out
+     - axi_req_t
+     - AXI4 master to LPDDR, 32-bit address, 128-bit data, 4-bit ID
+   * - lpddr_rsp_i
+     - in
+     - axi_rsp_t
+     - responses from LPDDR
+   * - mass_req_o
+     - out
+     - axi_req_t
+     - AXI4 master to mass memory, writes only
+   * - mass_rsp_i
+     - in
+     - axi_rsp_t
+     - responses from mass memory
+   * - irq_o
+     - out
+     - logic
+     - level interrupt, the OR of enabled pending causes
+
+Reset
+-----
+
+``rst_ni`` is asserted asynchronously and released synchronously inside the
+engine, two clock edges after it rises. It is also the reset of the sensor
+stream, the APB bus and both AXI4 slaves, so no transfer survives it on either
+side. While the engine is in reset, tready and every AXI4 valid and ready
+output are low, and pready is low, so an APB transfer started in the first
+clock after ``rst_ni`` rises completes, with its normal result, once the
+internal reset has been released. After reset all registers hold their reset
+values, no job is active and both rings are empty.
+
+Sensor stream
+-------------
+
+One sample per beat, 14 bits in tdata[13:0] (tdata[15:14] are ignored), in
+band-interleaved-by-line order: a line is B band-lines, band 0 first, each of
+512 samples, pixel 0 first. tuser is 1 on the first sample of every line
+(band 0, pixel 0), and tlast is 1 on the last sample of every band-line.
+tready is 1 at all times except in reset, so the sensor is never stalled.
+
+A job starts at the first beat with tuser = 1 after START is accepted. Beats
+before it, and beats after the job's last stripe, are accepted, discarded and
+counted. The job's lines are numbered from 0 at that beat, and stripe s holds
+lines 32s to 32s+31.
+
+.. list-table:: Line faults
+   :header-rows: 1
+
+   * - Condition
+     - Action
+   * - band-line shorter than 512 (early tlast)
+     - missing samples filled with 8192, cube columns flagged, counted
+   * - band-line longer than 512
+     - extra samples discarded, flagged, counted
+   * - tuser before B band-lines
+     - missing band-lines filled, flagged, counted
+   * - more than B band-lines
+     - extra band-lines discarded, flagged, counted
+   * - no beat for IDLE_TIMEOUT clocks inside an unfinished line
+     - the rest of the line is filled and flagged
+   * - no free coefficient stripe buffer at stripe start
+     - the whole stripe is dropped and logged
+   * - input FIFO would overflow inside a stripe
+     - the rest of the stripe is dropped and logged
+
+A filled sample has the value 8192, which the level shift makes 0. A line
+missing up to 96 of 192 band-lines is filled without a drop at the flight
+rate. Dropped stripes produce no packets, and the next stripe starts clean.
+
+Registers
+---------
+
+All registers are 32 bits wide. An access to an address not listed, or a
+write to a read-only register, completes with PSLVERR = 1 and has no effect.
+Writes to the job registers take effect at the next accepted START, which
+copies them into the job context. Reserved bits read 0.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Description
+   * - 0x000
+     - ID
+     - RO
+     - 0x4C4D0001
+     - engine identification, copied into every packet header
+   * - 0x004
+     - VERSION
+     - RO
+     - 0x00010000
+     - register map version
+   * - 0x008
+     - CTRL
+     - WO
+     - 0
+     - bit 0 START, bit 1 ABORT; writing 1 acts once, reads return 0
+   * - 0x00C
+     - STATUS
+     - RO
+     - 0x6
+     - bit 0 job active, bit 1 ingest idle, bit 2 engine idle (nothing in
+       flight), bit 3 START refused since the last START, bit 4 job ended
+       with error
+   * - 0x010
+     - JOB_BANDS
+     - RW
+     - 16
+     - band count B, bits 8:0
+   * - 0x014
+     - JOB_MODE
+     - RW
+     - 0x00080000
+     - bits 1:0 mode (0 lossless, 1 fixed rate, 2 fixed quality), bit 4
+       filter (0 5/3, 1 9/7), bits 12:8 quality plane, bits 23:16 cube cap
+       in quarter shares
+   * - 0x018
+     - JOB_STRIPES
+     - RW
+     - 1
+     - stripes in the job, bits 15:0, at least 1
+   * - 0x01C
+     - JOB_BUDGET
+     - RW
+     - 0
+     - fixed-rate stripe budget in bytes, every byte the stripe writes to the
+       data ring
+   * - 0x020
+     - JOB_ID
+     - RW
+     - 0
+     - job number, bits 7:0, copied into packets
+   * - 0x024
+     - COEF_BASE
+     - RW
+     - 0
+     - LPDDR base of the three coefficient stripe buffers, 4 KB aligned
+   * - 0x028
+     - STREAM_BASE
+     - RW
+     - 0
+     - LPDDR base of the two stream areas, 4 KB aligned
+   * - 0x02C
+     - SLOT_BYTES
+     - RW
+     - 0x10000
+     - stream slot size in bytes, a multiple of 4,096, at least 4,096
+   * - 0x030
+     - DRING_BASE
+     - RW
+     - 0
+     - mass-memory base of the data ring, 16-byte aligned
+   * - 0x034
+     - DRING_SIZE
+     - RW
+     - 0x100000
+     - data ring size in bytes, a power of two from 4,096
+   * - 0x038
+     - DRING_WR
+     - RO
+     - 0
+     - bytes written to the data ring, free running modulo 2^32
+   * - 0x03C
+     - DRING_RD
+     - RW
+     - 0
+     - bytes consumed by software, free running modulo 2^32
+   * - 0x040
+     - DESC_BASE
+     - RW
+     - 0
+     - mass-memory base of the descriptor ring, 16-byte aligned
+   * - 0x044
+     - DESC_COUNT
+     - RW
+     - 64
+     - descriptors in the ring, a power of two from 2 to 32,768
+   * - 0x048
+     - DESC_PROD
+     - RO
+     - 0
+     - descriptors published, free running modulo 2^16
+   * - 0x04C
+     - DESC_CONS
+     - RW
+     - 0
+     - descriptors consumed by software, free running modulo 2^16
+   * - 0x050
+     - IRQ_STATUS
+     - RW1C
+     - 0
+     - bit 0 descriptor published, bit 1 job done, bit 2 job error, bit 3
+       stripe dropped, bit 4 uncorrectable ECC error, bit 5 START refused
+   * - 0x054
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - same bits as IRQ_STATUS
+   * - 0x058
+     - ERROR_LOG
+     - RO
+     - 0
+     - last logged event: bits 7:0 reason, bits 23:8 stripe, bits 31:24 job
+   * - 0x05C
+     - IDLE_TIMEOUT
+     - RW
+     - 0
+     - clocks without a beat inside an unfinished line before it is
+       completed by fill; 0 disables
+   * - 0x060
+     - STAT_DISCARDED
+     - RO
+     - 0
+     - samples discarded outside a job or as extras
+   * - 0x064
+     - STAT_FILLED
+     - RO
+     - 0
+     - samples filled
+   * - 0x068
+     - STAT_DROPPED
+     - RO
+     - 0
+     - stripes dropped
+   * - 0x06C
+     - STAT_PACKETS
+     - RO
+     - 0
+     - packets published
+   * - 0x070
+     - STAT_BUS_ERRORS
+     - RO
+     - 0
+     - error responses on either AXI4 master
+   * - 0x074
+     - STAT_ECC_CORRECTED
+     - RO
+     - 0
+     - single-bit ECC errors corrected
+   * - 0x078
+     - STAT_ECC_UNCORRECTED
+     - RO
+     - 0
+     - double-bit ECC errors detected
+
+Counters saturate at 2^32 - 1 and are cleared by reset only.
+
+.. list-table:: Error log reasons
+   :header-rows: 1
+
+   * - Reason
+     - Meaning
+   * - 1
+     - stripe dropped, no free coefficient stripe buffer
+   * - 2
+     - stripe dropped, input FIFO overflow
+   * - 3
+     - LPDDR error response
+   * - 4
+     - mass-memory error response on a packet
+   * - 5
+     - mass-memory error response on a descriptor, job ended
+   * - 6
+     - START refused
+   * - 7
+     - job aborted
+
+Job control
+-----------
+
+START is accepted when no job is active in ingest and every transform stage
+has emitted the last stripe of the previous job, and when the job registers
+are valid: B a multiple of 16 from 16 to 256, the 5/3 filter (9/7 is refused
+until that path exists), mode 0 to 2, lossless only with SLOT_BYTES of at
+least 409,600, DRING_SIZE and DESC_COUNT powers of two, JOB_STRIPES at least
+1. Otherwise it is refused: STATUS bit 3 and IRQ_STATUS bit 5 are set and
+the error log records reason 6. A START written while a job of the previous
+acquisition is still coding or being packetized is accepted, and the two
+jobs overlap, each with its own stripe records.
+
+ABORT ends the active job at once and drops every stripe of every job still
+in the engine. Ingest keeps tready high and discards samples, no new bus
+transaction is issued, every outstanding one completes, no descriptor is
+published for an unfinished packet, and the engine returns to idle (STATUS
+bit 2). A packet whose descriptor write is already issued completes.
+
+LPDDR layout
+------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Region
+     - Address
+   * - coefficient stripe buffer b (0 to 2)
+     - COEF_BASE + b x 0x00A00000
+   * - cube c in a stripe buffer
+     - buffer + c x 40,960
+   * - stream slot of cube c in area a (stripe parity)
+     - STREAM_BASE + (256a + c) x SLOT_BYTES
+   * - hull record
+     - slot + 0, 1,024 bytes
+   * - coded stream
+     - slot + 1,024, at most SLOT_BYTES - 1,024 bytes
+
+A slot is reused for a later stripe of the same parity only after the last
+packet of the earlier stripe has been written, and a lane starts a cube only
+then. Data in LPDDR is never read before the write response for it has
+returned.
+
+Hull record
+-----------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0 to 3
+     - magic 0x4C4D4855
+   * - 4
+     - number of hull points, including the start point
+   * - 5
+     - top plane count of the cube
+   * - 6
+     - passes coded (the pass count of the last recorded pass end)
+   * - 7
+     - flags: bit 0 slot overflow, bit 1 LPDDR error while loading, bit 2
+       saturation
+   * - 8 to 11
+     - stream length in bytes
+   * - 12 to 15
+     - zero
+   * - 16 + 16h to 31 + 16h
+     - hull point h: bytes 0 to 3 length, byte 4 passes complete at this
+       point, bytes 5 to 7 zero, bytes 8 to 15 distortion (64 bits)
+
+Multi-byte fields are little endian. Bytes after the last point are not
+written.
+
+Packets
+-------
+
+Each cube becomes one packet in the data ring: a 32-byte header, the payload
+padded with zero bytes to a multiple of 16, and a 16-byte trailer. The packet
+length is 48 plus the padded payload.
+
+.. list-table:: Header
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0 to 3
+     - magic 0x4C4D4A50
+   * - 4 to 7
+     - engine ID
+   * - 8
+     - job
+   * - 9 to 10
+     - stripe number in the job
+   * - 11
+     - cube index c
+   * - 12
+     - bits 1:0 mode, bit 4 filter
+   * - 13
+     - top plane count
+   * - 14
+     - passes coded in the stream
+   * - 15
+     - zero
+   * - 16 to 17
+     - band count B
+   * - 18 to 19
+     - zero
+   * - 20 to 23
+     - payload length in bytes
+   * - 24 to 27
+     - stream length in the slot
+   * - 28
+     - flags: bit 0 filled samples, bit 1 overlong or extra lines, bit 2
+       saturation, bit 3 slot overflow, bit 4 stripe over budget
+   * - 29 to 31
+     - zero
+
+.. list-table:: Trailer
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0
+     - flags: bit 0 LPDDR error reading the hull record or payload, bit 1
+       uncorrectable ECC error on the cube's path, bit 2 LPDDR error while
+       the cube was loaded or written
+   * - 1 to 3
+     - zero
+   * - 4 to 7
+     - payload length, repeated
+   * - 8 to 11
+     - zero
+   * - 12 to 15
+     - CRC-32 of every packet byte before it
+
+The CRC is the IEEE 802.3 CRC-32 (reflected polynomial 0xEDB88320, initial
+value and final XOR 0xFFFFFFFF) over the header, the padded payload and the
+first 12 trailer bytes, in address order. Error flags that arise while the
+payload is read are in the trailer, so the header can leave first.
+
+Rings
+-----
+
+The data ring holds packets back to back. Packet bytes are written at
+DRING_BASE + (DRING_WR mod DRING_SIZE), wrapping at the ring end, and
+DRING_WR advances by the packet length once the packet's last write response
+has returned. The packetizer starts a packet only when
+DRING_SIZE - (DRING_WR - DRING_RD) is at least the packet length and
+DESC_COUNT - (DESC_PROD - DESC_CONS) is at least 1.
+
+.. list-table:: Descriptor (16 bytes at DESC_BASE + 16 x (DESC_PROD mod DESC_COUNT))
+   :header-rows: 1
+
+   * - Bytes
+     - Field
+   * - 0 to 3
+     - DRING_WR value at the packet's first byte
+   * - 4 to 7
+     - packet length
+   * - 8
+     - job
+   * - 9 to 10
+     - stripe number
+   * - 11
+     - cube index
+   * - 12
+     - bit 0 error (a write of the packet got an error response, or the
+       trailer has an error flag), bit 1 last packet of its stripe, bit 2
+       last packet of its job
+   * - 13 to 15
+     - zero
+
+The descriptor is written after the packet's last write response, and
+DESC_PROD advances after the descriptor's own write response returns OKAY.
+If that response is an error, DESC_PROD is held, the job ends with an error
+(STATUS bit 4, IRQ_STATUS bit 2, reason 5) and no further packet is
+written. Packets of a stripe are written in cube order, and stripes in order.
+
+Interrupt
+---------
+
+``irq_o`` is the OR of IRQ_STATUS AND IRQ_ENABLE. IRQ_STATUS bit 0 is set
+whenever DESC_PROD advances, bit 1 when the last packet of a job is
+published or an aborted job has drained.

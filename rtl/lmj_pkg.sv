@@ -1,0 +1,351 @@
+package lmj_pkg;
+
+  // configuration
+  typedef struct packed {
+    int unsigned num_lanes;
+    int unsigned max_bands;
+    int unsigned strip_pixels;
+    int unsigned stripe_lines;
+    int unsigned segment_bands;
+    int unsigned levels;
+    int unsigned ingest_fifo_depth;
+    int unsigned lpddr_max_reads;
+    int unsigned lpddr_max_writes;
+    int unsigned record_slots;
+    int unsigned coef_buffers;
+    int unsigned hull_record_bytes;
+    int unsigned max_hull_points;
+    int unsigned engine_id;
+  } cfg_t;
+
+  localparam cfg_t DefaultCfg = '{
+    num_lanes: 4,
+    max_bands: 256,
+    strip_pixels: 512,
+    stripe_lines: 32,
+    segment_bands: 16,
+    levels: 3,
+    ingest_fifo_depth: 16384,
+    lpddr_max_reads: 16,
+    lpddr_max_writes: 16,
+    record_slots: 8,
+    coef_buffers: 3,
+    hull_record_bytes: 1024,
+    max_hull_points: 48,
+    engine_id: 32'h4c4d_0001
+  };
+
+  // widths
+  localparam int unsigned SampleWidth = 14;
+  localparam int unsigned CoefWidth = 24;
+  localparam int unsigned StoreWidth = 20;
+  localparam int unsigned MagWidth = StoreWidth - 1;
+  localparam int unsigned PlaneWidth = 5;
+  localparam int unsigned BandWidth = 8;
+  localparam int unsigned BandCountWidth = 9;
+  localparam int unsigned PixelWidth = 9;
+  localparam int unsigned LineWidth = 5;
+  localparam int unsigned TagWidth = 3;
+  localparam int unsigned CubeWidth = 8;
+  localparam int unsigned LaneWidth = 2;
+  localparam int unsigned JobWidth = 8;
+  localparam int unsigned StripeNumWidth = 16;
+  localparam int unsigned LengthWidth = 32;
+  localparam int signed SampleOffset = 8192;
+
+  // cube geometry
+  localparam int unsigned CubeCoefs = 16384;
+  localparam int unsigned CubeBytes = 40960;
+  localparam int unsigned LeafWords = 4096;
+  localparam int unsigned LeafAddrWidth = 12;
+  localparam int unsigned LeafWordWidth = 4 * StoreWidth;
+  localparam int unsigned OctreeWords = 582;
+  localparam int unsigned OctreeAddrWidth = 10;
+  localparam int unsigned OctreeWordWidth = 8 * PlaneWidth;
+  localparam int unsigned InitialSets = 22;
+  localparam int unsigned Subbands = 22;
+  localparam int unsigned SubbandWidth = 5;
+  localparam int unsigned CoefAddrWidth = 14;
+
+  // bus widths
+  localparam int unsigned AxiAddrWidth = 32;
+  localparam int unsigned AxiDataWidth = 128;
+  localparam int unsigned AxiStrbWidth = AxiDataWidth / 8;
+  localparam int unsigned AxiIdWidth = 4;
+  localparam int unsigned AxiLenWidth = 8;
+  localparam int unsigned ApbAddrWidth = 12;
+  localparam int unsigned ApbDataWidth = 32;
+  localparam int unsigned StreamDataWidth = 16;
+
+  // packet layout
+  localparam int unsigned PacketHeaderBytes = 32;
+  localparam int unsigned PacketTrailerBytes = 16;
+  localparam int unsigned DescriptorBytes = 16;
+  localparam int unsigned PacketOverheadBytes = PacketHeaderBytes + PacketTrailerBytes;
+
+  // arithmetic coder
+  localparam int unsigned AcStates = 48;
+  localparam int unsigned AcStateWidth = 6;
+  localparam int unsigned AcContexts = 73;
+  localparam int unsigned AcContextWidth = 7;
+
+  typedef enum logic [1:0] {
+    ModeLossless = 2'd0,
+    ModeFixedRate = 2'd1,
+    ModeFixedQuality = 2'd2
+  } mode_e;
+
+  typedef enum logic {
+    Filter53 = 1'b0,
+    Filter97 = 1'b1
+  } filter_e;
+
+  // stripe record
+  typedef struct packed {
+    logic fill;
+    logic overlong;
+    logic extra_bands;
+    logic dropped;
+    logic lpddr_error;
+    logic ecc_error;
+    logic saturated;
+    logic slot_overflow;
+  } stripe_flags_t;
+
+  typedef struct packed {
+    logic valid;
+    logic [JobWidth-1:0] job;
+    logic [StripeNumWidth-1:0] stripe;
+    logic last_stripe;
+    logic [BandCountWidth-1:0] bands;
+    filter_e filter;
+    mode_e mode;
+    logic [LengthWidth-1:0] budget;
+    logic [PlaneWidth-1:0] quality_plane;
+    logic [7:0] cube_cap;
+    logic [1:0] coef_buffer;
+    logic stream_area;
+    stripe_flags_t flags;
+    logic [15:0] fill_segments;
+    logic [15:0] fill_columns;
+  } stripe_rec_t;
+
+  typedef logic [TagWidth-1:0] tag_t;
+  typedef logic signed [CoefWidth-1:0] coef_t;
+  typedef logic [StoreWidth-1:0] store_coef_t;
+
+  // transform streams
+  typedef struct packed {
+    coef_t data;
+    logic [BandWidth-1:0] band;
+    logic [PixelWidth-1:0] pixel;
+    logic [LineWidth-1:0] line;
+    tag_t tag;
+    logic first;
+    logic last;
+    logic abort;
+  } dwt_beat_t;
+
+  typedef struct packed {
+    logic lo_valid;
+    coef_t lo;
+    logic [LineWidth-1:0] lo_line;
+    logic hi_valid;
+    coef_t hi;
+    logic [LineWidth-1:0] hi_line;
+    logic [BandWidth-1:0] band;
+    logic [PixelWidth-1:0] pixel;
+    tag_t tag;
+    logic first;
+    logic last;
+    logic abort;
+  } dwt_pair_t;
+
+  // stripe events
+  typedef struct packed {
+    logic valid;
+    tag_t tag;
+  } tag_event_t;
+
+  typedef struct packed {
+    logic valid;
+    tag_t tag;
+    logic lpddr_error;
+    logic saturated;
+  } coef_done_t;
+
+  // cube dispatch to a lane
+  typedef struct packed {
+    tag_t tag;
+    logic [CubeWidth-1:0] cube;
+    logic [LaneWidth-1:0] lane;
+    logic [AxiAddrWidth-1:0] coef_addr;
+    logic [AxiAddrWidth-1:0] slot_addr;
+    logic [LengthWidth-1:0] slot_bytes;
+    mode_e mode;
+    logic [LengthWidth-1:0] cap_bytes;
+    logic [PlaneWidth-1:0] quality_plane;
+  } cube_job_t;
+
+  // loader writes into a lane's idle buffer
+  typedef enum logic [1:0] {
+    FillLeaf = 2'd0,
+    FillOctree = 2'd1,
+    FillDone = 2'd2
+  } fill_kind_e;
+
+  typedef struct packed {
+    logic valid;
+    fill_kind_e kind;
+    logic we;
+    logic [LeafAddrWidth-1:0] addr;
+    logic [LeafWordWidth-1:0] data;
+  } fill_req_t;
+
+  typedef struct packed {
+    logic [LeafWordWidth-1:0] rdata;
+    logic buffer_free;
+  } fill_rsp_t;
+
+  typedef struct packed {
+    cube_job_t job;
+    logic [InitialSets*PlaneWidth-1:0] roots;
+    logic [PlaneWidth-1:0] top_planes;
+    logic lpddr_error;
+  } loaded_cube_t;
+
+  // sequencer to coder
+  typedef enum logic [1:0] {
+    DecContext = 2'd0,
+    DecBypass = 2'd1,
+    DecPassEnd = 2'd2,
+    DecCubeEnd = 2'd3
+  } dec_kind_e;
+
+  typedef struct packed {
+    dec_kind_e kind;
+    logic bit_value;
+    logic [AcContextWidth-1:0] context;
+    logic new_significant;
+    logic refine_one;
+    logic [SubbandWidth-1:0] subband;
+    logic [PlaneWidth-1:0] plane;
+  } decision_t;
+
+  // lane completion
+  typedef struct packed {
+    tag_t tag;
+    logic [CubeWidth-1:0] cube;
+    logic [LengthWidth-1:0] stream_bytes;
+    logic [PlaneWidth-1:0] top_planes;
+    logic slot_overflow;
+    logic lpddr_error;
+  } cube_done_t;
+
+  // AXI4 channels
+  typedef struct packed {
+    logic [AxiIdWidth-1:0] id;
+    logic [AxiAddrWidth-1:0] addr;
+    logic [AxiLenWidth-1:0] len;
+    logic [2:0] size;
+    logic [1:0] burst;
+    logic lock;
+    logic [3:0] cache;
+    logic [2:0] prot;
+    logic [3:0] qos;
+  } axi_ax_t;
+
+  typedef struct packed {
+    logic [AxiDataWidth-1:0] data;
+    logic [AxiStrbWidth-1:0] strb;
+    logic last;
+  } axi_w_t;
+
+  typedef struct packed {
+    logic [AxiIdWidth-1:0] id;
+    logic [1:0] resp;
+  } axi_b_t;
+
+  typedef struct packed {
+    logic [AxiIdWidth-1:0] id;
+    logic [AxiDataWidth-1:0] data;
+    logic [1:0] resp;
+    logic last;
+  } axi_r_t;
+
+  typedef struct packed {
+    axi_ax_t aw;
+    logic aw_valid;
+    axi_w_t w;
+    logic w_valid;
+    logic b_ready;
+    axi_ax_t ar;
+    logic ar_valid;
+    logic r_ready;
+  } axi_req_t;
+
+  typedef struct packed {
+    logic aw_ready;
+    logic w_ready;
+    axi_b_t b;
+    logic b_valid;
+    logic ar_ready;
+    axi_r_t r;
+    logic r_valid;
+  } axi_rsp_t;
+
+  localparam logic [1:0] AxiBurstIncr = 2'b01;
+  localparam logic [2:0] AxiSize16 = 3'd4;
+  localparam logic [1:0] AxiRespOkay = 2'b00;
+  localparam logic [1:0] AxiRespSlvErr = 2'b10;
+
+  // AXI4-Stream sensor input
+  typedef struct packed {
+    logic [StreamDataWidth-1:0] tdata;
+    logic tlast;
+    logic tuser;
+    logic tvalid;
+  } axis_req_t;
+
+  typedef struct packed {logic tready;} axis_rsp_t;
+
+  // APB4
+  typedef struct packed {
+    logic [ApbAddrWidth-1:0] paddr;
+    logic [2:0] pprot;
+    logic psel;
+    logic penable;
+    logic pwrite;
+    logic [ApbDataWidth-1:0] pwdata;
+    logic [ApbDataWidth/8-1:0] pstrb;
+  } apb_req_t;
+
+  typedef struct packed {
+    logic pready;
+    logic [ApbDataWidth-1:0] prdata;
+    logic pslverr;
+  } apb_rsp_t;
+
+  // lpddr port client identifiers
+  typedef enum logic [1:0] {
+    ClientCubeWriter = 2'd0,
+    ClientStreamWriter = 2'd1,
+    ClientCubeLoader = 2'd2,
+    ClientPacketizer = 2'd3
+  } lpddr_client_e;
+
+  // geometry helpers
+  function automatic int unsigned level_bands(input int unsigned bands, input int unsigned level);
+    return bands >> (level - 1);
+  endfunction
+
+  function automatic logic [PlaneWidth-1:0] plane_count(input logic [MagWidth-1:0] magnitude);
+    logic [PlaneWidth-1:0] count;
+    count = '0;
+    for (int unsigned bit_index = 0; bit_index < MagWidth; bit_index++) begin
+      if (magnitude[bit_index]) count = PlaneWidth'(bit_index + 1);
+    end
+    return count;
+  endfunction
+
+endpackage
