@@ -132,7 +132,7 @@ A lane swaps buffers when it is free and its idle buffer holds a loaded cube.
 The sequencer emits ``decision_t`` beats in the algorithm's order, at one per
 clock in steady state: context decisions, bypass decisions, a DecPassEnd beat
 after each pass, and DecCubeEnd when the algorithm is finished. A decision
-carries distortion events (``new_significant``, ``refine_one`` with subband
+carries its context in ``context_index`` and distortion events (``new_significant``, ``refine_one`` with subband
 and plane). The coder takes a beat only when the sequencer offers one, and
 tells the sequencer to stop when the cube ends early (cap or slot). The pass
 recorder keeps the points, reduces them to the hull and hands the hull record

@@ -225,7 +225,7 @@ package lmj_pkg;
   typedef struct packed {
     dec_kind_e kind;
     logic bit_value;
-    logic [AcContextWidth-1:0] context;
+    logic [AcContextWidth-1:0] context_index;
     logic new_significant;
     logic refine_one;
     logic [SubbandWidth-1:0] subband;
