@@ -1,0 +1,49 @@
+POPPY ?= poppy
+GATESYN ?= gatesyn
+LAYPNR ?= laypnr
+EQCHECK ?= eqcheck
+
+# FLOW_HOME comes from the environment of the machine that runs the flow
+NPROC ?= $(shell nproc)
+
+LMJ_MACRO_LIST ?= rtl/macros/macros.f
+LMJ_MACRO_MODELS = $(shell cat $(LMJ_MACRO_LIST))
+
+# slow corner, standard cells first because the first library sets the time unit
+ASAP7_LIB_DIR ?= $(FLOW_HOME)/platforms/asap7/lib/NLDM
+ASAP7_SLOW_LIBS ?= $(sort $(wildcard $(ASAP7_LIB_DIR)/asap7sc7p5t_*_RVT_SS_*.lib*))
+ASAP7_MACRO_LIBS ?= $(wildcard $(ASAP7_LIB_DIR)/fakeram7_*.lib $(ASAP7_LIB_DIR)/fakeregfile_*.lib)
+
+# A run passes only when the simulator exits cleanly and the testbench
+# prints its closing line with no failures.
+define lmj_sim_closing
+out=$$($(1) 2>&1); status=$$?; printf '%s\n' "$$out"; \
+test $$status -eq 0 || { echo "simulator exit status $$status"; exit 1; }; \
+printf '%s\n' "$$out" | grep -Eq '^[0-9]+ passed, 0 failed' \
+  || { echo "no clean closing line"; exit 1; }
+endef
+
+# sim_run: file list, top, seed, extra options (four-state)
+sim_run = $(call lmj_sim_closing,$(POPPY) sim -f $(1) --top $(2) --seed $(3) $(4))
+
+# sim_run_random: file list, top, seed, module started from random state, extra options
+sim_run_random = $(call lmj_sim_closing,$(POPPY) sim -f $(1) --top $(2) --seed $(3) \
+  --two-state=random:$(3) --two-state-module $(4) $(5))
+
+# elab_check: file list, top, extra options such as -G parameters.
+# Refuses latches, combinational loops, undriven and multiply driven nets.
+# The macro models are trusted and not judged.
+elab_check = $(GATESYN) lint --top $(2) --rules chip --no-latches \
+  $(foreach model,$(LMJ_MACRO_MODELS),--ours $(model)) -f $(1) $(3)
+
+# synth_run: file list, top, constraints, netlist out, extra options
+synth_run = $(GATESYN) --top $(2) $(foreach lib,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),--lib $(lib)) \
+  --sdc $(3) --same-polarity --threads $(NPROC) -o $(4) -f $(1) $(5)
+
+# pnr_run: layout config, netlist, constraints, extra make arguments
+pnr_run = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) \
+  OPENROAD_EXE=$(shell command -v $(LAYPNR)) SYNTH_NETLIST_FILES=$(abspath $(2)) \
+  SDC_FILE=$(abspath $(3)) NUM_CORES=$(NPROC) $(4)
+
+# equiv_run: job file, run in its own folder
+equiv_run = cd $(dir $(1)) && $(EQCHECK) --config $(notdir $(1))
