@@ -1,0 +1,271 @@
+Infrastructure
+==============
+
+The infrastructure units are the memory wrappers, the FIFOs, the reset
+synchronizer, a round-robin arbiter and the LPDDR port that four engine units
+share. Every other unit reaches storage only through ``lmj_ram_sp``,
+``lmj_ram_1r1w`` and ``lmj_fifo``, so the mapping to the PDK's macros is
+decided in one place.
+
+Single-port RAM
+---------------
+
+``lmj_ram_sp`` has one port for reads and whole-word writes. Read data appears
+on ``rdata_o`` one clock after a read request and is held until the next read.
+A write does not change ``rdata_o``.
+
+============== ========= =========== ==========================================
+Port           Direction Width       Description
+============== ========= =========== ==========================================
+clk_i          in        1           clock
+rst_ni         in        1           asynchronous reset, active low
+req_i          in        1           access in this clock
+we_i           in        1           write when ``req_i`` is asserted
+addr_i         in        AddrWidth   word address, below ``Depth``
+wdata_i        in        Width       write data
+rdata_o        out       Width       read data, one clock after the read
+ecc_single_o   out       1           corrected error, tied low until SECDED
+ecc_double_o   out       1           uncorrectable error, tied low until SECDED
+============== ========= =========== ==========================================
+
+``AddrWidth`` is ``$clog2(Depth)``, at least one.
+
+Mapping to storage
+~~~~~~~~~~~~~~~~~~
+
+An array of at most 4,096 bits is built from flops with no reset on the data.
+A larger array is tiled from one type of ASAP7 fakeram macro. Columns of
+macros cover the width, and rows cover the depth. The upper address bits
+select the row, and the row of a read is registered to steer the read data in
+the next clock. The macros drive unknown read data after an idle clock, so the
+wrapper keeps the last read word in a register of its own.
+
+The macro type is the one whose tiling has the smallest footprint, counting a
+2 um placement halo on every side of each macro. The footprint stands in for
+wasted bits because a pure count of unused bits favours hundreds of 64-word
+macros, whose halos and periphery cost more than the bits they save. On a tie
+the earlier entry of the table below wins. The table lives in
+``lmj_ram_pkg``.
+
+=================== ======= ======= ==============
+Macro               Words   Bits    Size (um)
+=================== ======= ======= ==============
+fakeram7_2048x39    2048    39      20.33 x 166.6
+fakeram7_256x256    256     256     33.25 x 84.0
+fakeram7_256x32     256     32      8.36 x 42.0
+fakeram7_256x34     256     34      8.93 x 42.0
+fakeram7_128x64     128     64      16.72 x 21.6
+fakeram7_64x21      64      21      5.51 x 11.2
+fakeram7_64x25      64      25      13.11 x 6.0
+fakeram7_64x256     64      256     33.25 x 46.8
+fakeram7_64x28      64      28      14.63 x 6.0
+=================== ======= ======= ==============
+
+For example, the 8,192 x 40-bit array of the ingest FIFO is built from eight
+fakeram7_2048x39 macros in two columns and four rows, and a 600 x 70-bit array
+from nine fakeram7_256x32 macros.
+
+The simulation models in ``rtl/macros`` replace the addressed word on a write
+and give unknown read data after a write or an idle clock. Synthesis and layout
+use the platform's Liberty and LEF views of the same names.
+
+One-read one-write RAM
+----------------------
+
+``lmj_ram_1r1w`` reads one word and writes another in the same clock. Its
+ports are those of ``lmj_ram_sp`` with the access split into ``rd_req_i``,
+``rd_addr_i`` and ``rdata_o`` for the read and ``wr_req_i``, ``wr_addr_i`` and
+``wdata_i`` for the write. A read of the word being written returns the old
+word.
+
+Up to 4,096 bits the array is built from flops. A larger array is tiled from
+the fakeregfile macros (128 x 64, 64 x 64 and 32 x 46) by the same footprint
+rule, as long as no more than eight macros are needed. Past that limit the
+caller can set ``BankedByMsb``, which builds the array from two single-port
+halves selected by the top address bit. The caller must then keep the read and
+the write of one clock in opposite halves, which an assertion checks. Any other
+shape stops elaboration with an error that names the limit.
+
+FIFOs
+-----
+
+``lmj_fifo`` takes the entry type as the type parameter ``T`` and the number
+of entries as ``Depth``. The output is registered, so an entry pushed in one
+clock can be popped in the next at the earliest. ``in_ready_o`` depends only on
+the occupancy, so a full FIFO does not take a push in the clock in which it is
+popped. ``flush_i`` empties the FIFO and drops a push of the same clock.
+
+============== ========= =========== ==========================================
+Port           Direction Width       Description
+============== ========= =========== ==========================================
+clk_i          in        1           clock
+rst_ni         in        1           asynchronous reset, active low
+flush_i        in        1           empty the FIFO
+in_valid_i     in        1           push request
+in_ready_o     out       1           room for a push
+in_data_i      in        T           pushed entry
+out_valid_o    out       1           an entry is at the output
+out_ready_i    in        1           pop when ``out_valid_o`` is asserted
+out_data_o     out       T           oldest entry
+count_o        out       CountWidth  entries held, ``$clog2(Depth + 1)`` bits
+============== ========= =========== ==========================================
+
+A FIFO of at most 4,096 bits of storage is built from flops. A larger one is
+built as ``lmj_fifo_sram``, which can also be instantiated directly.
+
+Deep FIFO
+~~~~~~~~~
+
+``lmj_fifo_sram`` keeps two entries in each word of an ``lmj_ram_sp`` of
+``Depth / 2`` words, so one push and one pop in every clock need only one RAM
+access per clock. ``Depth`` must be even and at least 16. Entries move through
+four stages:
+
+#. a pair register holds an odd entry until its partner arrives,
+#. a queue of two words holds complete pairs until the RAM port is free,
+#. the RAM holds the words in order,
+#. a head of four entries feeds the output and takes a whole word per read.
+
+The RAM port alternates between writes and reads. A read is issued only when
+the head has room for its two entries, including the word still in flight,
+and a write goes first only when the queue is full. While the RAM and the
+queue are empty, new entries and the odd entry in the pair register go
+straight to the head, so a lightly loaded FIFO has the latency of the flop
+FIFO and no entry waits for a partner. In steady state with the RAM in use the
+FIFO takes a push and gives a pop in every clock, which the unit test checks
+over 4,000 clocks. ``count_o`` counts every entry in the four stages.
+
+Reset synchronizer
+------------------
+
+``lmj_rst_sync`` is the one place where a reset is synchronized. It asserts
+``rst_no`` asynchronously with ``rst_ni`` and releases it on the second rising
+clock edge after ``rst_ni`` is released. The top level instantiates one per
+clock.
+
+Round-robin arbiter
+-------------------
+
+``lmj_rr_arbiter`` grants one of ``Count`` requests in the clock in which
+``enable_i`` is asserted. The search starts after the last granted requester,
+so every requester is served within ``Count`` grants. The grant depends on the
+requests in the same clock, and the pointer moves only on a grant.
+
+LPDDR port
+----------
+
+``lmj_lpddr_port`` joins four client AXI4 masters into the one AXI4 master
+that reaches the LPDDR controller. Data is 128 bits wide. The request and
+response structs are the type parameters ``req_t`` and ``rsp_t``, and the
+limits come from ``Cfg.lpddr_max_reads`` and ``Cfg.lpddr_max_writes``.
+
+===================== ========= ================= =================================
+Port                  Direction Type              Description
+===================== ========= ================= =================================
+clk_i                 in        logic             clock
+rst_ni                in        logic             asynchronous reset, active low
+client_req_i          in        req_t [4]         client requests
+client_rsp_o          out       rsp_t [4]         client responses
+mem_req_o             out       req_t             request to the controller
+mem_rsp_i             in        rsp_t             response from the controller
+read_error_o          out       logic             one pulse per read beat with an
+                                                  error response
+read_error_client_o   out       lpddr_client_e    client of that beat
+write_error_o         out       logic             one pulse per write response
+                                                  with an error
+write_error_client_o  out       lpddr_client_e    client of that response
+===================== ========= ================= =================================
+
+The clients are indexed in the order of ``lmj_pkg::lpddr_client_e``: cube
+writer, stream writer, cube loader and packetizer.
+
+Normal operation
+~~~~~~~~~~~~~~~~
+
+Each client uses only the low ``AxiIdWidth - 2`` bits of its IDs. The port
+puts the client number in the top two bits of AR and AW IDs, routes R and B
+back by those bits and returns the client's own ID with the top bits cleared.
+
+Read addresses are granted round-robin into a two-entry queue toward the
+controller, at most one per clock. Write addresses are granted round-robin in
+the same way, and each grant also records the client and burst length in a
+four-entry write order queue. The write data of the oldest recorded burst is
+taken from its client at one beat per clock into a two-entry queue toward the
+controller, so W follows AW order and bursts are never interleaved. The port
+counts beats against the recorded length to find the end of a burst.
+
+``r_ready`` toward the controller is always asserted. Read data passes through
+one register to the client. Write responses pass through a two-entry queue, so
+a client that holds ``b_ready`` low also stalls the responses of the other
+clients behind it.
+
+At most ``lpddr_max_reads`` read bursts (16) and ``lpddr_max_writes`` write
+bursts (16) are in flight. A read burst counts from its grant to its last beat,
+and a write burst from its grant to its write response.
+
+Error responses (SLVERR and DECERR) reach the client unchanged. Every read
+beat and every write response with an error also gives a one-clock pulse on
+the matching error output together with the client number, for the status
+counters.
+
+Client rules
+~~~~~~~~~~~~
+
+The port relies on the following rules, and assertions in the port check each
+of them in simulation.
+
+========================== ======================================================
+Rule                       Reason
+========================== ======================================================
+``r_ready`` always high    a client issues a read only when it can take the
+                           whole burst
+whole burst before AW      the client holds all write data when it raises AW and
+                           keeps ``w_valid`` asserted until the last beat, so W
+                           never waits on a client
+top two ID bits zero       the port owns them
+INCR bursts within 4 KB    AXI4 forbids a burst across a 4 KB boundary
+payload held while waiting AR, AW and W do not change while valid is asserted
+                           and ready is not
+``w_last`` on the last     the last beat of a burst carries ``last`` and no
+beat                       other does
+========================== ======================================================
+
+The port itself checks that its own AR, AW and W payloads are held while they
+wait, that the outstanding counts stay within the limits, that R and B arrive
+only for IDs with bursts in flight and that read data reaches the clients in
+the order the controller sent it.
+
+Reset
+~~~~~
+
+Reset empties every queue and clears the outstanding counts. Bursts in flight
+at reset are lost, so the controller must be reset with the port. A request in
+the first clock after reset is granted in that clock.
+
+Verification
+------------
+
+The unit tests in ``dv/common`` drive every FIFO and RAM shape above against
+reference queues and arrays in the testbench. They check data, ``count_o``,
+the exact flow control of the flop FIFO, bounded latency of the deep FIFO, the
+full rate of the deep FIFO, the macro choice of each tiled shape and the
+release timing of the reset synchronizer.
+
+The testbench in ``dv/lpddr_port`` runs four random clients against a
+controller model with the parameters below. Each client checks every read beat
+against its own record of the data it wrote, and the testbench compares the
+error pulses with the error responses the clients received.
+
+============================= ===============================================
+Parameter                     Value
+============================= ===============================================
+read latency                  40 to 300 clocks, in order per ID
+write response delay          2 to 81 clocks after the last beat
+AW and W ready                asserted in 75 % of clocks
+AR ready                      asserted in 90 % of clocks
+client ``b_ready``            asserted in 75 % of clocks
+error responses               every burst in one 4 KB page of eight
+reset                         once in mid-traffic, with the controller model
+first request                 AR and AW of two clients in the first clock
+                              after each reset
+============================= ===============================================

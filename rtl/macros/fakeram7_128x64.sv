@@ -1,0 +1,28 @@
+module fakeram7_128x64 (
+    output logic [63:0] rd_out,
+    input  logic [ 6:0] addr_in,
+    input  logic        we_in,
+    input  logic [63:0] wd_in,
+    input  logic        clk,
+    input  logic        ce_in
+);
+
+  logic [63:0] memory_q[128];
+
+  // a write replaces the word
+  always_ff @(posedge clk) begin
+    if (ce_in && we_in) begin
+      memory_q[addr_in] <= wd_in;
+    end
+  end
+
+  // read data is known only after a read
+  always_ff @(posedge clk) begin
+    if (ce_in && !we_in) begin
+      rd_out <= memory_q[addr_in];
+    end else begin
+      rd_out <= 'x;
+    end
+  end
+
+endmodule
