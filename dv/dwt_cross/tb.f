@@ -1,0 +1,2 @@
++define+LMJ_TB_CROSS
+-f dv/dwt_spectral/tb.f

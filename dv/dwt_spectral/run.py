@@ -1,0 +1,235 @@
+#!/usr/bin/env python3
+"""Builds the transform stage testbench, runs its cases and compares with the reference model."""
+import argparse
+import concurrent.futures
+import os
+import re
+import shlex
+import subprocess
+import sys
+import time
+
+import numpy as np
+
+HERE = os.path.dirname(os.path.abspath(__file__))
+ROOT = os.path.dirname(os.path.dirname(HERE))
+REFERENCE = os.path.join(ROOT, "dv", "model", "dwt_ref.py")
+FILE_LISTS = {
+    "spectral": os.path.join("dv", "dwt_spectral", "tb.f"),
+    "cross": os.path.join("dv", "dwt_cross", "tb.f"),
+}
+SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed\s*$", re.M)
+
+
+# level, bands, stripes, stall and gap percent, seed, aborted stripe, beats before the marker
+def cases(stage, scope):
+    table = []
+    for level in (1, 2, 3):
+        table.append(("l%d_b16_full" % level, level, 16, 2, 0, 0, 10 + level, -1, 0))
+        table.append(("l%d_b16_random" % level, level, 16, 2, 30, 20, 20 + level, -1, 0))
+        table.append(("l%d_b256_full" % level, level, 256, 1, 0, 0, 30 + level, -1, 0))
+        table.append(("l%d_b256_random" % level, level, 256, 1, 30, 20, 40 + level, -1, 0))
+    table.append(("l2_b16_abort", 2, 16, 3, 20, 10, 52, 1, 20000))
+    table.append(("l3_b32_abort_early", 3, 32, 3, 0, 0, 53, 1, 100))
+    if scope == "quick":
+        table = [row for row in table if row[2] != 256]
+    return table
+
+
+def flat_list(path, package, seen=None):
+    """Expands nested file lists, so that a patched package can stand in for the shared one."""
+    seen = seen if seen is not None else set()
+    items = []
+    with open(os.path.join(ROOT, path)) as handle:
+        words = handle.read().split()
+    index = 0
+    while index < len(words):
+        word = words[index]
+        if word == "-f":
+            items += flat_list(words[index + 1], package, seen)
+            index += 2
+            continue
+        if word.endswith("lmj_pkg.sv") and package:
+            word = package
+        if word not in seen:
+            seen.add(word)
+            items.append(word)
+        index += 1
+    return items
+
+
+def build(stage, level, build_dir, package, verilator, jobs):
+    target = os.path.join(build_dir, "obj_%s_l%d" % (stage, level))
+    os.makedirs(target, exist_ok=True)
+    files = flat_list(FILE_LISTS[stage], package)
+    command = [verilator, "--binary", "--assert", "--timing", "-O2", "-Wno-lint", "-Wno-style",
+               "-Wno-fatal", "--top-module", "tb", "-DLMJ_TB_LEVEL=%d" % level,
+               "-j", str(jobs), "-Mdir", target, "-o", "Vtb", "-CFLAGS", "-O1"] + files
+    result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
+    if result.returncode != 0:
+        sys.stdout.write(result.stdout[-3000:] + result.stderr[-3000:])
+        return None
+    return os.path.join(target, "Vtb")
+
+
+def reference(stage, row, work):
+    name, level, bands, stripes, stall, gap, seed, aborted, after = row
+    for stripe in range(stripes):
+        stimulus = os.path.join(work, "in_%d.txt" % stripe)
+        expected = os.path.join(work, "ref_%d.txt" % stripe)
+        subprocess.run([sys.executable, REFERENCE, "--bands", str(bands), "--level", str(level),
+                        "--gen", str(1000 * seed + stripe), "--out", stimulus], check=True)
+        subprocess.run([sys.executable, REFERENCE, "--bands", str(bands), "--level", str(level),
+                        "--stage", stage, "--in", stimulus, "--out", expected], check=True)
+
+
+def read_array(path):
+    with open(path) as handle:
+        header = handle.readline().split()
+        body = np.array(handle.read().split(), dtype=np.int64)
+    return [int(v) for v in header], body
+
+
+def compare(row, work):
+    """Checks every stripe's collected array against the reference output."""
+    name, level, bands, stripes, stall, gap, seed, aborted, after = row
+    passed = failed = 0
+    for stripe in range(stripes):
+        if stripe == aborted:
+            continue
+        expected_path = os.path.join(work, "ref_%d.txt" % stripe)
+        actual_path = os.path.join(work, "out_%d.txt" % stripe)
+        if not os.path.exists(expected_path) or not os.path.exists(actual_path):
+            print("%s: stripe %d missing %s" % (name, stripe, expected_path
+                                                if not os.path.exists(expected_path)
+                                                else actual_path))
+            failed += 1
+            continue
+        expected_shape, expected = read_array(expected_path)
+        actual_shape, actual = read_array(actual_path)
+        if expected_shape != actual_shape or expected.size != actual.size:
+            print("%s: stripe %d shape %s, reference %s" % (name, stripe, actual_shape,
+                                                            expected_shape))
+            failed += 1
+            continue
+        wrong = np.flatnonzero(expected != actual)
+        if wrong.size:
+            lines, band_lines, pixels = expected_shape
+            first = int(wrong[0])
+            print("%s: stripe %d has %d wrong coefficients, first at line %d band %d pixel %d"
+                  " (%d, reference %d)" % (name, stripe, wrong.size, first // (band_lines * pixels),
+                                           (first // pixels) % band_lines, first % pixels,
+                                           actual[first], expected[first]))
+            failed += 1
+        else:
+            passed += 1
+    return passed, failed
+
+
+def run_case(stage, row, binary, build_dir, prepare_only=False):
+    name, level, bands, stripes, stall, gap, seed, aborted, after = row
+    work = os.path.join(build_dir, stage, name)
+    os.makedirs(work, exist_ok=True)
+    for old in os.listdir(work):
+        if old.startswith("out_"):
+            os.remove(os.path.join(work, old))
+    start = time.time()
+    reference(stage, row, work)
+    if prepare_only:
+        return name, 0, 0, "prepared", 0.0
+    arguments = ["+bands=%d" % bands, "+stripes=%d" % stripes, "+seed=%d" % seed,
+                 "+stall=%d" % stall, "+gap=%d" % gap, "+abort_stripe=%d" % aborted,
+                 "+abort_after=%d" % after, "+dir=%s" % work]
+    result = subprocess.run([binary] + arguments, capture_output=True, text=True)
+    log = result.stdout + result.stderr
+    with open(os.path.join(work, "sim.log"), "w") as handle:
+        handle.write(log)
+    found = SUMMARY.findall(log)
+    if result.returncode != 0 or not found:
+        sim_passed, sim_failed = 0, 1
+        print("%s: simulation ended without a summary (exit %d)\n%s" % (name, result.returncode,
+                                                                       log[-2000:]))
+    else:
+        sim_passed, sim_failed = int(found[-1][0]), int(found[-1][1])
+        if sim_failed:
+            print("%s: testbench failures\n%s" % (name, log[-2000:]))
+    compared_passed, compared_failed = compare(row, work)
+    return (name, sim_passed + compared_passed, sim_failed + compared_failed, "",
+            time.time() - start)
+
+
+def check_only(stage, table, build_dir, log_path):
+    total_passed = total_failed = 0
+    log = open(log_path).read() if os.path.exists(log_path) else ""
+    found = SUMMARY.findall(log)
+    if found:
+        total_passed += int(found[-1][0])
+        total_failed += int(found[-1][1])
+    else:
+        print("%s: no summary line" % log_path)
+        total_failed += 1
+    for row in table:
+        passed, failed = compare(row, os.path.join(build_dir, stage, row[0]))
+        total_passed += passed
+        total_failed += failed
+    print("%d passed, %d failed" % (total_passed, total_failed))
+    return 1 if total_failed else 0
+
+
+def main():
+    parser = argparse.ArgumentParser()
+    parser.add_argument("--stage", choices=sorted(FILE_LISTS), required=True)
+    parser.add_argument("--build", default=os.path.join("build", "dwt"))
+    parser.add_argument("--package", default="", help="stand-in for rtl/lmj_pkg.sv")
+    parser.add_argument("--scope", choices=("quick", "full"), default="full")
+    parser.add_argument("--case", action="append", default=[])
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
+    parser.add_argument("--prepare", action="store_true",
+                        help="write stimulus and reference files only")
+    parser.add_argument("--check", metavar="LOG",
+                        help="judge a simulation run elsewhere from its log and output files")
+    parser.add_argument("--verilator", default=os.environ.get("VERILATOR", "verilator"))
+    args = parser.parse_args()
+
+    build_dir = os.path.abspath(args.build)
+    table = cases(args.stage, args.scope)
+    if args.case:
+        table = [row for row in table if row[0] in args.case]
+    if args.prepare:
+        for row in table:
+            run_case(args.stage, row, None, build_dir, prepare_only=True)
+        return 0
+    if args.check:
+        return check_only(args.stage, table, build_dir, args.check)
+
+    levels = sorted({row[1] for row in table})
+    binaries = {}
+    with concurrent.futures.ThreadPoolExecutor(max_workers=len(levels)) as pool:
+        futures = {level: pool.submit(build, args.stage, level, build_dir, args.package,
+                                      args.verilator, max(1, args.jobs // len(levels)))
+                   for level in levels}
+        for level, future in futures.items():
+            binaries[level] = future.result()
+
+    total_passed = total_failed = 0
+    runnable = []
+    for row in table:
+        if binaries[row[1]] is None:
+            print("%s: build failed" % row[0])
+            total_failed += 1
+        else:
+            runnable.append(row)
+    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
+        futures = [pool.submit(run_case, args.stage, row, binaries[row[1]], build_dir)
+                   for row in runnable]
+        for future in futures:
+            name, passed, failed, note, seconds = future.result()
+            print("%-22s %3d passed, %d failed  %.1f s" % (name, passed, failed, seconds))
+            total_passed += passed
+            total_failed += failed
+    print("%d passed, %d failed" % (total_passed, total_failed))
+    return 1 if total_failed else 0
+
+
+if __name__ == "__main__":
+    sys.exit(main())

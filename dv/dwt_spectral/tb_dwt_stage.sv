@@ -1,0 +1,409 @@
+module tb;
+
+  import lmj_pkg::*;
+
+`ifdef LMJ_TB_LEVEL
+  localparam int unsigned Level = `LMJ_TB_LEVEL;
+`else
+  localparam int unsigned Level = 3;
+`endif
+`ifdef LMJ_TB_CROSS
+  localparam bit Cross = 1'b1;
+`else
+  localparam bit Cross = 1'b0;
+`endif
+
+  localparam lmj_pkg::cfg_t Cfg = lmj_pkg::DefaultCfg;
+  localparam int unsigned Lines = Cfg.stripe_lines >> (Level - 1);
+  localparam int unsigned Pixels = Cfg.strip_pixels >> (Level - 1);
+  localparam int unsigned Slots = Cfg.record_slots;
+  localparam int unsigned MaxStripes = 4;
+
+  logic clk;
+  logic rst_n;
+  stripe_rec_t [Slots-1:0] records;
+  logic in_valid;
+  logic in_ready;
+  dwt_beat_t in_beat;
+  logic out_valid;
+  logic out_ready;
+  dwt_beat_t out_beat;
+  logic idle;
+
+  // run settings
+  int unsigned bands;
+  int unsigned band_lines;
+  int unsigned stripes;
+  int unsigned seed;
+  int unsigned stall_percent;
+  int unsigned gap_percent;
+  int abort_stripe;
+  int unsigned abort_after;
+  string data_dir;
+  int unsigned beats_per_stripe;
+
+  // stimulus and collected results
+  int stimulus[];
+  int collected[];
+  int unsigned hits[];
+  int unsigned seen[MaxStripes];
+  bit first_ok[MaxStripes];
+  bit last_ok[MaxStripes];
+  bit marker_seen[MaxStripes];
+  bit after_marker[MaxStripes];
+  int unsigned stray_beats;
+  int unsigned order_faults;
+  int unsigned ready_drops;
+  int unsigned newest_stripe;
+  bit driver_done;
+  bit setup_done;
+
+  int unsigned passed;
+  int unsigned failed;
+
+  tb_random::generator input_random;
+  tb_random::generator output_random;
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // settings and stimulus
+  initial begin
+    rst_n = 1'b0;
+    setup_done = 1'b0;
+    if (!$value$plusargs("bands=%d", bands)) bands = 16;
+    if (!$value$plusargs("stripes=%d", stripes)) stripes = 2;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("stall=%d", stall_percent)) stall_percent = 0;
+    if (!$value$plusargs("gap=%d", gap_percent)) gap_percent = 0;
+    if (!$value$plusargs("abort_stripe=%d", abort_stripe)) abort_stripe = -1;
+    if (!$value$plusargs("abort_after=%d", abort_after)) abort_after = 0;
+    if (!$value$plusargs("dir=%s", data_dir)) data_dir = ".";
+    if (stripes > MaxStripes) stripes = MaxStripes;
+    band_lines = bands >> (Level - 1);
+    beats_per_stripe = Lines * band_lines * Pixels;
+    input_random = new(seed);
+    output_random = new(seed ^ 32'h5a5a_0f0f);
+    stimulus = new[stripes * beats_per_stripe];
+    collected = new[stripes * beats_per_stripe];
+    hits = new[stripes * beats_per_stripe];
+    for (int unsigned index = 0; index < stripes * beats_per_stripe; index++) begin
+      hits[index] = 0;
+      collected[index] = 0;
+    end
+    for (int unsigned stripe = 0; stripe < stripes; stripe++) begin
+      read_stripe(stripe);
+    end
+    records = '0;
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      records[slot].valid  = 1'b1;
+      records[slot].bands  = BandCountWidth'(bands);
+      records[slot].filter = Filter53;
+    end
+    setup_done = 1'b1;
+    repeat (3) @(posedge clk);
+    rst_n = 1'b1;
+  end
+
+  function automatic tag_t stripe_tag(input int unsigned stripe);
+    return tag_t'(3 * stripe + 2);
+  endfunction
+
+  function automatic int stripe_of(input tag_t tag);
+    for (int unsigned stripe = 0; stripe < stripes; stripe++) begin
+      if (stripe_tag(stripe) == tag) return int'(stripe);
+    end
+    return -1;
+  endfunction
+
+  task automatic read_stripe(input int unsigned stripe);
+    int handle;
+    int count;
+    int value;
+    int lines_read;
+    int bands_read;
+    int pixels_read;
+    string path;
+    path   = $sformatf("%s/in_%0d.txt", data_dir, stripe);
+    handle = $fopen(path, "r");
+    if (handle == 0) begin
+      $display("missing stimulus %s", path);
+      $display("0 passed, 1 failed");
+      $finish;
+    end
+    count = $fscanf(handle, "%d %d %d", lines_read, bands_read, pixels_read);
+    if (count != 3 || lines_read != int'(Lines) || bands_read != int'(band_lines)
+        || pixels_read != int'(Pixels)) begin
+      $display("stimulus %s has shape %0d %0d %0d", path, lines_read, bands_read, pixels_read);
+      $display("0 passed, 1 failed");
+      $finish;
+    end
+    for (int unsigned index = 0; index < beats_per_stripe; index++) begin
+      count = $fscanf(handle, "%d", value);
+      if (count != 1) begin
+        $display("stimulus %s ends early", path);
+        $display("0 passed, 1 failed");
+        $finish;
+      end
+      stimulus[stripe*beats_per_stripe+index] = value;
+    end
+    $fclose(handle);
+  endtask
+
+  task automatic write_stripe(input int unsigned stripe);
+    int handle;
+    string path;
+    path   = $sformatf("%s/out_%0d.txt", data_dir, stripe);
+    handle = $fopen(path, "w");
+    $fdisplay(handle, "%0d %0d %0d", Lines, band_lines, Pixels);
+    for (int unsigned row = 0; row < Lines * band_lines; row++) begin
+      string text;
+      text = "";
+      for (int unsigned pixel = 0; pixel < Pixels; pixel++) begin
+        text = {text, $sformatf("%0d ", collected[stripe*beats_per_stripe+row*Pixels+pixel])};
+      end
+      $fdisplay(handle, "%s", text);
+    end
+    $fclose(handle);
+  endtask
+
+  // device under test
+  if (Cross) begin : gen_cross
+    lmj_dwt_cross #(
+        .Cfg  (Cfg),
+        .Level(Level)
+    ) u_dut (
+        .clk_i      (clk),
+        .rst_ni     (rst_n),
+        .records_i  (records),
+        .in_valid_i (in_valid),
+        .in_ready_o (in_ready),
+        .in_i       (in_beat),
+        .out_valid_o(out_valid),
+        .out_ready_i(out_ready),
+        .out_o      (out_beat),
+        .idle_o     (idle)
+    );
+  end else begin : gen_spectral
+    lmj_dwt_spectral #(
+        .Cfg  (Cfg),
+        .Level(Level)
+    ) u_dut (
+        .clk_i      (clk),
+        .rst_ni     (rst_n),
+        .records_i  (records),
+        .in_valid_i (in_valid),
+        .in_ready_o (in_ready),
+        .in_i       (in_beat),
+        .out_valid_o(out_valid),
+        .out_ready_i(out_ready),
+        .out_o      (out_beat),
+        .idle_o     (idle)
+    );
+  end
+
+  // input driver
+  int unsigned drive_stripe;
+  int unsigned drive_index;
+
+  function automatic dwt_beat_t make_beat(input int unsigned stripe, input int unsigned index);
+    dwt_beat_t   beat;
+    int unsigned line;
+    int unsigned band;
+    int unsigned pixel;
+    beat = '0;
+    beat.tag = stripe_tag(stripe);
+    if (int'(stripe) == abort_stripe && index == abort_after) begin
+      beat.abort = 1'b1;
+      return beat;
+    end
+    line = index / (band_lines * Pixels);
+    band = (index / Pixels) % band_lines;
+    pixel = index % Pixels;
+    beat.data = coef_t'(stimulus[stripe*beats_per_stripe+index]);
+    beat.line = LineWidth'(line);
+    beat.band = BandWidth'(band);
+    beat.pixel = PixelWidth'(pixel);
+    beat.first = (index == 0);
+    beat.last = (index == beats_per_stripe - 1);
+    return beat;
+  endfunction
+
+  function automatic bit stripe_over(input int unsigned stripe, input int unsigned index);
+    if (int'(stripe) == abort_stripe) return index > abort_after;
+    return index >= beats_per_stripe;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_valid <= 1'b0;
+      in_beat  <= '0;
+      drive_stripe = 0;
+      drive_index  = 0;
+      driver_done  = 1'b0;
+    end else begin
+      if (in_valid && in_ready) begin
+        drive_index++;
+        if (stripe_over(drive_stripe, drive_index)) begin
+          drive_stripe++;
+          drive_index = 0;
+        end
+      end
+      if (!in_valid || in_ready) begin
+        if (drive_stripe >= stripes) begin
+          in_valid <= 1'b0;
+          driver_done = 1'b1;
+        end else if (gap_percent != 0 && input_random.chance(gap_percent)) begin
+          in_valid <= 1'b0;
+        end else begin
+          in_valid <= 1'b1;
+          in_beat  <= make_beat(drive_stripe, drive_index);
+        end
+      end
+    end
+  end
+
+  // output side
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      out_ready <= 1'b0;
+    end else begin
+      out_ready <= (stall_percent == 0) || !output_random.chance(stall_percent);
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && stall_percent == 0 && gap_percent == 0 && !in_ready) begin
+      ready_drops++;
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && out_valid && out_ready) begin
+      collect(out_beat);
+    end
+  end
+
+  task automatic collect(input dwt_beat_t beat);
+    int stripe;
+    int unsigned index;
+    stripe = stripe_of(beat.tag);
+    if (stripe < 0) begin
+      stray_beats++;
+      $display("output beat with unknown tag %0d", beat.tag);
+      return;
+    end
+    if (stripe < int'(newest_stripe)) begin
+      order_faults++;
+      $display("stripe %0d output after stripe %0d started", stripe, newest_stripe);
+    end
+    newest_stripe = stripe;
+    if (beat.abort) begin
+      if (stripe != abort_stripe || marker_seen[stripe]) begin
+        stray_beats++;
+        $display("unexpected abort marker for stripe %0d", stripe);
+      end
+      marker_seen[stripe] = 1'b1;
+      return;
+    end
+    if (marker_seen[stripe]) begin
+      after_marker[stripe] = 1'b1;
+    end
+    if (int'(beat.line) >= int'(Lines) || int'(beat.band) >= int'(band_lines)
+        || int'(beat.pixel) >= int'(Pixels)) begin
+      stray_beats++;
+      $display("output position out of range: line %0d band %0d pixel %0d", beat.line, beat.band,
+               beat.pixel);
+      return;
+    end
+    index = (int'(beat.line) * band_lines + int'(beat.band)) * Pixels + int'(beat.pixel);
+    hits[stripe*beats_per_stripe+index]++;
+    collected[stripe*beats_per_stripe+index] = int'(beat.data);
+    if (beat.first != (seen[stripe] == 0)) begin
+      first_ok[stripe] = 1'b0;
+    end
+    seen[stripe]++;
+    if (beat.last != (seen[stripe] == beats_per_stripe)) begin
+      last_ok[stripe] = 1'b0;
+    end
+  endtask
+
+  task automatic check(input bit condition, input string name);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL: %s", name);
+    end
+  endtask
+
+  // end of run
+  longint unsigned cycles;
+  int unsigned quiet;
+
+  initial begin
+    passed = 0;
+    failed = 0;
+    stray_beats = 0;
+    order_faults = 0;
+    ready_drops = 0;
+    newest_stripe = 0;
+    cycles = 0;
+    quiet = 0;
+    for (int unsigned stripe = 0; stripe < MaxStripes; stripe++) begin
+      seen[stripe] = 0;
+      first_ok[stripe] = 1'b1;
+      last_ok[stripe] = 1'b1;
+      marker_seen[stripe] = 1'b0;
+      after_marker[stripe] = 1'b0;
+    end
+    wait (setup_done && rst_n);
+    forever begin
+      @(posedge clk);
+      cycles++;
+      quiet = (driver_done && idle && !out_valid) ? quiet + 1 : 0;
+      if (quiet == 16 || cycles > longint'(stripes) * beats_per_stripe * 8 + 100000) begin
+        break;
+      end
+    end
+    finish_run();
+  end
+
+  task automatic finish_run();
+    bit complete;
+    check(quiet == 16, "stage went idle after the last stripe");
+    for (int unsigned stripe = 0; stripe < stripes; stripe++) begin
+      if (int'(stripe) == abort_stripe) begin
+        check(marker_seen[stripe], $sformatf("stripe %0d abort marker passed on", stripe));
+        check(!after_marker[stripe], $sformatf("stripe %0d nothing after its marker", stripe));
+        continue;
+      end
+      complete = 1'b1;
+      for (int unsigned index = 0; index < beats_per_stripe; index++) begin
+        if (hits[stripe*beats_per_stripe+index] != 1) begin
+          if (complete) begin
+            $display("stripe %0d position %0d written %0d times", stripe, index,
+                     hits[stripe*beats_per_stripe+index]);
+          end
+          complete = 1'b0;
+        end
+      end
+      check(complete, $sformatf("stripe %0d every position written exactly once", stripe));
+      check(first_ok[stripe] && seen[stripe] != 0, $sformatf("stripe %0d first flag", stripe));
+      check(last_ok[stripe] && seen[stripe] == beats_per_stripe, $sformatf(
+            "stripe %0d last flag", stripe));
+      write_stripe(stripe);
+    end
+    check(stray_beats == 0, "no beat of unknown stripe or position");
+    check(order_faults == 0, "stripes leave in order");
+    if (stall_percent == 0 && gap_percent == 0) begin
+      check(ready_drops == 0, "in_ready stayed high at full rate");
+    end
+    $display("cycles %0d", cycles);
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  endtask
+
+endmodule

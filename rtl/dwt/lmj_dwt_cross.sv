@@ -1,0 +1,476 @@
+module lmj_dwt_cross #(
+    parameter lmj_pkg::cfg_t Cfg   = lmj_pkg::DefaultCfg,
+    parameter int unsigned   Level = 1
+) (
+    input  logic                                        clk_i,
+    input  logic                                        rst_ni,
+    input  lmj_pkg::stripe_rec_t [Cfg.record_slots-1:0] records_i,
+    input  logic                                        in_valid_i,
+    output logic                                        in_ready_o,
+    input  lmj_pkg::dwt_beat_t                          in_i,
+    output logic                                        out_valid_o,
+    input  logic                                        out_ready_i,
+    output lmj_pkg::dwt_beat_t                          out_o,
+    output logic                                        idle_o
+);
+
+  import lmj_pkg::*;
+
+  // level geometry
+  localparam int unsigned Lines = Cfg.stripe_lines >> (Level - 1);
+  localparam int unsigned Pixels = Cfg.strip_pixels >> (Level - 1);
+  localparam int unsigned HalfPixels = Pixels / 2;
+  localparam int unsigned PixelShift = $clog2(Pixels);
+
+  // pipeline and output queue
+  localparam int unsigned Stages = 3;
+  localparam int unsigned OutDepth = 8;
+  localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
+
+  localparam logic [PixelShift-1:0] LastPixel = PixelShift'(Pixels - 1);
+  localparam logic [PixelShift-1:0] SecondPixel = PixelShift'(1);
+  localparam logic [PixelShift-1:0] ThirdPixel = PixelShift'(2);
+  localparam logic [PixelShift-1:0] FourthPixel = PixelShift'(3);
+  localparam logic [PixelShift-1:0] LastLowPixel = PixelShift'(HalfPixels - 1);
+  localparam logic [PixelShift-1:0] FirstHighPixel = PixelShift'(HalfPixels);
+  localparam logic [LineWidth-1:0] LastLine = LineWidth'(Lines - 1);
+  localparam logic [OutCountWidth-1:0] FullReserve = OutCountWidth'(OutDepth);
+
+  if (Pixels < 8) begin : gen_width_check
+    $error("the cross-track stage needs at least eight pixels a band-line");
+  end
+
+  typedef logic [PixelShift-1:0] pixel_t;
+
+  // role of a pixel within its band-line
+  typedef enum logic [2:0] {
+    RoleFirstEven = 3'd0,
+    RoleFirstOdd = 3'd1,
+    RoleEven = 3'd2,
+    RoleOdd = 3'd3,
+    RoleLast = 3'd4
+  } role_e;
+
+  typedef enum logic [1:0] {
+    SourceOwn = 2'd0,
+    SourceTail = 2'd1,
+    SourceMarker = 2'd2
+  } source_e;
+
+  typedef struct packed {
+    logic valid;
+    role_e role;
+    logic mirror;
+    coef_t sample;
+    filter_e filter;
+  } lane_t;
+
+  typedef struct packed {
+    logic valid;
+    source_e source;
+    logic high;
+    dwt_beat_t beat;
+  } slot_t;
+
+  // stripe position
+  logic active_q;
+  pixel_t pixel_q;
+  logic [BandWidth-1:0] band_q;
+  logic [BandWidth-1:0] last_band_q;
+  logic [LineWidth-1:0] line_q;
+  tag_t stripe_tag_q;
+  logic pixel_end;
+  logic band_end;
+  logic stripe_end;
+  logic [BandWidth-1:0] record_last_band;
+  role_e role;
+  logic own_next;
+
+  // deferred tail of the last band-line
+  logic tail_valid_q;
+  logic tail_count_q;
+  tag_t tail_tag_q;
+  logic [BandWidth-1:0] tail_band_q;
+  logic [LineWidth-1:0] tail_line_q;
+  logic tail_stripe_end_q;
+  coef_t tail_low_q;
+  coef_t tail_high_q;
+  logic tail_start;
+  logic tail_drop;
+
+  // abort marker waiting for the previous stripe's tail
+  logic marker_valid_q;
+  tag_t marker_tag_q;
+
+  // slot arbitration
+  logic pop;
+  logic credit;
+  logic in_fire;
+  logic marker_accept;
+  logic data_fire;
+  logic own_fire;
+  logic tail_fire;
+  logic marker_fire;
+  logic slot_issue;
+  logic [OutCountWidth-1:0] reserved_q;
+
+  // pipeline
+  lane_t lane_d;
+  slot_t slot_d;
+  lane_t lane_q[Stages-1];
+  slot_t slot_q[Stages];
+  coef_t even_q;
+  coef_t odd_q;
+  coef_t high_keep_q;
+  coef_t result_q;
+  coef_t result_d;
+  coef_t predict_odd;
+  coef_t predict_next;
+  logic lift_enable;
+  coef_t lift_low;
+  coef_t lift_high;
+  logic lift_unsupported;
+
+  // output queue
+  logic push;
+  dwt_beat_t push_beat;
+  logic fifo_in_ready;
+  logic [OutCountWidth-1:0] fifo_count;
+  logic lanes_busy;
+
+  // position of the next input beat
+  assign pixel_end = (pixel_q == LastPixel);
+  assign band_end = pixel_end && (band_q == last_band_q);
+  assign stripe_end = band_end && (line_q == LastLine);
+  assign record_last_band = BandWidth'((records_i[in_i.tag].bands >> (Level - 1)) - 1'b1);
+  assign own_next = (pixel_q >= ThirdPixel);
+
+  always_comb begin
+    if (pixel_q == '0) begin
+      role = RoleFirstEven;
+    end else if (pixel_q == SecondPixel) begin
+      role = RoleFirstOdd;
+    end else if (pixel_q == LastPixel) begin
+      role = RoleLast;
+    end else if (!pixel_q[0]) begin
+      role = RoleEven;
+    end else begin
+      role = RoleOdd;
+    end
+  end
+
+  // slot arbitration
+  assign pop = out_valid_o && out_ready_i;
+  assign credit = (reserved_q != FullReserve) || pop;
+  assign in_ready_o = credit && !((tail_valid_q || marker_valid_q) && own_next)
+                    && !(marker_valid_q && in_i.abort);
+  assign in_fire = in_valid_i && in_ready_o;
+  assign marker_accept = in_fire && in_i.abort;
+  assign data_fire = in_fire && !in_i.abort;
+  assign own_fire = data_fire && own_next;
+  assign tail_drop = marker_accept && tail_valid_q && !tail_stripe_end_q;
+  assign tail_fire = tail_valid_q && credit && !own_fire && !tail_drop;
+  assign marker_fire = marker_valid_q && !tail_valid_q && credit;
+  assign slot_issue = own_fire || tail_fire || marker_fire;
+  assign tail_start = data_fire && pixel_end;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      reserved_q <= '0;
+    end else if (slot_issue != pop) begin
+      reserved_q <= slot_issue ? reserved_q + 1'b1 : reserved_q - 1'b1;
+    end
+  end
+
+  // position counters
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      active_q <= 1'b0;
+      pixel_q <= '0;
+      band_q <= '0;
+      last_band_q <= '0;
+      line_q <= '0;
+      stripe_tag_q <= '0;
+    end else if (marker_accept) begin
+      active_q <= 1'b0;
+      pixel_q  <= '0;
+      band_q   <= '0;
+      line_q   <= '0;
+    end else if (data_fire) begin
+      if (!active_q) begin
+        last_band_q  <= record_last_band;
+        stripe_tag_q <= in_i.tag;
+      end
+      active_q <= !stripe_end;
+      pixel_q  <= pixel_q + 1'b1;
+      if (pixel_end) begin
+        band_q <= band_end ? '0 : band_q + 1'b1;
+      end
+      if (band_end) begin
+        line_q <= stripe_end ? '0 : line_q + 1'b1;
+      end
+    end
+  end
+
+  // tail bookkeeping
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_valid_q <= 1'b0;
+      tail_count_q <= 1'b0;
+      tail_tag_q <= '0;
+      tail_band_q <= '0;
+      tail_line_q <= '0;
+      tail_stripe_end_q <= 1'b0;
+    end else if (tail_start) begin
+      tail_valid_q <= 1'b1;
+      tail_count_q <= 1'b0;
+      tail_tag_q <= in_i.tag;
+      tail_band_q <= band_q;
+      tail_line_q <= line_q;
+      tail_stripe_end_q <= stripe_end;
+    end else if (tail_drop) begin
+      tail_valid_q <= 1'b0;
+      tail_count_q <= 1'b0;
+    end else if (tail_fire) begin
+      tail_valid_q <= !tail_count_q;
+      tail_count_q <= !tail_count_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      marker_valid_q <= 1'b0;
+      marker_tag_q   <= '0;
+    end else if (marker_accept) begin
+      marker_valid_q <= 1'b1;
+      marker_tag_q   <= in_i.tag;
+    end else if (marker_fire) begin
+      marker_valid_q <= 1'b0;
+    end
+  end
+
+  // stage one entry
+  always_comb begin
+    lane_d = '0;
+    lane_d.valid = data_fire;
+    lane_d.role = role;
+    lane_d.mirror = (pixel_q == ThirdPixel);
+    lane_d.sample = in_i.data;
+    lane_d.filter = records_i[in_i.tag].filter;
+
+    slot_d = '0;
+    slot_d.valid = slot_issue;
+    if (own_fire) begin
+      slot_d.source = SourceOwn;
+      slot_d.high   = (role != RoleEven);
+      if (role == RoleEven) begin
+        slot_d.beat.pixel[PixelShift-1:0] = (pixel_q >> 1) - 1'b1;
+      end else begin
+        slot_d.beat.pixel[PixelShift-1:0] = FirstHighPixel + ((pixel_q - FourthPixel) >> 1);
+      end
+      slot_d.beat.band  = band_q;
+      slot_d.beat.line  = line_q;
+      slot_d.beat.tag   = in_i.tag;
+      slot_d.beat.first = (line_q == '0) && (band_q == '0) && (pixel_q == ThirdPixel);
+    end else if (tail_fire) begin
+      slot_d.source = SourceTail;
+      slot_d.high = tail_count_q;
+      slot_d.beat.pixel[PixelShift-1:0] = tail_count_q ? LastPixel : LastLowPixel;
+      slot_d.beat.band = tail_band_q;
+      slot_d.beat.line = tail_line_q;
+      slot_d.beat.tag = tail_tag_q;
+      slot_d.beat.last = tail_stripe_end_q && tail_count_q;
+    end else if (marker_fire) begin
+      slot_d.source = SourceMarker;
+      slot_d.beat.tag = marker_tag_q;
+      slot_d.beat.abort = 1'b1;
+    end
+  end
+
+  // control shift register
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned stage = 0; stage < Stages - 1; stage++) begin
+        lane_q[stage] <= '0;
+      end
+      for (int unsigned stage = 0; stage < Stages; stage++) begin
+        slot_q[stage] <= '0;
+      end
+    end else begin
+      lane_q[0] <= lane_d;
+      slot_q[0] <= slot_d;
+      lane_q[1] <= lane_q[0];
+      for (int unsigned stage = 1; stage < Stages; stage++) begin
+        slot_q[stage] <= slot_q[stage-1];
+      end
+    end
+  end
+
+  // stage one, samples kept and predict
+  always_ff @(posedge clk_i) begin
+    if (lane_q[0].valid) begin
+      case (lane_q[0].role)
+        RoleFirstEven, RoleEven: even_q <= lane_q[0].sample;
+        RoleFirstOdd, RoleOdd: odd_q <= lane_q[0].sample;
+        default: ;
+      endcase
+    end
+  end
+
+  assign lift_enable = lane_q[0].valid && ((lane_q[0].role == RoleEven)
+                                        || (lane_q[0].role == RoleLast));
+  assign predict_odd = (lane_q[0].role == RoleLast) ? lane_q[0].sample : odd_q;
+  assign predict_next = (lane_q[0].role == RoleLast) ? even_q : lane_q[0].sample;
+
+  lmj_lift u_lift (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .enable_i     (lift_enable),
+      .filter_i     (lane_q[0].filter),
+      .even_i       (even_q),
+      .odd_i        (predict_odd),
+      .next_even_i  (predict_next),
+      .mirror_i     (lane_q[0].mirror),
+      .high_prev_i  (high_keep_q),
+      .low_o        (lift_low),
+      .high_o       (lift_high),
+      .unsupported_o(lift_unsupported)
+  );
+
+  // stage two, update and results
+  always_ff @(posedge clk_i) begin
+    if (lane_q[1].valid && (lane_q[1].role == RoleEven)) begin
+      high_keep_q <= lift_high;
+    end
+    if (lane_q[1].valid && (lane_q[1].role == RoleLast)) begin
+      tail_low_q  <= lift_low;
+      tail_high_q <= lift_high;
+    end
+  end
+
+  always_comb begin
+    case (slot_q[1].source)
+      SourceOwn: result_d = slot_q[1].high ? high_keep_q : lift_low;
+      SourceTail: result_d = slot_q[1].high ? tail_high_q : tail_low_q;
+      default: result_d = '0;
+    endcase
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (slot_q[1].valid) begin
+      result_q <= result_d;
+    end
+  end
+
+  // stage three, output
+  always_comb begin
+    push_beat = slot_q[2].beat;
+    push_beat.data = (slot_q[2].source == SourceMarker) ? coef_t'(0) : result_q;
+  end
+
+  assign push = slot_q[2].valid;
+
+  lmj_fifo #(
+      .T    (dwt_beat_t),
+      .Depth(OutDepth)
+  ) u_out_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (push),
+      .in_ready_o (fifo_in_ready),
+      .in_data_i  (push_beat),
+      .out_valid_o(out_valid_o),
+      .out_ready_i(out_ready_i),
+      .out_data_o (out_o),
+      .count_o    (fifo_count)
+  );
+
+  // idle
+  always_comb begin
+    lanes_busy = lane_q[0].valid || lane_q[1].valid;
+    for (int unsigned stage = 0; stage < Stages; stage++) begin
+      lanes_busy = lanes_busy || slot_q[stage].valid;
+    end
+  end
+
+  assign idle_o = !active_q && !tail_valid_q && !marker_valid_q && (reserved_q == '0) && !lanes_busy;
+
+`ifndef SYNTHESIS
+  assert_push_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> fifo_in_ready)
+  else $error("output queue overflow");
+
+  assert_reserve_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    reserved_q <= FullReserve && fifo_count <= reserved_q)
+  else $error("output reservations out of step with the queue");
+
+  assert_ready_with_output :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_ready_i && !(marker_valid_q && in_i.abort) |-> in_ready_o)
+  else $error("input stalled while the output is accepted");
+
+  assert_single_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(
+      {own_fire, tail_fire, marker_fire}
+  ))
+  else $error("two sources in one output slot");
+
+  assert_tail_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tail_start |-> !tail_valid_q)
+  else $error("band-line tail started while the previous one drains");
+
+  assert_supported :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lane_q[1].valid |-> !lift_unsupported)
+  else $error("9/7 stripe reached the cross-track stage");
+
+  assert_in_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    in_valid_i && !in_ready_o |=> in_valid_i && $stable(
+      in_i
+  ))
+  else $error("input changed while stalled");
+
+  assert_out_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+      out_o
+  ))
+  else $error("output changed while stalled");
+
+  assert_in_position :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    data_fire |-> (in_i.pixel == PixelWidth'(pixel_q)) && (in_i.band == band_q)
+                  && (in_i.line == line_q))
+  else
+    $error(
+        "input beat at pixel %0d band %0d line %0d out of order", in_i.pixel, in_i.band, in_i.line
+    );
+
+  assert_in_first :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) data_fire |-> (in_i.first == !active_q))
+  else $error("first marker out of place");
+
+  assert_in_last :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) data_fire |-> (in_i.last == stripe_end))
+  else $error("last marker out of place");
+
+  assert_in_tag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    data_fire && active_q |-> (in_i.tag == stripe_tag_q))
+  else $error("tag changed inside a stripe");
+
+  assert_band_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    data_fire && !active_q |-> (records_i[in_i.tag].bands >= BandCountWidth'(Cfg.segment_bands))
+                               && (records_i[in_i.tag].bands <= BandCountWidth'(Cfg.max_bands)))
+  else $error("stripe band count out of range");
+
+  assert_out_position :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid_o && !out_o.abort |-> BandCountWidth'(out_o.band)
+                                    < (records_i[out_o.tag].bands >> (Level - 1)))
+  else $error("output position out of range");
+`endif
+
+endmodule
