@@ -1,0 +1,440 @@
+module tb;
+
+  import lmj_pkg::*;
+  import tb_random::*;
+
+  localparam cfg_t Cfg = DefaultCfg;
+  localparam int unsigned Lanes = Cfg.num_lanes;
+  localparam int unsigned Jobs = 6;
+  localparam logic [31:0] CubeBase = 32'h4000_0000;
+
+  logic clk = 1'b0;
+  logic rst_n = 1'b0;
+  always #1 clk = !clk;
+
+  stripe_rec_t [Cfg.record_slots-1:0] records;
+  logic job_valid;
+  logic job_ready;
+  cube_job_t job;
+  axi_req_t axi_req;
+  axi_rsp_t axi_rsp;
+  fill_req_t fill[Lanes];
+  fill_rsp_t fill_rsp[Lanes];
+  logic loaded_valid[Lanes];
+  loaded_cube_t loaded;
+  tag_event_t release_event;
+  logic read_done;
+  tag_t read_tag;
+  logic [CubeWidth-1:0] read_cube;
+
+  lmj_cube_loader #(
+      .Cfg      (Cfg),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) dut (
+      .clk_i           (clk),
+      .rst_ni          (rst_n),
+      .records_i       (records),
+      .job_valid_i     (job_valid),
+      .job_ready_o     (job_ready),
+      .job_i           (job),
+      .axi_req_o       (axi_req),
+      .axi_rsp_i       (axi_rsp),
+      .fill_o          (fill),
+      .fill_rsp_i      (fill_rsp),
+      .loaded_valid_o  (loaded_valid),
+      .loaded_o        (loaded),
+      .buffer_release_o(release_event),
+      .cube_read_done_o(read_done),
+      .cube_read_tag_o (read_tag),
+      .cube_read_cube_o(read_cube)
+  );
+
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+
+  task automatic check(input bit condition, input string what);
+    if (condition) passed++;
+    else begin
+      failed++;
+      $display("FAIL: %s", what);
+    end
+  endtask
+
+  generator rng;
+  generator bus_rng;
+
+  // cube contents by coefficient index of the lpddr layout
+  logic [19:0] cube_coef[Jobs][CubeCoefs];
+  byte unsigned lpddr[Jobs][CubeBytes];
+
+  function automatic int unsigned subband_base(input int unsigned t);
+    if (t < 8) return 32 * t;
+    if (t < 15) return 256 + 256 * (t - 8);
+    return 2048 + 2048 * (t - 15);
+  endfunction
+
+  function automatic int unsigned word_base(input int unsigned t);
+    if (t < 8) return 8 * t;
+    if (t < 15) return 64 + 64 * (t - 8);
+    return 512 + 512 * (t - 15);
+  endfunction
+
+  function automatic int unsigned extent(input int unsigned t);
+    return (t < 8) ? 4 : (t < 15) ? 8 : 16;
+  endfunction
+
+  function automatic int unsigned layout_index(input int unsigned t, input int unsigned s,
+                                               input int unsigned x, input int unsigned y);
+    int unsigned dx, dy;
+    dx = extent(t);
+    dy = extent(t);
+    return subband_base(t) + ((s * (dy / 2) + y / 2) * 2 + (y % 2)) * dx + x;
+  endfunction
+
+  // partition model: halve each extent over 1, child 4*sh + 2*yh + xh
+  function automatic void partition(input int unsigned t, input int unsigned s,
+                                    input int unsigned x, input int unsigned y,
+                                    output int unsigned word, output int unsigned child);
+    int unsigned ds, dx, dy, path, sh, yh, xh;
+    ds   = extent(t) / 2;
+    dx   = extent(t);
+    dy   = extent(t);
+    path = 0;
+    while (ds * dx * dy > 4) begin
+      sh   = (ds > 1) && (s >= (ds + 1) / 2);
+      yh   = (y >= (dy + 1) / 2);
+      xh   = (x >= (dx + 1) / 2);
+      path = path * 8 + 4 * sh + 2 * yh + xh;
+      if (sh) s -= (ds + 1) / 2;
+      if (yh) y -= (dy + 1) / 2;
+      if (xh) x -= (dx + 1) / 2;
+      ds = (ds > 1) ? (sh ? ds / 2 : (ds + 1) / 2) : 1;
+      dy = yh ? dy / 2 : (dy + 1) / 2;
+      dx = xh ? dx / 2 : (dx + 1) / 2;
+    end
+    word  = word_base(t) + path;
+    child = 2 * y + x;
+  endfunction
+
+  function automatic logic [4:0] planes_of(input int unsigned magnitude);
+    logic [4:0] count;
+    count = 0;
+    while (magnitude != 0) begin
+      count++;
+      magnitude >>= 1;
+    end
+    return count;
+  endfunction
+
+  // expected lane buffer
+  logic [79:0] expected_leaf[Jobs][LeafWords];
+  logic [39:0] expected_octree[Jobs][OctreeWords];
+  logic [4:0] expected_root[Jobs][InitialSets];
+  logic [4:0] expected_top[Jobs];
+
+  task automatic make_cube(input int unsigned index);
+    int unsigned word, child;
+    logic [4:0] leaf_plane[LeafWords];
+    for (int unsigned t = 0; t < 22; t++) begin
+      int unsigned top;
+      top = rng.below(20);
+      for (int unsigned s = 0; s < extent(t) / 2; s++) begin
+        for (int unsigned y = 0; y < extent(t); y++) begin
+          for (int unsigned x = 0; x < extent(t); x++) begin
+            int unsigned magnitude;
+            magnitude = (top == 0) ? 0 : (rng.next() & ((1 << top) - 1)) >> rng.below(top + 1);
+            if (magnitude > 524287) magnitude = 524287;
+            cube_coef[index][layout_index(t, s, x, y)] = {(magnitude != 0) && rng.chance(50),
+                                                          19'(magnitude)};
+            partition(t, s, x, y, word, child);
+            expected_leaf[index][word][20*child+:20] = cube_coef[index][layout_index(t, s, x, y)];
+          end
+        end
+      end
+    end
+    for (int unsigned i = 0; i < CubeCoefs; i += 8) begin
+      logic [159:0] group;
+      for (int unsigned p = 0; p < 8; p++) group[20*p+:20] = cube_coef[index][i+p];
+      for (int unsigned b = 0; b < 20; b++) lpddr[index][(i/8)*20+b] = group[8*b+:8];
+    end
+    for (int unsigned w = 0; w < LeafWords; w++) begin
+      int unsigned all;
+      all = 0;
+      for (int unsigned c = 0; c < 4; c++) all |= int'(expected_leaf[index][w][20*c+:19]);
+      leaf_plane[w] = planes_of(all);
+    end
+    expected_top[index] = 0;
+    for (int unsigned t = 0; t < 22; t++) begin
+      int unsigned base, level_sets;
+      logic [4:0] root;
+      base = word_base(t);
+      root = 0;
+      for (int unsigned w = 0; w < ((t < 8) ? 8 : (t < 15) ? 64 : 512); w++) begin
+        if (leaf_plane[base+w] > root) root = leaf_plane[base+w];
+      end
+      expected_root[index][t] = root;
+      if (root > expected_top[index]) expected_top[index] = root;
+      if (t < 8) begin
+        for (int unsigned c = 0; c < 8; c++) expected_octree[index][t][5*c+:5] = leaf_plane[base+c];
+      end else begin
+        int unsigned word_subband, children;
+        children = (t < 15) ? 8 : 64;
+        word_subband = (t < 15) ? 8 + 9 * (t - 8) : 71 + 73 * (t - 15);
+        // sets of 32 under the subband
+        for (int unsigned k = 0; k < children; k++) begin
+          int unsigned number;
+          logic [4:0] max32;
+          number = (t < 15) ? word_subband + 1 + k : word_subband + 9 + k;
+          max32  = 0;
+          for (int unsigned c = 0; c < 8; c++) begin
+            expected_octree[index][number][5*c+:5] = leaf_plane[base+8*k+c];
+            if (leaf_plane[base+8*k+c] > max32) max32 = leaf_plane[base+8*k+c];
+          end
+          if (t < 15) expected_octree[index][word_subband][5*k+:5] = max32;
+          else expected_octree[index][word_subband+1+k/8][5*(k%8)+:5] = max32;
+        end
+        if (t >= 15) begin
+          for (int unsigned c1 = 0; c1 < 8; c1++) begin
+            logic [4:0] max256;
+            max256 = 0;
+            for (int unsigned w = 0; w < 64; w++) begin
+              if (leaf_plane[base+64*c1+w] > max256) max256 = leaf_plane[base+64*c1+w];
+            end
+            expected_octree[index][word_subband][5*c1+:5] = max256;
+          end
+        end
+      end
+    end
+  endtask
+
+  // lane buffer models
+  logic [79:0] lane_leaf[Lanes][LeafWords];
+  logic [39:0] lane_octree[Lanes][OctreeWords];
+  int unsigned leaf_writes[Lanes];
+  int unsigned octree_writes[Lanes];
+  int unsigned leaf_reads[Lanes];
+  bit fill_done[Lanes];
+  logic [79:0] read_data[Lanes];
+  int unsigned lane_job[Lanes];
+
+  always @(posedge clk) begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      if (rst_n && fill[lane].valid) begin
+        case (fill[lane].kind)
+          FillLeaf: begin
+            if (fill[lane].we) begin
+              lane_leaf[lane][fill[lane].addr] <= fill[lane].data;
+              leaf_writes[lane]++;
+            end else begin
+              read_data[lane] <= lane_leaf[lane][fill[lane].addr];
+              leaf_reads[lane]++;
+            end
+          end
+          FillOctree: begin
+            if (fill[lane].addr < OctreeWords)
+              lane_octree[lane][fill[lane].addr] <= fill[lane].data[39:0];
+            else failed++;
+            octree_writes[lane]++;
+          end
+          FillDone: fill_done[lane] = 1'b1;
+          default:  failed++;
+        endcase
+      end
+    end
+  end
+
+  always_comb begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      fill_rsp[lane].rdata = read_data[lane];
+      fill_rsp[lane].buffer_free = 1'b1;
+    end
+  end
+
+  // lpddr slave, responses in order, a share of r slots lost to another reader
+  typedef struct {
+    logic [31:0] addr;
+    longint unsigned due;
+    bit error;
+  } read_t;
+
+  read_t ar_queue[$];
+  longint unsigned cycle = 0;
+  longint unsigned last_due = 0;
+  int unsigned r_beat = 0;
+  int unsigned burst_serial = 0;
+  int unsigned error_serial;
+  int unsigned max_outstanding = 0;
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (!axi_req.r_ready) begin
+        failed++;
+        $display("FAIL: r_ready low");
+      end
+      if (axi_req.ar_valid && axi_rsp.ar_ready) begin
+        read_t read;
+        if (axi_req.ar.len != 15 || axi_req.ar.size != AxiSize16 || axi_req.ar.burst != AxiBurstIncr
+            || (axi_req.ar.addr & 32'hFFF) + 256 > 4096) begin
+          failed++;
+          $display("FAIL: bad read burst at %h", axi_req.ar.addr);
+        end
+        read.addr = axi_req.ar.addr;
+        read.due  = cycle + 40 + bus_rng.below(261);
+        if (read.due < last_due) read.due = last_due;
+        last_due   = read.due;
+        read.error = (burst_serial == error_serial);
+        burst_serial++;
+        ar_queue.push_back(read);
+        if (ar_queue.size() > max_outstanding) max_outstanding = ar_queue.size();
+      end
+      if (axi_rsp.r_valid) begin
+        if (axi_rsp.r.last) begin
+          void'(ar_queue.pop_front());
+          r_beat = 0;
+        end else begin
+          r_beat++;
+        end
+      end
+    end
+  end
+
+  always @(negedge clk) begin
+    axi_rsp = '0;
+    if (rst_n) begin
+      axi_rsp.ar_ready = bus_rng.chance(80);
+      if (ar_queue.size() > 0 && ar_queue[0].due <= cycle && bus_rng.chance(70)) begin
+        logic [31:0] addr;
+        int unsigned index, offset;
+        addr = ar_queue[0].addr + 16 * r_beat;
+        index = (addr - CubeBase) / 32'h10000;
+        offset = (addr - CubeBase) % 32'h10000;
+        axi_rsp.r_valid = 1'b1;
+        axi_rsp.r.last = (r_beat == 15);
+        axi_rsp.r.resp = ar_queue[0].error ? AxiRespSlvErr : AxiRespOkay;
+        for (int unsigned b = 0; b < 16; b++) axi_rsp.r.data[8*b+:8] = lpddr[index][offset+b];
+      end
+    end
+  end
+
+  // loaded cubes
+  int unsigned loaded_count = 0;
+  longint unsigned loaded_cycle[Jobs];
+  int unsigned read_done_count = 0;
+  int unsigned release_count = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && read_done) read_done_count++;
+    if (rst_n && release_event.valid) begin
+      release_count++;
+      check(release_event.tag == 3'd3 && read_done && read_cube == 8'd15,
+            "buffer released with the last cube of the stripe");
+    end
+  end
+
+  task automatic check_lane(input int unsigned lane);
+    int unsigned index, leaf_bad, octree_bad, root_bad;
+    index = loaded.job.cube - 10;
+    leaf_bad = 0;
+    octree_bad = 0;
+    root_bad = 0;
+    for (int unsigned w = 0; w < LeafWords; w++)
+      leaf_bad += (lane_leaf[lane][w] !== expected_leaf[index][w]);
+    for (int unsigned o = 0; o < OctreeWords; o++) begin
+      if (lane_octree[lane][o] !== expected_octree[index][o]) begin
+        if (octree_bad < 4)
+          $display(
+              "  octree %0d got %h want %h", o, lane_octree[lane][o], expected_octree[index][o]
+          );
+        octree_bad++;
+      end
+    end
+    for (int unsigned t = 0; t < 22; t++)
+      root_bad += (loaded.roots[5*t+:5] != expected_root[index][t]);
+    check(leaf_bad == 0, $sformatf(
+          "cube %0d: %0d leaf words differ from the partition model", index, leaf_bad));
+    check(octree_bad == 0, $sformatf("cube %0d: %0d octree words differ", index, octree_bad));
+    check(root_bad == 0, $sformatf("cube %0d: %0d root plane counts differ", index, root_bad));
+    check(loaded.top_planes == expected_top[index], $sformatf("cube %0d: top plane count", index));
+    check(
+        leaf_writes[lane] == LeafWords && leaf_reads[lane] == LeafWords
+          && octree_writes[lane] == OctreeWords,
+        $sformatf(
+        "cube %0d: %0d leaf writes, %0d reads, %0d octree writes",
+        index,
+        leaf_writes[lane],
+        leaf_reads[lane],
+        octree_writes[lane]
+        ));
+    check(fill_done[lane], $sformatf("cube %0d: FillDone before loaded", index));
+    check(loaded.lpddr_error == (index == 2), $sformatf("cube %0d: lpddr_error flag", index));
+    leaf_writes[lane] = 0;
+    leaf_reads[lane] = 0;
+    octree_writes[lane] = 0;
+    fill_done[lane] = 1'b0;
+  endtask
+
+  always @(posedge clk) begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      if (rst_n && loaded_valid[lane]) begin
+        check(loaded.job.lane == lane, "loaded on the job's lane");
+        loaded_cycle[loaded_count] = cycle;
+        loaded_count++;
+        check_lane(lane);
+      end
+    end
+  end
+
+  initial begin
+    int unsigned seed;
+    if (!$value$plusargs("seed=%d", seed)) seed = 4242;
+    rng = new(seed);
+    bus_rng = new(seed ^ 32'h0bad_cafe);
+    records = '0;
+    records[3].valid = 1'b1;
+    records[3].bands = 9'd16;
+    job_valid = 1'b0;
+    job = '0;
+    for (int unsigned index = 0; index < Jobs; index++) make_cube(index);
+    error_serial = 2 * 160 + 37;
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (5) @(posedge clk);
+
+    // back to back, lanes in turn
+    @(negedge clk);
+    for (int unsigned index = 0; index < Jobs; index++) begin
+      bit accepted;
+      job = '0;
+      job.tag = 3'd3;
+      job.cube = CubeWidth'(10 + index);
+      job.lane = LaneWidth'(index % Lanes);
+      job.coef_addr = CubeBase + 32'h10000 * index;
+      job.slot_addr = 32'h7000_0000 + index;
+      job_valid = 1'b1;
+      do begin
+        accepted = job_ready;
+        @(negedge clk);
+      end while (!accepted);
+      job_valid = 1'b0;
+    end
+    while (loaded_count < Jobs && cycle < 200000) @(posedge clk);
+    repeat (20) @(posedge clk);
+    check(loaded_count == Jobs, $sformatf("%0d of %0d cubes loaded", loaded_count, Jobs));
+    check(read_done_count == Jobs, $sformatf("%0d cube read completions", read_done_count));
+    check(release_count == 1, "one buffer release");
+    check(max_outstanding <= Cfg.lpddr_max_reads, $sformatf(
+          "%0d bursts outstanding at most", max_outstanding));
+    if (loaded_count == Jobs) begin
+      $display("clocks per cube: first %0d, then %0d on average", loaded_cycle[0],
+               (loaded_cycle[Jobs-1] - loaded_cycle[0]) / (Jobs - 1));
+      check((loaded_cycle[Jobs-1] - loaded_cycle[0]) / (Jobs - 1) < 50000,
+            "a cube every 50,000 clocks");
+    end
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

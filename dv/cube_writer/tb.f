@@ -1,0 +1,2 @@
+dv/common/tb_random.sv
+dv/cube_writer/tb_cube_writer.sv

@@ -1,0 +1,352 @@
+module lmj_cube_writer
+  import lmj_pkg::*;
+  import lmj_cube_writer_pkg::*;
+#(
+    parameter cfg_t Cfg = DefaultCfg,
+    parameter type axi_req_t = lmj_pkg::axi_req_t,
+    parameter type axi_rsp_t = lmj_pkg::axi_rsp_t
+) (
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  stripe_rec_t [Cfg.record_slots-1:0] records_i,
+    input  logic                               pair_valid_i[3],
+    output logic                               pair_ready_o[3],
+    input  dwt_pair_t                          pair_i      [3],
+    input  logic        [    AxiAddrWidth-1:0] coef_base_i,
+    output axi_req_t                           axi_req_o,
+    input  axi_rsp_t                           axi_rsp_i,
+    output coef_done_t                         done_o,
+    output tag_event_t                         aborted_o,
+    output logic                               idle_o
+);
+
+  localparam int unsigned Levels = 3;
+  localparam int unsigned Tags = Cfg.record_slots;
+  localparam int unsigned MaxWrites = Cfg.lpddr_max_writes;
+  localparam int unsigned WriteCountWidth = $clog2(MaxWrites + 1);
+  localparam int unsigned IssueDepth = 2;
+  localparam int unsigned DataDepth = 2;
+  localparam int unsigned IssueCountWidth = $clog2(IssueDepth + 1);
+  localparam int unsigned DataCountWidth = $clog2(DataDepth + 1);
+  localparam logic [AxiIdWidth-1:0] WriteId = '0;
+
+  // level gatherers
+  logic [Levels-1:0] saturated_valid;
+  tag_t saturated_tag[Levels];
+  logic [Levels-1:0] abort_valid;
+  tag_t abort_tag[Levels];
+  logic [Levels-1:0] level_idle;
+  logic [Sources-1:0] source_valid;
+  logic [Sources-1:0] source_ready;
+  run_t source_run[Sources];
+
+  // issue queue and address channel
+  logic [Sources-1:0] grant;
+  logic [SourceWidth-1:0] grant_index;
+  logic issue_in_ready;
+  issue_t issue_in;
+  logic issue_valid;
+  issue_t issue_head;
+  logic issue_pop;
+  logic [IssueCountWidth-1:0] issue_count;
+  logic aw_second_q;
+  logic head_dropped;
+  logic head_writes;
+  logic aw_allowed;
+  logic aw_fire;
+  logic aw_final;
+  logic [AxiAddrWidth-1:0] second_addr;
+
+  // write data channel
+  logic data_in_ready;
+  write_data_t data_in;
+  logic data_valid;
+  write_data_t data_head;
+  logic [DataCountWidth-1:0] data_count;
+  logic [BeatCountWidth-1:0] w_beat_q;
+  logic w_fire;
+  logic w_last_of_run;
+
+  // responses
+  logic tag_fifo_ready;
+  logic tag_valid;
+  logic unused_rsp;
+  logic b_fire;
+  tag_t b_tag;
+  logic [WriteCountWidth-1:0] writes_in_flight;
+
+  // stripe bookkeeping
+  logic [WriteCountWidth-1:0] outstanding_q[Tags];
+  logic [Sources-1:0] finished_q[Tags];
+  logic [Tags-1:0] error_q;
+  logic [Tags-1:0] saturated_q;
+  logic [Tags-1:0] aborted_q;
+  logic [Tags-1:0] complete;
+  logic complete_any;
+  tag_t complete_tag;
+
+  for (genvar level = 0; level < Levels; level++) begin : gen_level
+    run_t [1:0] level_run;
+
+    lmj_cube_writer_gather #(
+        .Cfg  (Cfg),
+        .Level(level + 1)
+    ) u_gather (
+        .clk_i            (clk_i),
+        .rst_ni           (rst_ni),
+        .records_i        (records_i),
+        .coef_base_i      (coef_base_i),
+        .pair_valid_i     (pair_valid_i[level]),
+        .pair_ready_o     (pair_ready_o[level]),
+        .pair_i           (pair_i[level]),
+        .saturated_valid_o(saturated_valid[level]),
+        .saturated_tag_o  (saturated_tag[level]),
+        .abort_valid_o    (abort_valid[level]),
+        .abort_tag_o      (abort_tag[level]),
+        .out_valid_o      (source_valid[2*level+1:2*level]),
+        .out_ready_i      (source_ready[2*level+1:2*level]),
+        .out_o            (level_run),
+        .idle_o           (level_idle[level])
+    );
+
+    assign source_run[2*level]   = level_run[0];
+    assign source_run[2*level+1] = level_run[1];
+  end
+
+  // one run a clock from the six row collectors
+  lmj_rr_arbiter #(
+      .Count(Sources)
+  ) u_arbiter (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .request_i    (source_valid),
+      .enable_i     (issue_in_ready),
+      .grant_o      (grant),
+      .grant_index_o(grant_index)
+  );
+
+  assign source_ready = grant;
+  assign issue_in.run = source_run[grant_index];
+  assign issue_in.source = grant_index;
+
+  lmj_fifo #(
+      .T    (issue_t),
+      .Depth(IssueDepth)
+  ) u_issue_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (|grant),
+      .in_ready_o (issue_in_ready),
+      .in_data_i  (issue_in),
+      .out_valid_o(issue_valid),
+      .out_ready_i(issue_pop),
+      .out_data_o (issue_head),
+      .count_o    (issue_count)
+  );
+
+  // address channel, a second burst where the run crosses a page
+  assign head_dropped = aborted_q[issue_head.run.tag];
+  assign head_writes = issue_head.run.write && !head_dropped;
+  assign aw_allowed = (writes_in_flight < WriteCountWidth'(MaxWrites)) && data_in_ready;
+  assign aw_fire = axi_req_o.aw_valid && axi_rsp_i.aw_ready;
+  assign aw_final = aw_second_q || (issue_head.run.first_beats == issue_head.run.beats);
+  assign issue_pop = issue_valid && (!head_writes || (aw_fire && aw_final));
+  assign second_addr = issue_head.run.addr + {28'(issue_head.run.first_beats), 4'b0000};
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_second_q <= 1'b0;
+    end else if (aw_fire) begin
+      aw_second_q <= !aw_final;
+    end
+  end
+
+  always_comb begin
+    axi_req_o = '0;
+    axi_req_o.aw.id = WriteId;
+    axi_req_o.aw.addr = aw_second_q ? second_addr : issue_head.run.addr;
+    axi_req_o.aw.len = aw_second_q
+        ? AxiLenWidth'(issue_head.run.beats) - AxiLenWidth'(issue_head.run.first_beats) - 1'b1
+        : AxiLenWidth'(issue_head.run.first_beats - 1'b1);
+    axi_req_o.aw.size = AxiSize16;
+    axi_req_o.aw.burst = AxiBurstIncr;
+    axi_req_o.aw_valid = issue_valid && head_writes && aw_allowed;
+    axi_req_o.w.data = data_head.data[w_beat_q*AxiDataWidth+:AxiDataWidth];
+    axi_req_o.w.strb = data_head.strb[w_beat_q*AxiStrbWidth+:AxiStrbWidth];
+    axi_req_o.w.last = w_last_of_run || ((w_beat_q + 1'b1) == data_head.first_beats);
+    axi_req_o.w_valid = data_valid;
+    axi_req_o.b_ready = 1'b1;
+    axi_req_o.ar_valid = 1'b0;
+    axi_req_o.r_ready = 1'b1;
+  end
+
+  // data waits in its own queue once every burst of the run is announced
+  assign data_in.data = issue_head.run.data;
+  assign data_in.strb = issue_head.run.strb;
+  assign data_in.beats = issue_head.run.beats;
+  assign data_in.first_beats = issue_head.run.first_beats;
+
+  lmj_fifo #(
+      .T    (write_data_t),
+      .Depth(DataDepth)
+  ) u_data_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (aw_fire && aw_final),
+      .in_ready_o (data_in_ready),
+      .in_data_i  (data_in),
+      .out_valid_o(data_valid),
+      .out_ready_i(w_fire && w_last_of_run),
+      .out_data_o (data_head),
+      .count_o    (data_count)
+  );
+
+  assign w_fire = axi_req_o.w_valid && axi_rsp_i.w_ready;
+  assign w_last_of_run = (w_beat_q + 1'b1) == data_head.beats;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_beat_q <= '0;
+    end else if (w_fire) begin
+      w_beat_q <= w_last_of_run ? '0 : w_beat_q + 1'b1;
+    end
+  end
+
+  // responses return in order on the one id
+  assign b_fire = axi_rsp_i.b_valid;
+  assign unused_rsp = ^{axi_rsp_i.ar_ready, axi_rsp_i.r, axi_rsp_i.r_valid, axi_rsp_i.b.id};
+
+  lmj_fifo #(
+      .T    (tag_t),
+      .Depth(MaxWrites)
+  ) u_tag_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (aw_fire),
+      .in_ready_o (tag_fifo_ready),
+      .in_data_i  (issue_head.run.tag),
+      .out_valid_o(tag_valid),
+      .out_ready_i(b_fire),
+      .out_data_o (b_tag),
+      .count_o    (writes_in_flight)
+  );
+
+  // stripe completion
+  always_comb begin
+    for (int unsigned tag = 0; tag < Tags; tag++) begin
+      complete[tag] = (&finished_q[tag]) && (outstanding_q[tag] == '0);
+    end
+    complete_any = |complete;
+    complete_tag = '0;
+    for (int unsigned tag = 0; tag < Tags; tag++) begin
+      if (complete[tag] && !(|(complete & ((Tags'(1) << tag) - 1'b1)))) begin
+        complete_tag = tag_t'(tag);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned tag = 0; tag < Tags; tag++) begin
+        outstanding_q[tag] <= '0;
+        finished_q[tag] <= '0;
+      end
+      error_q <= '0;
+      saturated_q <= '0;
+      aborted_q <= '0;
+    end else begin
+      for (int unsigned tag = 0; tag < Tags; tag++) begin
+        outstanding_q[tag] <= outstanding_q[tag]
+            + WriteCountWidth'(aw_fire && (issue_head.run.tag == tag_t'(tag)))
+            - WriteCountWidth'(b_fire && (b_tag == tag_t'(tag)));
+        if (b_fire && (b_tag == tag_t'(tag)) && (axi_rsp_i.b.resp != AxiRespOkay)) begin
+          error_q[tag] <= 1'b1;
+        end
+        for (int unsigned level = 0; level < Levels; level++) begin
+          if (saturated_valid[level] && (saturated_tag[level] == tag_t'(tag))) begin
+            saturated_q[tag] <= 1'b1;
+          end
+          if (abort_valid[level] && (abort_tag[level] == tag_t'(tag))) begin
+            aborted_q[tag] <= 1'b1;
+          end
+        end
+      end
+      if (issue_pop && issue_head.run.finish) begin
+        finished_q[issue_head.run.tag][issue_head.source] <= 1'b1;
+      end
+      if (complete_any) begin
+        finished_q[complete_tag] <= '0;
+        error_q[complete_tag] <= 1'b0;
+        saturated_q[complete_tag] <= 1'b0;
+        aborted_q[complete_tag] <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      done_o <= '0;
+      aborted_o <= '0;
+    end else begin
+      done_o.valid <= complete_any && !aborted_q[complete_tag];
+      done_o.tag <= complete_tag;
+      done_o.lpddr_error <= error_q[complete_tag];
+      done_o.saturated <= saturated_q[complete_tag];
+      aborted_o.valid <= complete_any && aborted_q[complete_tag];
+      aborted_o.tag <= complete_tag;
+    end
+  end
+
+  assign idle_o = (&level_idle) && (issue_count == '0) && (data_count == '0)
+               && (writes_in_flight == '0);
+
+`ifndef SYNTHESIS
+  assert_aw_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    axi_req_o.aw_valid && !axi_rsp_i.aw_ready |=> axi_req_o.aw_valid && $stable(
+      axi_req_o.aw
+  ))
+  else $error("aw changed while stalled");
+
+  assert_w_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    axi_req_o.w_valid && !axi_rsp_i.w_ready |=> axi_req_o.w_valid && $stable(
+      axi_req_o.w
+  ))
+  else $error("w changed while stalled");
+
+  assert_page_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    axi_req_o.aw_valid |-> (axi_req_o.aw.addr[11:0] + {axi_req_o.aw.len, 4'b0000}) < 13'h1000)
+  else $error("write burst crosses a 4 KB page");
+
+  assert_no_reads :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !axi_req_o.ar_valid && axi_req_o.r_ready && axi_req_o.b_ready)
+  else $error("writer raised a read");
+
+  assert_tag_fifo_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_fire |-> tag_fifo_ready)
+  else $error("write tag fifo overrun");
+
+  assert_b_expected :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_fire |-> tag_valid)
+  else $error("write response without a write");
+
+  assert_write_limit :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    writes_in_flight <= WriteCountWidth'(MaxWrites))
+  else $error("more than %0d writes outstanding", MaxWrites);
+
+  assert_done_pulse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_o.valid |=> !done_o.valid
+      || (done_o.tag != $past(
+      done_o.tag
+  )))
+  else $error("done repeated for one stripe");
+`endif
+
+endmodule
