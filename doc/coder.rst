@@ -1,0 +1,198 @@
+Lane coder
+==========
+
+The lane coder turns the sequencer's decisions into the coded stream of one
+cube, keeps the truncation points of its passes and writes the stream and the
+hull record into the cube's slot. ``lmj_lane_coder`` joins three units and
+holds the job fields that the completion report needs.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Function
+   * - ``lmj_ac_coder``
+     - arithmetic coder, end-of-cube checks, byte tokens
+   * - ``lmj_pass_recorder``
+     - distortion, truncation points, upper convex hull, hull record
+   * - ``lmj_pass_slope``
+     - slope comparison by cross multiplication for the hull
+   * - ``lmj_stream_writer``
+     - byte packing, AXI4 bursts into the slot, completion after the last
+       response
+   * - ``lmj_stream_arbiter``
+     - merges the four lanes' write masters into one LPDDR client
+
+Coder internal types are in ``lmj_ac_pkg``. The coder reads the shared
+decision through its own view of the same layout, ``ac_decision_t``, so the
+wrapper casts ``decision_t`` to it and checks at elaboration that both have
+the same width.
+
+Ports of lmj_lane_coder
+-----------------------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Type
+     - Description
+   * - clk_i, rst_ni
+     - in
+     - logic
+     - clock and asynchronous active-low reset
+   * - start_i
+     - in
+     - logic
+     - one-clock pulse that begins a cube, accepted only while busy_o is low
+   * - job_i
+     - in
+     - cube_job_t
+     - slot address and size, mode, cap, tag and cube, sampled at start_i
+   * - top_planes_i, load_error_i
+     - in
+     - logic
+     - sampled at start_i and reported in the hull record and completion
+   * - dec_valid_i, dec_ready_o, dec_i
+     - in
+     - decision_t
+     - decisions from the sequencer
+   * - stop_o
+     - out
+     - logic
+     - the cube ended early by the cap or the slot end, held until the next
+       start
+   * - axi_req_o, axi_rsp_i
+     - out
+     - axi_req_t
+     - AXI4 write master, ID 0, read channel unused
+   * - done_valid_o, done_ready_i, done_o
+     - out
+     - cube_done_t
+     - completion, raised after the last write response of the cube
+   * - busy_o
+     - out
+     - logic
+     - from start_i until done_o is taken
+
+Arithmetic coder
+----------------
+
+The coder is a four-stage pipeline that takes one decision per clock.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - 0
+     - accepts the decision and reads its context state, forwarding the state
+       written by stage 1 when the same context follows itself, then looks up
+       Qe, the renormalized Qe, its shift and both next states
+   * - 1
+     - updates the interval register A and the context state
+   * - 2
+     - updates L, the bit count and the byte position E, detects a byte,
+       records pass ends and applies the cap and slot checks
+   * - 3
+     - resolves carries with one buffered byte and a count of pending 0xFF
+       bytes, and pushes byte tokens into a 16-entry queue
+
+A is the only register that feeds itself within one clock. Because A stays
+in [0x8000, 0xFFFF] after every item, an MPS shifts by at most two bits, and
+the shift of an LPS is a constant of the probability state, so stage 1 holds
+a subtraction, a 16-bit leading-zero count and a shift. Stage 2 runs one clock
+behind it on the values that stage 1 passes down (shift, addend and item
+kind). The byte position counts run one and two ahead of E, so no carry chain
+follows the byte decision. E is 20 bits wide, which covers the lossless bound
+of 407,509 bytes.
+
+A token carries an optional byte and a run count of 0xFF bytes (0x00 when
+the run is released with a carry). The writer expands runs at one byte per
+clock. The coder accepts a decision only while the token queue has room for
+every token that the items in flight can still produce, so no stage ever
+stalls.
+
+Cube end
+--------
+
+The coder ends a cube on DecCubeEnd, on the first recorded pass end at or
+above the cap in fixed-rate mode, and when a byte brings E to the capacity
+C = slot_bytes - 1,024. The two early ends raise stop_o, drop every item
+already in the pipeline and inject the flush. While stop_o is high the coder
+accepts and discards decisions until the cube is reported, so a sequencer
+that still offers one is drained. A pass end whose byte brings E to C is not
+recorded and flags the slot overflow. The check on E does not apply to the
+byte of the flush itself, because coding has ended by then.
+
+Pass recorder
+-------------
+
+Every item that the coder completes carries its distortion fields. The
+recorder adds w(t) x 2 x 4^n for a new significant pixel and for a refinement
+one, and at each recorded pass end it writes the point (length, passes
+complete, distortion) into a 48 x 104-bit point RAM, behind the start point
+at address 0. After the flush it reduces the points to their upper convex
+hull in place. The stack occupies the bottom of the same RAM, with its top
+two entries in registers. Each slope test takes 19 clocks in
+``lmj_pass_slope``, which multiplies two 64 x 32-bit products two bits a
+clock and compares them. A cube has at most 39 points, so the hull takes at
+most about 80 tests.
+
+The record is then read out as 16-byte beats. Beat 0 is the header and beat
+h + 1 is hull point h, exactly as the interface chapter lays them out. The
+saturation flag is always 0 because the 5/3 path cannot saturate.
+
+Stream writer
+-------------
+
+The writer packs the bytes of position p into beat p / 16 of the stream area
+at slot + 1,024, drops every byte at or past C, and queues a burst once its
+last beat is queued. Bursts are 256-byte aligned, 16 beats or fewer, INCR of
+16-byte beats, so none crosses 4 KB or the slot end. The last stream beat
+carries strobes for its valid bytes only. After the last token the writer
+closes the open burst, then writes the hull record at slot + 0 in the same
+way, and raises done_valid_o when every burst is issued and every write
+response has returned. An error response sets lpddr_error in the completion.
+
+Stream arbiter
+--------------
+
+``lmj_stream_arbiter`` takes whole bursts from the lanes in round-robin
+order. The winning address is held in a register, with the lane number as
+its ID, and the lane is queued for the write data once the address is
+accepted, so the data of each burst follows its address in order. Write
+responses return to the lane named by their ID. The read channel is tied
+off.
+
+Verification
+------------
+
+``make test-coder`` runs three testbenches in Verilator, each on seeds 1
+to 3, and ``make test-coder-sim`` runs them four-state through the simulator
+hook of the tools folder.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bench
+     - Checks
+   * - lane
+     - one lane coder against a reference coder written from the algorithm
+       chapter, on random decision streams with skewed contexts, bypass runs,
+       steered carry runs of 30 or more 0xFF bytes, fixed-rate caps, a
+       4,096-byte slot and an empty cube, with an AXI slave that stalls a
+       quarter of the time and answers after 20 to 220 clocks
+   * - arbiter
+     - the same with four lanes at once through the arbiter
+   * - recorder
+     - the pass recorder alone against the reference hull, with collinear
+       points, equal lengths, points without new distortion and a full point
+       RAM
+
+Each cube passes when every written stream byte equals the reference, every
+byte up to the stream length is written, the hull record matches byte for
+byte with nothing written after its last point, no burst leaves the slot or
+crosses 4 KB, no write response is open at completion, and stop_o matches the
+reference.

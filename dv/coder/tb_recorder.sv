@@ -1,0 +1,241 @@
+module tb_recorder #(
+    parameter int unsigned Cases = 200
+);
+
+  import lmj_coder_ref_pkg::*;
+
+  localparam lmj_pkg::cfg_t Cfg = lmj_pkg::DefaultCfg;
+
+  typedef lmj_ac_pkg::ac_event_t event_t;
+  typedef lmj_ac_pkg::record_beat_t beat_t;
+
+  logic clk;
+  logic rst_n;
+  logic start;
+  logic [lmj_pkg::PlaneWidth-1:0] top_planes;
+  logic load_error;
+  logic event_valid;
+  event_t event_item;
+  logic record_valid;
+  logic record_ready;
+  beat_t record;
+  logic [lmj_pkg::LengthWidth-1:0] stream_bytes;
+  logic slot_overflow;
+
+  int unsigned passed;
+  int unsigned failed;
+  int unsigned errors;
+  longint unsigned seed;
+
+  initial begin
+    clk = 1'b0;
+    forever #1 clk = !clk;
+  end
+
+  lmj_pass_recorder #(
+      .Cfg(Cfg)
+  ) u_dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .start_i        (start),
+      .top_planes_i   (top_planes),
+      .load_error_i   (load_error),
+      .event_valid_i  (event_valid),
+      .event_i        (event_item),
+      .record_valid_o (record_valid),
+      .record_ready_i (record_ready),
+      .record_o       (record),
+      .stream_bytes_o (stream_bytes),
+      .slot_overflow_o(slot_overflow)
+  );
+
+  function automatic void report(string text);
+    $display("ERROR %0t: %s", $time, text);
+    errors++;
+  endfunction
+
+  // a distortion step of exactly 2 * weight(21) * 4^plane per event
+  function automatic event_t step(int unsigned plane);
+    event_t item;
+    item = '0;
+    item.events.new_significant = 1'b1;
+    item.events.subband = 5'd21;
+    item.events.plane = 5'(plane);
+    return item;
+  endfunction
+
+  task automatic run_case(int unsigned number, lmj_random random);
+    event_t items[$];
+    lmj_coder_model model;
+    byte unsigned expected[$];
+    byte unsigned received[$];
+    event_t item;
+    longint unsigned length;
+    int unsigned points;
+    int unsigned kind;
+    int unsigned errors_before;
+    int unsigned waited;
+    bit done_beats;
+
+    errors_before = errors;
+    model = new(lmj_pkg::ModeLossless, 0, 409600);
+    kind = number % 4;
+    points = (kind == 3) ? Cfg.max_hull_points - 1 : random.below(Cfg.max_hull_points);
+    length = 0;
+    for (int unsigned point = 0; point < points; point++) begin
+      int unsigned steps;
+      unique case (kind)
+        // equal steps give collinear points, which the hull drops
+        0: begin
+          steps = 1;
+          length += 10;
+        end
+        1: begin
+          steps = random.below(3);
+          length += random.below(3);
+        end
+        default: begin
+          steps = random.below(6);
+          length += 1 + random.below(200);
+        end
+      endcase
+      for (int unsigned index = 0; index < steps; index++) begin
+        item = (kind == 0) ? step(0) : step(random.below(19));
+        if (kind != 0 && random.chance(30)) begin
+          item.events.subband = 5'(random.below(22));
+          item.events.refine_one = random.chance(50);
+        end
+        items.push_back(item);
+        model.distortion += model.increment(
+            lmj_ac_pkg::ac_decision_t
+'{
+                kind: lmj_pkg::DecContext,
+                bit_value: 1'b0,
+                context_index: '0,
+                new_significant: item.events.new_significant,
+                refine_one: item.events.refine_one,
+                subband: item.events.subband,
+                plane: item.events.plane
+            }
+        );
+      end
+      item = '0;
+      item.pass_end = 1'b1;
+      item.recorded = 1'b1;
+      item.length = 32'(length);
+      items.push_back(item);
+      model.passes++;
+      model.point_length.push_back(length);
+      model.point_distortion.push_back(model.distortion);
+      model.point_passes.push_back(model.passes);
+      model.stream_length = length;
+      model.passes_coded  = model.passes;
+    end
+    item = '0;
+    if (random.chance(20)) begin
+      item.pass_end = 1'b1;
+      item.length   = 32'(length + 5);
+      items.push_back(item);
+      item = '0;
+      item.overflow = 1'b1;
+      model.overflow = 1'b1;
+    end
+    item.finished = 1'b1;
+    items.push_back(item);
+
+    @(negedge clk);
+    top_planes <= 5'(random.below(20));
+    load_error <= random.chance(20);
+    start <= 1'b1;
+    @(negedge clk);
+    start <= 1'b0;
+    foreach (items[index]) begin
+      while (random.chance(
+          20
+      )) begin
+        event_valid <= 1'b0;
+        @(negedge clk);
+      end
+      event_valid <= 1'b1;
+      event_item  <= items[index];
+      @(negedge clk);
+    end
+    event_valid <= 1'b0;
+
+    // collect the record under back-pressure
+    done_beats = 0;
+    waited = 0;
+    while (!done_beats && waited < 20000) begin
+      record_ready = random.chance(70);
+      if (record_valid && record_ready) begin
+        for (int unsigned lane = 0; lane < 16; lane++) received.push_back(record.data[8*lane+:8]);
+        done_beats = record.last;
+      end
+      @(negedge clk);
+      waited++;
+    end
+    record_ready = 1'b0;
+    if (!done_beats) report($sformatf("case %0d: record never ended", number));
+
+    model.hull_record(top_planes, load_error, expected);
+    if (received.size() != expected.size()) begin
+      report($sformatf(
+             "case %0d: record of %0d bytes, expected %0d", number, received.size(), expected.size()
+             ));
+    end else begin
+      foreach (expected[index]) begin
+        if (received[index] != expected[index]) begin
+          report($sformatf(
+                 "case %0d: record byte %0d is %h, expected %h",
+                 number,
+                 index,
+                 received[index],
+                 expected[index]
+                 ));
+          break;
+        end
+      end
+    end
+    if (stream_bytes != 32'(model.stream_length) || slot_overflow != model.overflow) begin
+      report($sformatf(
+             "case %0d: length %0d overflow %0d, expected %0d and %0d",
+             number,
+             stream_bytes,
+             slot_overflow,
+             model.stream_length,
+             model.overflow
+             ));
+    end
+    if (kind == 0 && points > 1 && expected[4] != 8'd2) begin
+      report($sformatf("case %0d: collinear points kept %0d on the hull", number, expected[4]));
+    end
+    if (errors == errors_before) passed++;
+    else failed++;
+  endtask
+
+  initial begin
+    lmj_random random;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    random = new(seed);
+    passed = 0;
+    failed = 0;
+    errors = 0;
+    rst_n = 1'b0;
+    start = 1'b0;
+    top_planes = '0;
+    load_error = 1'b0;
+    event_valid = 1'b0;
+    event_item = '0;
+    record_ready = 1'b0;
+    repeat (5) @(negedge clk);
+    rst_n = 1'b1;
+    for (int unsigned number = 0; number < Cases; number++) begin
+      run_case(number, random);
+      repeat (3) @(negedge clk);
+    end
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $error("recorder test failed");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,189 @@
+module lmj_lane_coder #(
+    parameter lmj_pkg::cfg_t Cfg = lmj_pkg::DefaultCfg,
+    parameter type axi_req_t = lmj_pkg::axi_req_t,
+    parameter type axi_rsp_t = lmj_pkg::axi_rsp_t,
+    parameter type job_t = lmj_pkg::cube_job_t,
+    parameter type decision_t = lmj_pkg::decision_t,
+    parameter type done_t = lmj_pkg::cube_done_t
+) (
+    input  logic                                clk_i,
+    input  logic                                rst_ni,
+    input  logic                                start_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // the coefficient address and lane number are the loader's
+    input  job_t                                job_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic      [lmj_pkg::PlaneWidth-1:0] top_planes_i,
+    input  logic                                load_error_i,
+    input  logic                                dec_valid_i,
+    output logic                                dec_ready_o,
+    input  decision_t                           dec_i,
+    output logic                                stop_o,
+    output axi_req_t                            axi_req_o,
+    input  axi_rsp_t                            axi_rsp_i,
+    output logic                                done_valid_o,
+    input  logic                                done_ready_i,
+    output done_t                               done_o,
+    output logic                                busy_o
+);
+
+  import lmj_ac_pkg::*;
+
+  localparam int unsigned LengthWidth = lmj_pkg::LengthWidth;
+
+  if ($bits(decision_t) != $bits(ac_decision_t)) begin : gen_decision_check
+    $error("decision layout differs from the coder's view of it");
+  end
+
+  logic busy_q;
+  logic coder_ready;
+  lmj_pkg::tag_t tag_q;
+  logic [lmj_pkg::CubeWidth-1:0] cube_q;
+  logic [lmj_pkg::PlaneWidth-1:0] top_planes_q;
+  logic load_error_q;
+  logic [LengthWidth-1:0] capacity;
+  ac_decision_t decision;
+  logic event_valid;
+  ac_event_t coder_event;
+  logic token_valid;
+  logic token_ready;
+  ac_token_t token;
+  logic record_valid;
+  logic record_ready;
+  record_beat_t record;
+  logic [LengthWidth-1:0] stream_bytes;
+  logic slot_overflow;
+  logic write_error;
+
+  // the stream area follows the hull record
+  assign capacity = job_i.slot_bytes - RecordAreaBytes;
+  assign decision = ac_decision_t'(dec_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+      tag_q <= '0;
+      cube_q <= '0;
+      top_planes_q <= '0;
+      load_error_q <= 1'b0;
+    end else if (start_i) begin
+      busy_q <= 1'b1;
+      tag_q <= job_i.tag;
+      cube_q <= job_i.cube;
+      top_planes_q <= top_planes_i;
+      load_error_q <= load_error_i;
+    end else if (done_valid_o && done_ready_i) begin
+      busy_q <= 1'b0;
+    end
+  end
+
+  assign busy_o = busy_q;
+
+  // a stopped coder drains the sequencer until the cube is reported
+  assign dec_ready_o = coder_ready && busy_q;
+
+  lmj_ac_coder #(
+      .Cfg       (Cfg),
+      .decision_t(ac_decision_t),
+      .token_t   (ac_token_t),
+      .event_t   (ac_event_t)
+  ) u_coder (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (start_i),
+      .mode_i       (job_i.mode),
+      .cap_bytes_i  (job_i.cap_bytes),
+      .capacity_i   (capacity),
+      .dec_valid_i  (dec_valid_i),
+      .dec_ready_o  (coder_ready),
+      .dec_i        (decision),
+      .stop_o       (stop_o),
+      .event_valid_o(event_valid),
+      .event_o      (coder_event),
+      .token_valid_o(token_valid),
+      .token_ready_i(token_ready),
+      .token_o      (token)
+  );
+
+  lmj_pass_recorder #(
+      .Cfg    (Cfg),
+      .event_t(ac_event_t),
+      .beat_t (record_beat_t),
+      .point_t(hull_point_t)
+  ) u_recorder (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .start_i        (start_i),
+      .top_planes_i   (top_planes_i),
+      .load_error_i   (load_error_i),
+      .event_valid_i  (event_valid),
+      .event_i        (coder_event),
+      .record_valid_o (record_valid),
+      .record_ready_i (record_ready),
+      .record_o       (record),
+      .stream_bytes_o (stream_bytes),
+      .slot_overflow_o(slot_overflow)
+  );
+
+  lmj_stream_writer #(
+      .Cfg      (Cfg),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t),
+      .token_t  (ac_token_t),
+      .beat_t   (record_beat_t)
+  ) u_writer (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (start_i),
+      .slot_addr_i   (job_i.slot_addr),
+      .capacity_i    (capacity),
+      .token_valid_i (token_valid),
+      .token_ready_o (token_ready),
+      .token_i       (token),
+      .record_valid_i(record_valid),
+      .record_ready_o(record_ready),
+      .record_i      (record),
+      .axi_req_o     (axi_req_o),
+      .axi_rsp_i     (axi_rsp_i),
+      .done_valid_o  (done_valid_o),
+      .done_ready_i  (done_ready_i),
+      .write_error_o (write_error)
+  );
+
+  always_comb begin
+    done_o = '0;
+    done_o.tag = tag_q;
+    done_o.cube = cube_q;
+    done_o.stream_bytes = stream_bytes;
+    done_o.top_planes = top_planes_q;
+    done_o.slot_overflow = slot_overflow;
+    done_o.lpddr_error = load_error_q || write_error;
+  end
+
+`ifndef SYNTHESIS
+  assert_start_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy_q)
+  else $error("cube started while the coder was busy");
+
+  assert_slot_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    start_i |-> job_i.slot_bytes > LengthWidth'(RecordAreaBytes))
+  else $error("slot has no stream area");
+
+  assert_done_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid_o |-> busy_q)
+  else $error("done raised outside a cube");
+
+  assert_done_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    done_valid_o && !done_ready_i |=> done_valid_o && $stable(
+      done_o
+  ))
+  else $error("done report changed while stalled");
+
+  assert_decision_only_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dec_ready_o |-> busy_q)
+  else $error("coder took a decision outside a cube");
+`endif
+
+endmodule

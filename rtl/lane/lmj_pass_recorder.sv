@@ -1,0 +1,417 @@
+module lmj_pass_recorder #(
+    parameter lmj_pkg::cfg_t Cfg = lmj_pkg::DefaultCfg,
+    parameter type event_t = lmj_ac_pkg::ac_event_t,
+    parameter type beat_t = lmj_ac_pkg::record_beat_t,
+    parameter type point_t = lmj_ac_pkg::hull_point_t
+) (
+    input  logic                              clk_i,
+    input  logic                              rst_ni,
+    input  logic                              start_i,
+    input  logic   [ lmj_pkg::PlaneWidth-1:0] top_planes_i,
+    input  logic                              load_error_i,
+    input  logic                              event_valid_i,
+    input  event_t                            event_i,
+    output logic                              record_valid_o,
+    input  logic                              record_ready_i,
+    output beat_t                             record_o,
+    output logic   [lmj_pkg::LengthWidth-1:0] stream_bytes_o,
+    output logic                              slot_overflow_o
+);
+
+  import lmj_ac_pkg::*;
+
+  localparam int unsigned Points = Cfg.max_hull_points;
+  localparam int unsigned IndexWidth = $clog2(Points + 1);
+  localparam int unsigned RamAddrWidth = $clog2(Points);
+  localparam int unsigned PointWidth = $bits(point_t);
+  localparam int unsigned LengthWidth = lmj_pkg::LengthWidth;
+  localparam int unsigned BeatWidth = lmj_pkg::AxiDataWidth;
+  localparam int unsigned OutDepth = 4;
+  localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
+  localparam logic [IndexWidth-1:0] PointLimit = IndexWidth'(Points);
+
+  typedef enum logic [3:0] {
+    RecIdle,
+    RecCollect,
+    RecRead,
+    RecLoad,
+    RecCheck,
+    RecSlope,
+    RecSlopeWait,
+    RecPopRead,
+    RecPopLoad,
+    RecPush,
+    RecHeader,
+    RecPoints,
+    RecDrain
+  } rec_state_e;
+
+  rec_state_e state_q;
+
+  // job
+  logic [lmj_pkg::PlaneWidth-1:0] top_planes_q;
+  logic load_error_q;
+  logic overflow_q;
+
+  // distortion pipeline
+  logic inc_valid_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // the distortion fields are consumed one stage earlier
+  event_t inc_event_q;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [DistortionWidth-1:0] increment_q;
+  logic [DistortionWidth-1:0] increment_d;
+  logic [DistortionWidth-1:0] distortion_q;
+  logic [DistortionWidth-1:0] distortion_sum;
+  logic [PassCountWidth-1:0] passes_q;
+  logic [PassCountWidth-1:0] passes_sum;
+  logic [IndexWidth-1:0] count_q;
+  logic [LengthWidth-1:0] stream_bytes_q;
+  logic [PassCountWidth-1:0] passes_coded_q;
+  logic point_write;
+
+  // hull stack, kept in place at the bottom of the point ram
+  logic [IndexWidth-1:0] index_q;
+  logic [IndexWidth-1:0] stack_q;
+  point_t top_q;
+  point_t prev_q;
+  point_t next_q;
+  point_t rdata_point;
+  logic slope_start;
+  logic slope_busy;
+  logic slope_done;
+  logic slope_remove;
+
+  // point ram port
+  logic ram_req;
+  logic ram_we;
+  logic [RamAddrWidth-1:0] ram_addr;
+  logic [PointWidth-1:0] ram_wdata;
+  logic [PointWidth-1:0] ram_rdata;
+  logic ram_ecc_single;
+  logic ram_ecc_double;
+
+  // record output
+  logic [IndexWidth-1:0] emit_q;
+  logic emit_read_q;
+  logic emit_last_q;
+  logic out_push;
+  beat_t out_beat;
+  logic out_ready;
+  logic [OutCountWidth-1:0] out_count;
+  logic emit_issue;
+  beat_t header_beat;
+  beat_t point_beat;
+
+  // weighted distortion of each coded item
+  always_comb begin
+    logic [DistortionWidth-1:0] weight;
+    logic [6:0] shift;
+    weight = '0;
+    if (event_i.events.subband < lmj_pkg::SubbandWidth'(lmj_tables_pkg::WeightCount)) begin
+      weight = DistortionWidth'(lmj_tables_pkg::SubbandWeight[event_i.events.subband]);
+    end
+    shift = 7'({event_i.events.plane, 1'b1}) + 7'(event_i.events.new_significant &&
+                                                  event_i.events.refine_one);
+    increment_d = '0;
+    if (event_i.events.new_significant || event_i.events.refine_one) begin
+      increment_d = weight << shift;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      inc_valid_q <= 1'b0;
+      inc_event_q <= '0;
+      increment_q <= '0;
+    end else begin
+      inc_valid_q <= event_valid_i && (state_q == RecCollect);
+      if (event_valid_i) begin
+        inc_event_q <= event_i;
+        increment_q <= increment_d;
+      end
+    end
+  end
+
+  assign distortion_sum = distortion_q + increment_q;
+  assign passes_sum = passes_q + PassCountWidth'(inc_event_q.pass_end);
+  assign point_write = inc_valid_q && inc_event_q.pass_end && inc_event_q.recorded &&
+      (count_q < PointLimit);
+
+  // state machine
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= RecIdle;
+      top_planes_q <= '0;
+      load_error_q <= 1'b0;
+      overflow_q <= 1'b0;
+      distortion_q <= '0;
+      passes_q <= '0;
+      count_q <= '0;
+      stream_bytes_q <= '0;
+      passes_coded_q <= '0;
+      index_q <= '0;
+      stack_q <= '0;
+      top_q <= '0;
+      prev_q <= '0;
+      next_q <= '0;
+      emit_q <= '0;
+    end else if (start_i) begin
+      state_q <= RecCollect;
+      top_planes_q <= top_planes_i;
+      load_error_q <= load_error_i;
+      overflow_q <= 1'b0;
+      distortion_q <= '0;
+      passes_q <= '0;
+      count_q <= IndexWidth'(1'b1);
+      stream_bytes_q <= '0;
+      passes_coded_q <= '0;
+    end else begin
+      unique case (state_q)
+        RecCollect: begin
+          if (inc_valid_q) begin
+            distortion_q <= distortion_sum;
+            passes_q <= passes_sum;
+            if (point_write) begin
+              count_q <= count_q + 1'b1;
+              stream_bytes_q <= inc_event_q.length;
+              passes_coded_q <= passes_sum;
+            end
+            if (inc_event_q.finished) begin
+              overflow_q <= inc_event_q.overflow;
+              top_q <= '0;
+              prev_q <= '0;
+              stack_q <= IndexWidth'(1'b1);
+              index_q <= IndexWidth'(1'b1);
+              state_q <= (count_q == IndexWidth'(1'b1)) ? RecHeader : RecRead;
+            end
+          end
+        end
+        RecRead: begin
+          state_q <= RecLoad;
+        end
+        RecLoad: begin
+          next_q  <= rdata_point;
+          state_q <= RecCheck;
+        end
+        RecCheck: begin
+          if (next_q.distortion <= top_q.distortion) begin
+            index_q <= index_q + 1'b1;
+            state_q <= (index_q + 1'b1 == count_q) ? RecHeader : RecRead;
+          end else if (next_q.length == top_q.length) begin
+            top_q   <= prev_q;
+            stack_q <= stack_q - 1'b1;
+            state_q <= (stack_q > IndexWidth'(2'd2)) ? RecPopRead : RecSlope;
+          end else begin
+            state_q <= RecSlope;
+          end
+        end
+        RecSlope: begin
+          state_q <= (stack_q >= IndexWidth'(2'd2)) ? RecSlopeWait : RecPush;
+        end
+        RecSlopeWait: begin
+          if (slope_done) begin
+            if (slope_remove) begin
+              top_q   <= prev_q;
+              stack_q <= stack_q - 1'b1;
+              state_q <= (stack_q > IndexWidth'(2'd2)) ? RecPopRead : RecPush;
+            end else begin
+              state_q <= RecPush;
+            end
+          end
+        end
+        RecPopRead: begin
+          state_q <= RecPopLoad;
+        end
+        RecPopLoad: begin
+          prev_q  <= rdata_point;
+          state_q <= RecSlope;
+        end
+        RecPush: begin
+          prev_q  <= top_q;
+          top_q   <= next_q;
+          stack_q <= stack_q + 1'b1;
+          index_q <= index_q + 1'b1;
+          state_q <= (index_q + 1'b1 == count_q) ? RecHeader : RecRead;
+        end
+        RecHeader: begin
+          if (out_ready) begin
+            emit_q  <= '0;
+            state_q <= RecPoints;
+          end
+        end
+        RecPoints: begin
+          if (emit_issue) begin
+            emit_q <= emit_q + 1'b1;
+            if (emit_q + 1'b1 == stack_q) begin
+              state_q <= RecDrain;
+            end
+          end
+        end
+        RecDrain: begin
+          if (!emit_read_q && out_count == '0) begin
+            state_q <= RecIdle;
+          end
+        end
+        RecIdle: begin
+          state_q <= state_q;
+        end
+      endcase
+    end
+  end
+
+  // the ram port serves collection, the hull and the record in turn
+  assign slope_start = (state_q == RecSlope) && (stack_q >= IndexWidth'(2'd2));
+  assign emit_issue = (state_q == RecPoints) &&
+      ((out_count + OutCountWidth'(emit_read_q)) < OutCountWidth'(OutDepth));
+
+  always_comb begin
+    ram_req = 1'b0;
+    ram_we = 1'b0;
+    ram_addr = '0;
+    ram_wdata = '0;
+    if (start_i) begin
+      ram_req = 1'b1;
+      ram_we  = 1'b1;
+    end else if (point_write && state_q == RecCollect) begin
+      ram_req = 1'b1;
+      ram_we = 1'b1;
+      ram_addr = RamAddrWidth'(count_q);
+      ram_wdata = point_t'{
+          distortion: distortion_sum,
+          passes: passes_sum,
+          length: inc_event_q.length
+      };
+    end else if (state_q == RecRead) begin
+      ram_req  = 1'b1;
+      ram_addr = RamAddrWidth'(index_q);
+    end else if (state_q == RecPopRead) begin
+      ram_req  = 1'b1;
+      ram_addr = RamAddrWidth'(stack_q - IndexWidth'(2'd2));
+    end else if (state_q == RecPush) begin
+      ram_req = 1'b1;
+      ram_we = 1'b1;
+      ram_addr = RamAddrWidth'(stack_q);
+      ram_wdata = next_q;
+    end else if (emit_issue) begin
+      ram_req  = 1'b1;
+      ram_addr = RamAddrWidth'(emit_q);
+    end
+  end
+
+  lmj_ram_sp #(
+      .Width(PointWidth),
+      .Depth(Points)
+  ) u_point_ram (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .req_i       (ram_req),
+      .we_i        (ram_we),
+      .addr_i      (ram_addr),
+      .wdata_i     (ram_wdata),
+      .rdata_o     (ram_rdata),
+      .ecc_single_o(ram_ecc_single),
+      .ecc_double_o(ram_ecc_double)
+  );
+
+  assign rdata_point = point_t'(ram_rdata);
+
+  lmj_pass_slope #(
+      .Cfg    (Cfg),
+      .point_t(point_t)
+  ) u_slope (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .start_i (slope_start),
+      .prev_i  (prev_q),
+      .top_i   (top_q),
+      .next_i  (next_q),
+      .busy_o  (slope_busy),
+      .done_o  (slope_done),
+      .remove_o(slope_remove)
+  );
+
+  // record beats
+  always_comb begin
+    header_beat = '0;
+    header_beat.data[31:0] = HullMagic;
+    header_beat.data[39:32] = 8'(stack_q);
+    header_beat.data[47:40] = 8'(top_planes_q);
+    header_beat.data[55:48] = 8'(passes_coded_q);
+    header_beat.data[56] = overflow_q;
+    header_beat.data[57] = load_error_q;
+    header_beat.data[95:64] = stream_bytes_q;
+    header_beat.last = 1'b0;
+    point_beat = '0;
+    point_beat.data[31:0] = rdata_point.length;
+    point_beat.data[39:32] = 8'(rdata_point.passes);
+    point_beat.data[BeatWidth-1:64] = rdata_point.distortion;
+    point_beat.last = emit_last_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      emit_read_q <= 1'b0;
+      emit_last_q <= 1'b0;
+    end else begin
+      emit_read_q <= emit_issue;
+      emit_last_q <= emit_issue && (emit_q + 1'b1 == stack_q);
+    end
+  end
+
+  assign out_push = (state_q == RecHeader) || emit_read_q;
+  assign out_beat = emit_read_q ? point_beat : header_beat;
+
+  lmj_fifo #(
+      .T    (beat_t),
+      .Depth(OutDepth)
+  ) u_record_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (out_push),
+      .in_ready_o (out_ready),
+      .in_data_i  (out_beat),
+      .out_valid_o(record_valid_o),
+      .out_ready_i(record_ready_i),
+      .out_data_o (record_o),
+      .count_o    (out_count)
+  );
+
+  assign stream_bytes_o  = stream_bytes_q;
+  assign slot_overflow_o = overflow_q;
+
+`ifndef SYNTHESIS
+  assert_point_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    inc_valid_q && inc_event_q.pass_end && inc_event_q.recorded |-> count_q < PointLimit)
+  else $error("more recorded pass ends than hull points");
+
+  assert_point_push :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) emit_read_q |-> out_ready)
+  else $error("record beat pushed into a full fifo");
+
+  assert_stack_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q inside {RecRead, RecCheck, RecPush} |-> stack_q <= index_q)
+  else $error("hull stack overtook the point being read");
+
+  assert_slope_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q != RecSlopeWait |-> !slope_busy)
+  else $error("slope compare running outside its wait state");
+
+  assert_ecc_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !ram_ecc_single && !ram_ecc_double)
+  else $error("point ram reported an ecc error");
+
+  assert_start_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == RecIdle)
+  else $error("recorder started before its record was taken");
+
+  assert_lengths_rise :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    point_write |-> inc_event_q.length >= stream_bytes_q)
+  else $error("recorded lengths went down");
+`endif
+
+endmodule
