@@ -1,0 +1,298 @@
+Control and packetizer
+======================
+
+Control (``lmj_control``) holds the register file, the job context, the
+stripe record table and the bookkeeping of coefficient buffers, stream areas
+and lanes. The packetizer (``lmj_packetizer``) turns finished cubes into
+packets in the data ring and publishes their descriptors. Both take
+``lmj_pkg::cfg_t`` as ``Cfg`` and run on the engine clock with the
+synchronized reset.
+
+Register access
+---------------
+
+The APB4 slave answers with one wait state. The access is decoded in the
+first clock of the access phase, and PREADY, PRDATA and PSLVERR come from
+registers in the second. PREADY is low while the block is in reset. PPROT is
+ignored. Write strobes select byte lanes of the read-write registers, of
+IRQ_STATUS (write one to clear) and of CTRL (bit 0 and bit 1 act only with
+PSTRB[0]). PSLVERR is set for an address not in the register map, for an
+address that is not word aligned and for a write to a read-only register.
+Such an access has no effect. CTRL reads 0 without an error.
+
+Bits that a register does not hold read 0. Some registers drop bits that
+the interface requires to be zero, so a written value reads back aligned.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Register
+     - Stored bits
+   * - JOB_BANDS
+     - 8:0
+   * - JOB_MODE
+     - 1:0, 4, 12:8, 23:16
+   * - JOB_STRIPES, DESC_CONS
+     - 15:0
+   * - JOB_ID
+     - 7:0
+   * - COEF_BASE, STREAM_BASE, SLOT_BYTES
+     - 31:12
+   * - DRING_BASE, DESC_BASE
+     - 31:4
+   * - IRQ_ENABLE
+     - 5:0
+   * - all other read-write registers
+     - 31:0
+
+Job control
+-----------
+
+The job registers are checked every clock, and the result is used when
+START is written. START is accepted when ingest and every transform stage
+are idle, no abort is draining, and the registers pass these checks:
+
+* JOB_BANDS is a multiple of 16 from 16 to 256;
+* the filter is 5/3 and the mode is 0, 1 or 2;
+* a lossless job has SLOT_BYTES of at least 409,600;
+* DRING_SIZE is a power of two of at least 4,096;
+* DESC_COUNT is a power of two from 2 to 32,768;
+* JOB_STRIPES is at least 1.
+
+An accepted START copies the job registers into the job context, which is
+the record template handed to ingest (``job_rec_o``, ``job_stripes_o``) with
+a one-clock ``job_start_o``. COEF_BASE, STREAM_BASE and SLOT_BYTES are
+copied at the same time and used for every stripe dispatched afterwards. A
+refused START sets STATUS bit 3, IRQ_STATUS bit 5 and logs reason 6 with the
+JOB_ID register as the job. A write that sets START and ABORT together is
+taken as an abort and a refused START.
+
+STATUS bit 0 is high while a job is in flight. A job ends when its last
+packet is published, when its last stripe is dropped, or with a descriptor
+error. Bit 2 is high when ingest, the transform, the cube path (loader,
+lanes, cube writer) and the packetizer report idle, no record slot is in use
+and no cube is being dispatched.
+
+ABORT raises ``abort_o`` for one clock. Control stops granting stripes and
+dispatching cubes, clears the job count and logs reason 7. At least four
+clocks later, once ingest, the transform, the cube path and the packetizer
+are all idle, it frees every record slot, coefficient buffer, stream area
+and lane promise, and sets IRQ_STATUS bit 1.
+
+Stripe records and buffers
+--------------------------
+
+Control offers ingest a stripe start (``stripe_grant_o``) whenever a record
+slot and one of the three coefficient buffers are free, naming the lowest
+free of each. ``stripe_take_i`` claims both. Ingest then writes the record
+with ``rec_write_i``. Event inputs OR flags into the table in the clock they
+arrive.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Event
+     - Effect on the record of its tag
+   * - ``flag_valid_i``
+     - ``flag_set_i`` OR-ed into the flags
+   * - ``coef_done_i``
+     - lpddr_error and saturated OR-ed in, stripe queued for dispatch
+   * - ``loader_error_i``
+     - lpddr_error set
+   * - ``ecc_uncorrected_i``
+     - ecc_error set, IRQ_STATUS bit 4
+   * - ``drop_valid_i`` with ``drop_tagged_i``
+     - dropped set
+   * - ``publish_i`` with ``publish_stripe_end_i``
+     - slot freed, stream area freed
+
+A coefficient buffer is freed by ``buffer_release_i`` from the loader. A
+dropped stripe that holds a tag keeps its slot and buffer until its
+``coef_done_i``, because the transform may still carry its data. That event
+then frees both without dispatching the stripe. The cube writer must
+therefore report ``coef_done_i`` for a dropped stripe as well. A drop without
+a tag (no free buffer at stripe start) only counts, logs and interrupts.
+
+Cube dispatch
+-------------
+
+Complete stripes are dispatched in the order of their ``coef_done_i``. A
+stripe starts when its stream area is free, that is when the previous
+stripe of the same area has published its last packet. At the start its tag
+is passed to the packetizer (``order_valid_o``), the area is marked busy and
+the share unit computes the cap. Lossless and fixed-quality cubes carry
+``cap_bytes`` of all ones.
+
+The share unit (``lmj_ctrl_share``) divides the budget by B with a
+restoring divider, one quotient bit a clock. Because B is a multiple of 16,
+it divides budget/16 by B/16, which is 1 to 16, so the quotient is exactly
+floor(budget / B). The share is this quotient rounded down to a multiple of
+16. The limit is the share less 48, or 0 with the over-budget flag when the
+share is under 48. The cap in bytes is floor(cube_cap x limit / 4), formed
+by shift and add over the eight cap bits and saturated to 32 bits. A result
+takes 38 clocks.
+
+Each cube goes to the loader as a ``cube_job_t`` naming a lane whose idle
+buffer is free (``lane_free_i``) and not yet promised. Lanes are taken round
+robin, starting after the lane chosen last. A lane stays promised from the
+handshake until its ``lane_free_i`` falls. The addresses advance by 40,960
+bytes (coefficients) and SLOT_BYTES (slots) from cube to cube, so no
+multiplier is used.
+
+.. list-table:: Control ports besides APB and the packetizer
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - abort_o
+     - out
+     - one-clock abort to every unit
+   * - ingest_idle_i, dwt_idle_i, pipeline_idle_i
+     - in
+     - ingest, transform stages, cube path (loader, lanes, cube writer) idle
+   * - job_start_o, job_rec_o, job_stripes_o, idle_timeout_o
+     - out
+     - job start and context for ingest
+   * - stripe_grant_o, stripe_grant_tag_o, stripe_grant_buffer_o
+     - out
+     - offered tag and coefficient buffer
+   * - stripe_take_i
+     - in
+     - ingest claims the grant
+   * - rec_write_i, rec_tag_i, rec_i
+     - in
+     - record written by ingest
+   * - drop_valid_i, drop_overflow_i, drop_tagged_i, drop_tag_i, drop_stripe_i, drop_last_i
+     - in
+     - stripe dropped (reason 2 when drop_overflow_i, else 1)
+   * - sample_discarded_i, sample_filled_i
+     - in
+     - one sample discarded or filled
+   * - ecc_corrected_i, lpddr_read_error_i, lpddr_write_error_i
+     - in
+     - counted events
+   * - records_o
+     - out
+     - record table
+   * - lane_free_i, job_valid_o, job_ready_i, job_o
+     - in, out
+     - cube dispatch to the loader
+
+Packetizer
+----------
+
+The packetizer is built from a reader (``lmj_pkt_reader``), an assembler
+(``lmj_pkt_assembler``) and a writer (``lmj_pkt_writer``), joined by a
+64-word read buffer and a 64-word packet buffer.
+
+The reader takes stripe tags in dispatch order. Each lane's reports enter a
+two-entry queue, so a lane can go on while an earlier cube is still being
+coded elsewhere, and the reader takes the report of the next cube in order
+from whichever queue holds it at its head. For each stripe the share unit
+gives the payload limit, and for each cube the reader computes the payload
+length, min(stream length, limit) in fixed rate and the stream length
+otherwise, and the packet length. It then waits until the data ring and the
+descriptor ring have room. Room is counted from an allocation pointer that
+runs ahead of DRING_WR by the packets already started, so the condition of
+the interface is met with margin. The reader then issues the hull record
+read (one beat) and the payload reads in bursts of up to 16 beats on read
+ID 0. A read is issued only when the read buffer has room for its whole
+burst, counting beats in flight, so read data is always accepted.
+
+The assembler builds the two header words from the report, the record and
+the hull record header, copies the payload and clears the bytes past the
+payload length, and appends the trailer. Every word goes through the CRC
+unit (``lmj_crc32``) on its way to the packet buffer, and the trailer waits
+for the CRC of its first 12 bytes. A read error response on the hull record
+or payload sets trailer bit 0. Header bit 2 adds the hull record's
+saturation flag and bit 3 its slot overflow flag. Trailer bit 2 adds the
+hull record's loading error and the report's lpddr_error.
+
+The CRC unit takes 16 bytes a clock in two stages. The first computes the
+contribution of the data word alone, the second combines it with the
+running remainder. The last word of a packet is 12 bytes long.
+
+The writer cuts each packet into bursts of up to 16 beats that never cross a
+4 KB line or the ring end, and issues a burst only when all its words are in
+the packet buffer. All writes use ID 0, so responses return in order. After
+the last response of a packet, DRING_WR advances by the packet length and
+the descriptor is queued. One descriptor is in flight at a time, and
+DESC_PROD advances after its OKAY response. The descriptor error bit is set
+when any write of the packet got an error response or the trailer has a
+flag. An error response to a descriptor holds DESC_PROD, reports
+``desc_error_o`` and stops every further write until ABORT.
+
+On ABORT the packetizer issues no new read or write, lets every issued
+transfer complete (including a descriptor already issued), then clears all
+of its queues at once. DRING_WR and DESC_PROD are cleared by reset only. A
+packet whose data was written but whose descriptor was not issued is not
+published, and the next packet starts at DRING_WR.
+
+.. list-table:: Packetizer ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - abort_i
+     - in
+     - abort pulse from control
+   * - records_i
+     - in
+     - record table
+   * - order_valid_i, order_ready_o, order_tag_i
+     - in
+     - stripe tags in dispatch order
+   * - done_valid_i, done_ready_o, done_i
+     - in
+     - ``cube_done_t`` of each lane
+   * - stream_base_i, slot_bytes_i
+     - in
+     - stream slot layout of the job context
+   * - dring_base_i, dring_size_i, dring_rd_i, desc_base_i, desc_count_i, desc_cons_i
+     - in
+     - ring registers
+   * - dring_wr_o, desc_prod_o
+     - out
+     - ring counters for DRING_WR and DESC_PROD
+   * - lpddr_req_o, lpddr_rsp_i
+     - out, in
+     - LPDDR read client, r_ready always high
+   * - mass_req_o, mass_rsp_i
+     - out, in
+     - mass-memory writes, b_ready always high
+   * - publish_o, publish_tag_o, publish_stripe_end_o, publish_job_end_o
+     - out
+     - a descriptor was published
+   * - packet_error_o, packet_error_tag_o
+     - out
+     - error response on a packet write
+   * - desc_error_o, desc_error_tag_o
+     - out
+     - error response on a descriptor write
+   * - idle_o
+     - out
+     - nothing queued or in flight
+
+Verification
+------------
+
+``make test-control`` and ``make test-packetizer`` run each testbench on
+fixed seeds in Verilator, with line coverage, and in the four-state
+simulator. The control testbench checks every register's reset value,
+stored bits, byte strobes, read-only refusal and the undefined addresses,
+START for each refusal reason, ABORT and its drain, grants and buffer
+counting, dispatch order, lane choice, the area rule, counters, the log and
+the interrupt, and 3,000 share results against a reference. The packetizer
+testbench runs four lane models that report out of order, an LPDDR model
+with 40 to 300 clocks of read latency, and a mass memory that is not ready
+in a quarter of the clocks. A software model consumes both rings and checks
+every descriptor, every packet byte against a packet built from the
+interface chapter and every CRC against a byte-serial CRC in C. It covers
+ring wrap across a 4 KB line, a slow consumer on a small data ring and on a
+two-entry descriptor ring, write and read error responses, an abort in the
+middle of a stripe with reads and writes in flight, a descriptor error and
+the abort that follows it. After each abort it checks that no new request
+was issued, that at most the descriptor already issued was published, and
+that the next stripe is packetized from DRING_WR.

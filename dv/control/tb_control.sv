@@ -1,0 +1,838 @@
+module tb;
+
+  import lmj_pkg::*;
+  import tb_random::*;
+
+  localparam cfg_t Cfg = DefaultCfg;
+  localparam int unsigned Lanes = Cfg.num_lanes;
+  localparam int unsigned Slots = Cfg.record_slots;
+
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b1;
+
+  always #1 clk_i = ~clk_i;
+
+  // device under test
+  apb_req_t apb_req;
+  apb_rsp_t apb_rsp;
+  logic irq;
+  logic abort;
+  logic ingest_idle;
+  logic dwt_idle;
+  logic pipeline_idle;
+  logic job_start;
+  stripe_rec_t job_rec;
+  logic [15:0] job_stripes;
+  logic [31:0] idle_timeout;
+  logic grant;
+  tag_t grant_tag;
+  logic [1:0] grant_buffer;
+  logic take;
+  logic rec_write;
+  tag_t rec_tag;
+  stripe_rec_t rec;
+  logic flag_valid;
+  tag_t flag_tag;
+  stripe_flags_t flag_set;
+  logic drop_valid;
+  logic drop_overflow;
+  logic drop_tagged;
+  tag_t drop_tag;
+  logic [15:0] drop_stripe;
+  logic drop_last;
+  logic discarded;
+  logic filled;
+  coef_done_t coef_done;
+  tag_event_t loader_error;
+  logic release_buffer;
+  logic [1:0] release_id;
+  logic ecc_corrected;
+  tag_event_t ecc_uncorrected;
+  logic lpddr_read_error;
+  logic lpddr_write_error;
+  stripe_rec_t [Slots-1:0] records;
+  logic [Lanes-1:0] lane_free;
+  logic job_valid;
+  logic job_ready;
+  cube_job_t job;
+  logic order_valid;
+  logic order_ready;
+  tag_t order_tag;
+  logic [31:0] stream_base;
+  logic [31:0] slot_bytes;
+  logic [31:0] dring_base;
+  logic [31:0] dring_size;
+  logic [31:0] dring_rd;
+  logic [31:0] desc_base;
+  logic [31:0] desc_count;
+  logic [15:0] desc_cons;
+  logic [31:0] dring_wr;
+  logic [15:0] desc_prod;
+  logic publish;
+  tag_t publish_tag;
+  logic publish_stripe_end;
+  logic publish_job_end;
+  logic packet_error;
+  tag_t packet_error_tag;
+  logic desc_error;
+  tag_t desc_error_tag;
+  logic packetizer_idle;
+
+  lmj_control #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .apb_req_i            (apb_req),
+      .apb_rsp_o            (apb_rsp),
+      .irq_o                (irq),
+      .abort_o              (abort),
+      .ingest_idle_i        (ingest_idle),
+      .dwt_idle_i           (dwt_idle),
+      .pipeline_idle_i      (pipeline_idle),
+      .job_start_o          (job_start),
+      .job_rec_o            (job_rec),
+      .job_stripes_o        (job_stripes),
+      .idle_timeout_o       (idle_timeout),
+      .stripe_grant_o       (grant),
+      .stripe_grant_tag_o   (grant_tag),
+      .stripe_grant_buffer_o(grant_buffer),
+      .stripe_take_i        (take),
+      .rec_write_i          (rec_write),
+      .rec_tag_i            (rec_tag),
+      .rec_i                (rec),
+      .flag_valid_i         (flag_valid),
+      .flag_tag_i           (flag_tag),
+      .flag_set_i           (flag_set),
+      .drop_valid_i         (drop_valid),
+      .drop_overflow_i      (drop_overflow),
+      .drop_tagged_i        (drop_tagged),
+      .drop_tag_i           (drop_tag),
+      .drop_stripe_i        (drop_stripe),
+      .drop_last_i          (drop_last),
+      .sample_discarded_i   (discarded),
+      .sample_filled_i      (filled),
+      .coef_done_i          (coef_done),
+      .loader_error_i       (loader_error),
+      .buffer_release_i     (release_buffer),
+      .buffer_release_id_i  (release_id),
+      .ecc_corrected_i      (ecc_corrected),
+      .ecc_uncorrected_i    (ecc_uncorrected),
+      .lpddr_read_error_i   (lpddr_read_error),
+      .lpddr_write_error_i  (lpddr_write_error),
+      .records_o            (records),
+      .lane_free_i          (lane_free),
+      .job_valid_o          (job_valid),
+      .job_ready_i          (job_ready),
+      .job_o                (job),
+      .order_valid_o        (order_valid),
+      .order_ready_i        (order_ready),
+      .order_tag_o          (order_tag),
+      .stream_base_o        (stream_base),
+      .slot_bytes_o         (slot_bytes),
+      .dring_base_o         (dring_base),
+      .dring_size_o         (dring_size),
+      .dring_rd_o           (dring_rd),
+      .desc_base_o          (desc_base),
+      .desc_count_o         (desc_count),
+      .desc_cons_o          (desc_cons),
+      .dring_wr_i           (dring_wr),
+      .desc_prod_i          (desc_prod),
+      .publish_i            (publish),
+      .publish_tag_i        (publish_tag),
+      .publish_stripe_end_i (publish_stripe_end),
+      .publish_job_end_i    (publish_job_end),
+      .packet_error_i       (packet_error),
+      .packet_error_tag_i   (packet_error_tag),
+      .desc_error_i         (desc_error),
+      .desc_error_tag_i     (desc_error_tag),
+      .packetizer_idle_i    (packetizer_idle)
+  );
+
+  // share unit alone, against the reference
+  logic share_start;
+  logic [31:0] share_budget;
+  logic [8:0] share_bands;
+  logic [7:0] share_cap;
+  logic share_busy;
+  logic share_done;
+  logic [31:0] share_limit;
+  logic share_over;
+  logic [31:0] share_cap_bytes;
+
+  lmj_ctrl_share u_share (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (share_start),
+      .budget_i     (share_budget),
+      .bands_i      (share_bands),
+      .cap_i        (share_cap),
+      .busy_o       (share_busy),
+      .done_o       (share_done),
+      .limit_o      (share_limit),
+      .over_budget_o(share_over),
+      .cap_bytes_o  (share_cap_bytes)
+  );
+
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+  generator rng;
+  int unsigned seed;
+
+  function automatic void check(input bit condition, input string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL: %s", what);
+    end
+  endfunction
+
+  // apb master
+  task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                     input logic [3:0] strb, output logic [31:0] rdata, output logic error);
+    int unsigned waits;
+    apb_req.paddr <= addr;
+    apb_req.pwrite <= write;
+    apb_req.pwdata <= wdata;
+    apb_req.pstrb <= write ? strb : 4'h0;
+    apb_req.psel <= 1'b1;
+    apb_req.penable <= 1'b0;
+    @(posedge clk_i);
+    apb_req.penable <= 1'b1;
+    @(posedge clk_i);
+    waits = 0;
+    while (!apb_rsp.pready && waits < 10) begin
+      waits++;
+      @(posedge clk_i);
+    end
+    rdata = apb_rsp.prdata;
+    error = apb_rsp.pslverr;
+    check(waits == 1, $sformatf("one wait state at %03x", addr));
+    apb_req.psel <= 1'b0;
+    apb_req.penable <= 1'b0;
+    @(posedge clk_i);
+  endtask
+
+  task automatic write_reg(input logic [11:0] addr, input logic [31:0] value);
+    logic [31:0] unused;
+    logic error;
+    apb(1'b1, addr, value, 4'hf, unused, error);
+    check(!error, $sformatf("write %03x accepted", addr));
+  endtask
+
+  task automatic read_reg(input logic [11:0] addr, output logic [31:0] value);
+    logic error;
+    apb(1'b0, addr, '0, 4'h0, value, error);
+    check(!error, $sformatf("read %03x accepted", addr));
+  endtask
+
+  task automatic expect_reg(input logic [11:0] addr, input logic [31:0] want, input string what);
+    logic [31:0] value;
+    read_reg(addr, value);
+    check(value == want, $sformatf("%s: %03x reads %08x, expected %08x", what, addr, value, want));
+  endtask
+
+  // register map from the interface specification
+  typedef struct {
+    logic [11:0] addr;
+    logic [31:0] reset;
+    logic [31:0] mask;
+    bit writable;
+  } reg_t;
+
+  reg_t reg_map[$] = '{
+      '{12'h000, 32'h4c4d_0001, 32'h0, 0},
+      '{12'h004, 32'h0001_0000, 32'h0, 0},
+      '{12'h00c, 32'h0000_0006, 32'h0, 0},
+      '{12'h010, 32'd16, 32'h0000_01ff, 1},
+      '{12'h014, 32'h0008_0000, 32'h00ff_1f13, 1},
+      '{12'h018, 32'd1, 32'h0000_ffff, 1},
+      '{12'h01c, 32'd0, 32'hffff_ffff, 1},
+      '{12'h020, 32'd0, 32'h0000_00ff, 1},
+      '{12'h024, 32'd0, 32'hffff_f000, 1},
+      '{12'h028, 32'd0, 32'hffff_f000, 1},
+      '{12'h02c, 32'h0001_0000, 32'hffff_f000, 1},
+      '{12'h030, 32'd0, 32'hffff_fff0, 1},
+      '{12'h034, 32'h0010_0000, 32'hffff_ffff, 1},
+      '{12'h038, 32'd0, 32'h0, 0},
+      '{12'h03c, 32'd0, 32'hffff_ffff, 1},
+      '{12'h040, 32'd0, 32'hffff_fff0, 1},
+      '{12'h044, 32'd64, 32'hffff_ffff, 1},
+      '{12'h048, 32'd0, 32'h0, 0},
+      '{12'h04c, 32'd0, 32'h0000_ffff, 1},
+      '{12'h050, 32'd0, 32'h0, 1},
+      '{12'h054, 32'd0, 32'h0000_003f, 1},
+      '{12'h058, 32'd0, 32'h0, 0},
+      '{12'h05c, 32'd0, 32'hffff_ffff, 1},
+      '{12'h060, 32'd0, 32'h0, 0},
+      '{12'h064, 32'd0, 32'h0, 0},
+      '{12'h068, 32'd0, 32'h0, 0},
+      '{12'h06c, 32'd0, 32'h0, 0},
+      '{12'h070, 32'd0, 32'h0, 0},
+      '{12'h074, 32'd0, 32'h0, 0},
+      '{12'h078, 32'd0, 32'h0, 0}
+  };
+
+  task automatic expect_start(input bit accepted, input string what);
+    logic [31:0] status;
+    logic [31:0] log_value;
+    logic [31:0] irq_status;
+    logic [31:0] job_id;
+    int unsigned waits;
+    bit seen;
+    read_reg(12'h020, job_id);
+    write_reg(12'h050, 32'h3f);
+    fork
+      write_reg(12'h008, 32'h1);
+      begin
+        seen = 1'b0;
+        for (waits = 0; waits < 8; waits++) begin
+          @(posedge clk_i);
+          if (job_start) seen = 1'b1;
+        end
+      end
+    join
+    check(seen == accepted, $sformatf("%s: start %s", what, accepted ? "accepted" : "refused"));
+    read_reg(12'h00c, status);
+    read_reg(12'h050, irq_status);
+    check(status[3] == !accepted, $sformatf("%s: status refused bit", what));
+    check(irq_status[5] == !accepted, $sformatf("%s: refused interrupt", what));
+    if (!accepted) begin
+      read_reg(12'h058, log_value);
+      check(log_value == {job_id[7:0], 16'h0, 8'd6}, $sformatf("%s: error log %08x", what, log_value
+            ));
+    end
+  endtask
+
+  task automatic pulse_abort_and_drain();
+    write_reg(12'h008, 32'h2);
+    repeat (20) @(posedge clk_i);
+  endtask
+
+  // a stripe as ingest and the cube writer would present it
+  task automatic start_stripe(input int unsigned stripe, input bit last, input mode_e mode,
+                              input int unsigned budget, input int unsigned bands,
+                              input logic [7:0] cap, output tag_t tag, output logic [1:0] buffer);
+    stripe_rec_t record;
+    while (!grant) @(posedge clk_i);
+    tag = grant_tag;
+    buffer = grant_buffer;
+    take <= 1'b1;
+    @(posedge clk_i);
+    take <= 1'b0;
+    record = '0;
+    record.valid = 1'b1;
+    record.job = 8'h5a;
+    record.stripe = 16'(stripe);
+    record.last_stripe = last;
+    record.bands = 9'(bands);
+    record.mode = mode;
+    record.budget = budget;
+    record.cube_cap = cap;
+    record.coef_buffer = buffer;
+    record.stream_area = stripe[0];
+    rec_write <= 1'b1;
+    rec_tag <= tag;
+    rec <= record;
+    @(posedge clk_i);
+    rec_write <= 1'b0;
+  endtask
+
+  task automatic finish_coefficients(input tag_t tag);
+    coef_done <= '{valid: 1'b1, tag: tag, lpddr_error: 1'b0, saturated: 1'b1};
+    @(posedge clk_i);
+    coef_done <= '0;
+  endtask
+
+  // lane model: a cube lands in the idle buffer a few clocks after dispatch
+  cube_job_t jobs_seen[$];
+  int unsigned lane_busy[Lanes];
+
+  always @(posedge clk_i) begin
+    if (job_valid && job_ready) jobs_seen.push_back(job);
+  end
+
+  function automatic longint unsigned reference_cap(
+      input int unsigned budget, input int unsigned bands, input int unsigned cap, output bit over,
+      output int unsigned limit);
+    int unsigned share;
+    longint unsigned product;
+    share = (budget / bands) & ~32'd15;
+    over = share < 48;
+    limit = over ? 0 : share - 48;
+    product = (longint'(cap) * longint'(limit)) / 4;
+    return (product > 64'hffff_ffff) ? 64'hffff_ffff : product;
+  endfunction
+
+  initial begin
+    logic [31:0] value;
+    logic error;
+    tag_t tags[$];
+    logic [1:0] buffers[$];
+    tag_t tag;
+    logic [1:0] buffer;
+    static logic [11:0] holes[6] = '{12'h07c, 12'h080, 12'h100, 12'hffc, 12'h002, 12'h011};
+
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng = new(seed);
+    apb_req = '0;
+    ingest_idle = 1'b1;
+    dwt_idle = 1'b1;
+    pipeline_idle = 1'b1;
+    take = 1'b0;
+    rec_write = 1'b0;
+    rec_tag = '0;
+    rec = '0;
+    flag_valid = 1'b0;
+    flag_tag = '0;
+    flag_set = '0;
+    drop_valid = 1'b0;
+    drop_overflow = 1'b0;
+    drop_tagged = 1'b0;
+    drop_tag = '0;
+    drop_stripe = '0;
+    drop_last = 1'b0;
+    discarded = 1'b0;
+    filled = 1'b0;
+    coef_done = '0;
+    loader_error = '0;
+    release_buffer = 1'b0;
+    release_id = '0;
+    ecc_corrected = 1'b0;
+    ecc_uncorrected = '0;
+    lpddr_read_error = 1'b0;
+    lpddr_write_error = 1'b0;
+    lane_free = '1;
+    job_ready = 1'b1;
+    order_ready = 1'b1;
+    dring_wr = 32'h1234;
+    desc_prod = 16'h0042;
+    publish = 1'b0;
+    publish_tag = '0;
+    publish_stripe_end = 1'b0;
+    publish_job_end = 1'b0;
+    packet_error = 1'b0;
+    packet_error_tag = '0;
+    desc_error = 1'b0;
+    desc_error_tag = '0;
+    packetizer_idle = 1'b1;
+    share_start = 1'b0;
+    share_budget = '0;
+    share_bands = '0;
+    share_cap = '0;
+
+    // pready stays low in reset
+    rst_ni = 1'b0;
+    apb_req.psel <= 1'b1;
+    apb_req.penable <= 1'b1;
+    repeat (3) begin
+      @(posedge clk_i);
+      check(!apb_rsp.pready, "pready low in reset");
+    end
+    apb_req <= '0;
+    rst_ni  <= 1'b1;
+    repeat (3) @(posedge clk_i);
+
+    // reset values, read-write masks, read-only refusals
+    foreach (reg_map[index]) begin
+      logic [31:0] want;
+      want = reg_map[index].reset;
+      if (reg_map[index].addr == 12'h038) want = 32'h1234;
+      if (reg_map[index].addr == 12'h048) want = 32'h42;
+      expect_reg(reg_map[index].addr, want, "reset value");
+    end
+    foreach (reg_map[index]) begin
+      logic [31:0] previous;
+      logic [11:0] addr;
+      addr = reg_map[index].addr;
+      if (addr == 12'h050) continue;
+      read_reg(addr, previous);
+      apb(1'b1, addr, 32'hffff_ffff, 4'hf, value, error);
+      check(error == !reg_map[index].writable, $sformatf("%03x write pslverr", addr));
+      if (reg_map[index].writable) begin
+        expect_reg(addr, reg_map[index].mask, "all ones written");
+        apb(1'b1, addr, 32'h0, 4'h2, value, error);
+        expect_reg(addr, reg_map[index].mask & 32'hffff_00ff, "byte strobe clears one lane");
+        write_reg(addr, reg_map[index].reset);
+      end else begin
+        expect_reg(addr, previous, "read-only unchanged");
+      end
+    end
+    expect_reg(12'h008, 32'h0, "control reads zero");
+    foreach (holes[index]) begin
+      logic [11:0] addr;
+      addr = holes[index];
+      apb(1'b0, addr, '0, 4'h0, value, error);
+      check(error, $sformatf("read of %03x refused", addr));
+      apb(1'b1, addr, 32'hffff_ffff, 4'hf, value, error);
+      check(error, $sformatf("write of %03x refused", addr));
+    end
+    check(stream_base == 0 && dring_size == 32'h10_0000 && desc_count == 64,
+          "ring settings reach the packetizer");
+
+    // start refused for every reason
+    write_reg(12'h020, 32'h5a);
+    write_reg(12'h010, 32'd24);
+    expect_start(1'b0, "bands not a multiple of 16");
+    write_reg(12'h010, 32'd0);
+    expect_start(1'b0, "zero bands");
+    write_reg(12'h010, 32'd272);
+    expect_start(1'b0, "bands over 256");
+    write_reg(12'h010, 32'd32);
+    write_reg(12'h014, 32'h0008_0011);
+    expect_start(1'b0, "9/7 filter");
+    write_reg(12'h014, 32'h0008_0003);
+    expect_start(1'b0, "mode 3");
+    write_reg(12'h014, 32'h0008_0000);
+    expect_start(1'b0, "lossless with a small slot");
+    write_reg(12'h02c, 32'd409_600);
+    write_reg(12'h034, 32'h0003_0000);
+    expect_start(1'b0, "data ring not a power of two");
+    write_reg(12'h034, 32'h0001_0000);
+    write_reg(12'h044, 32'd3);
+    expect_start(1'b0, "descriptor count not a power of two");
+    write_reg(12'h044, 32'd1);
+    expect_start(1'b0, "one descriptor");
+    write_reg(12'h044, 32'd16);
+    write_reg(12'h018, 32'd0);
+    expect_start(1'b0, "zero stripes");
+    write_reg(12'h018, 32'd3);
+    ingest_idle = 1'b0;
+    expect_start(1'b0, "ingest busy");
+    ingest_idle = 1'b1;
+    dwt_idle = 1'b0;
+    expect_start(1'b0, "transform busy");
+    dwt_idle = 1'b1;
+
+    // accepted start copies the job context
+    write_reg(12'h01c, 32'd12345);
+    write_reg(12'h024, 32'h4000_0000);
+    write_reg(12'h028, 32'h5000_0000);
+    expect_start(1'b1, "valid job");
+    check(
+        job_rec.valid && job_rec.job == 8'h5a && job_rec.bands == 32
+          && job_rec.mode == ModeLossless && job_rec.budget == 12345 && job_stripes == 3,
+        "job context copied at start");
+    check(stream_base == 32'h5000_0000 && slot_bytes == 32'd409_600,
+          "stream area settings copied at start");
+    expect_reg(12'h00c, 32'h0000_0007, "job active and idle");
+
+    // grants and coefficient buffer counting
+    for (int unsigned index = 0; index < 3; index++) begin
+      start_stripe(index, 1'b0, ModeLossless, 0, 16, 8'd4, tag, buffer);
+      tags.push_back(tag);
+      buffers.push_back(buffer);
+    end
+    check(tags[0] != tags[1] && tags[1] != tags[2] && tags[0] != tags[2], "distinct tags");
+    check(buffers[0] != buffers[1] && buffers[1] != buffers[2] && buffers[0] != buffers[2],
+          "three distinct buffers");
+    repeat (2) @(posedge clk_i);
+    check(!grant, "no grant without a free buffer");
+    release_buffer <= 1'b1;
+    release_id <= buffers[1];
+    @(posedge clk_i);
+    release_buffer <= 1'b0;
+    repeat (2) @(posedge clk_i);
+    check(grant && grant_buffer == buffers[1], "released buffer granted again");
+    check(records[tags[0]].valid && records[tags[0]].stripe == 0, "record written");
+
+    // dispatch in stripe and cube order, round robin over free lanes
+    lane_free = 4'b1011;
+    finish_coefficients(tags[0]);
+    @(posedge clk_i);
+    check(records[tags[0]].flags.saturated, "coefficient flags merged into the record");
+    repeat (200) @(posedge clk_i);
+    check(jobs_seen.size() == 3, $sformatf(
+          "three cubes fit the three free lanes, saw %0d", jobs_seen.size()));
+    check(order_tag == tags[0], "stripe order handed to the packetizer");
+    lane_free = 4'b0000;
+    repeat (3) @(posedge clk_i);
+    lane_free = 4'b1111;
+    while (jobs_seen.size() < 16) begin
+      repeat (4) @(posedge clk_i);
+      lane_free = 4'b0000;
+      repeat (3) @(posedge clk_i);
+      lane_free = 4'b1111;
+    end
+    begin
+      bit order_ok;
+      bit lane_ok;
+      bit address_ok;
+      order_ok = 1'b1;
+      lane_ok = 1'b1;
+      address_ok = 1'b1;
+      foreach (jobs_seen[index]) begin
+        if (jobs_seen[index].cube != 8'(index) || jobs_seen[index].tag != tags[0]) order_ok = 0;
+        if (jobs_seen[index].slot_addr != 32'h5000_0000 + index * 409_600) address_ok = 0;
+        if (jobs_seen[index].coef_addr != 32'h4000_0000 + buffers[0] * 32'h00a0_0000
+            + index * 40960)
+          address_ok = 0;
+        if (jobs_seen[index].cap_bytes != '1) address_ok = 0;
+      end
+      if (jobs_seen[0].lane != 0 || jobs_seen[1].lane != 1 || jobs_seen[2].lane != 3) lane_ok = 0;
+      if (jobs_seen[3].lane != 0) lane_ok = 0;
+      check(order_ok, "cubes dispatched in order");
+      check(address_ok, "slot and coefficient addresses, lossless cap all ones");
+      check(lane_ok, "round robin over free lanes");
+    end
+    jobs_seen.delete();
+
+    // the second stripe uses the other area, the third waits for the first
+    finish_coefficients(tags[1]);
+    finish_coefficients(tags[2]);
+    repeat (300) begin
+      @(posedge clk_i);
+      lane_free = (lane_free == 0) ? 4'b1111 : 4'b0000;
+    end
+    check(jobs_seen.size() == 16, $sformatf(
+          "second stripe dispatched alone, saw %0d", jobs_seen.size()));
+    check(jobs_seen[0].slot_addr == 32'h5000_0000 + 256 * 409_600, "area one slot address");
+    publish <= 1'b1;
+    publish_tag <= tags[0];
+    publish_stripe_end <= 1'b1;
+    @(posedge clk_i);
+    publish <= 1'b0;
+    publish_stripe_end <= 1'b0;
+    repeat (300) begin
+      @(posedge clk_i);
+      lane_free = (lane_free == 0) ? 4'b1111 : 4'b0000;
+    end
+    check(jobs_seen.size() == 32, "third stripe dispatched once the first stripe ended");
+    check(!records[tags[0]].valid, "record slot freed at the stripe end");
+    expect_reg(12'h06c, 32'd1, "packet counted");
+
+    // interrupt status, enable and write one to clear
+    write_reg(12'h054, 32'h01);
+    repeat (2) @(posedge clk_i);
+    check(irq, "interrupt raised for a published descriptor");
+    write_reg(12'h050, 32'h01);
+    repeat (2) @(posedge clk_i);
+    check(!irq, "interrupt cleared by writing one");
+    read_reg(12'h050, value);
+    check(value[0] == 1'b0, "published bit cleared");
+
+    // events, counters and the log
+    drop_valid <= 1'b1;
+    drop_overflow <= 1'b0;
+    drop_stripe <= 16'd77;
+    discarded <= 1'b1;
+    filled <= 1'b1;
+    ecc_corrected <= 1'b1;
+    @(posedge clk_i);
+    drop_valid <= 1'b0;
+    discarded <= 1'b0;
+    filled <= 1'b0;
+    ecc_corrected <= 1'b0;
+    lpddr_read_error <= 1'b1;
+    lpddr_write_error <= 1'b1;
+    @(posedge clk_i);
+    lpddr_read_error  <= 1'b0;
+    lpddr_write_error <= 1'b0;
+    repeat (2) @(posedge clk_i);
+    expect_reg(12'h060, 32'd1, "discarded counted");
+    expect_reg(12'h064, 32'd1, "filled counted");
+    expect_reg(12'h068, 32'd1, "drop counted");
+    expect_reg(12'h070, 32'd2, "both bus errors counted");
+    expect_reg(12'h074, 32'd1, "corrected ecc counted");
+    expect_reg(12'h058, {8'h5a, 16'd0, 8'd3}, "lpddr error logged last");
+    read_reg(12'h050, value);
+    check(value[3], "drop interrupt");
+    packet_error <= 1'b1;
+    packet_error_tag <= tags[1];
+    @(posedge clk_i);
+    packet_error <= 1'b0;
+    @(posedge clk_i);
+    expect_reg(12'h058, {8'h5a, 16'd1, 8'd4}, "packet error logged with its stripe");
+    desc_error <= 1'b1;
+    desc_error_tag <= tags[1];
+    @(posedge clk_i);
+    desc_error <= 1'b0;
+    @(posedge clk_i);
+    expect_reg(12'h058, {8'h5a, 16'd1, 8'd5}, "descriptor error logged");
+    read_reg(12'h00c, value);
+    check(value[4], "job ended with error");
+    read_reg(12'h050, value);
+    check(value[2], "job error interrupt");
+
+    // abort drops every stripe and drains to idle
+    write_reg(12'h050, 32'h3f);
+    pipeline_idle = 1'b0;
+    fork
+      write_reg(12'h008, 32'h2);
+      begin
+        bit seen;
+        seen = 1'b0;
+        repeat (8) begin
+          @(posedge clk_i);
+          if (abort) seen = 1'b1;
+        end
+        check(seen, "abort reaches every unit");
+      end
+    join
+    repeat (10) @(posedge clk_i);
+    check(!grant && !job_valid, "no grant or dispatch while draining");
+    read_reg(12'h00c, value);
+    check(value[2] == 1'b0 && value[0] == 1'b0, "not idle while a unit drains, job ended");
+    pipeline_idle = 1'b1;
+    repeat (10) @(posedge clk_i);
+    read_reg(12'h00c, value);
+    check(value[2] == 1'b1, "engine idle after the drain");
+    read_reg(12'h050, value);
+    check(value[1], "drained abort raises job done");
+    expect_reg(12'h058, {8'h5a, 16'd0, 8'd7}, "abort logged");
+    check(records == '0, "every record dropped");
+    repeat (3) @(posedge clk_i);
+    check(grant && grant_tag == 0 && grant_buffer == 0, "all tags and buffers free again");
+
+    // fixed-rate share and cap through dispatch
+    lane_free = 4'b1111;
+    jobs_seen.delete();
+    start_stripe(0, 1'b1, ModeFixedRate, 32'd100_000, 32, 8'd6, tag, buffer);
+    finish_coefficients(tag);
+    repeat (300) begin
+      @(posedge clk_i);
+      lane_free = (lane_free == 0) ? 4'b1111 : 4'b0000;
+    end
+    begin
+      bit over;
+      int unsigned limit;
+      longint unsigned want;
+      want = reference_cap(100_000, 32, 6, over, limit);
+      check(
+          jobs_seen.size() == 32 && jobs_seen[0].cap_bytes == 32'(want)
+            && jobs_seen[31].cap_bytes == 32'(want),
+          "fixed-rate cap in every cube job");
+    end
+
+    // record events and a stripe dropped while it holds a tag
+    begin
+      tag_t dropped_tag;
+      logic [1:0] dropped_buffer;
+      int unsigned dispatched;
+      start_stripe(1, 1'b0, ModeLossless, 0, 16, 8'd4, dropped_tag, dropped_buffer);
+      flag_valid <= 1'b1;
+      flag_tag <= dropped_tag;
+      flag_set <= '{fill: 1'b1, default: 1'b0};
+      loader_error <= '{valid: 1'b1, tag: dropped_tag};
+      ecc_uncorrected <= '{valid: 1'b1, tag: dropped_tag};
+      @(posedge clk_i);
+      flag_valid <= 1'b0;
+      loader_error <= '0;
+      ecc_uncorrected <= '0;
+      @(posedge clk_i);
+      check(
+          records[dropped_tag].flags.fill && records[dropped_tag].flags.lpddr_error
+            && records[dropped_tag].flags.ecc_error,
+          "event flags OR-ed into the record");
+      check(!records[tag].flags.fill, "events leave other records alone");
+      read_reg(12'h050, value);
+      check(value[4], "uncorrectable ecc interrupt");
+      expect_reg(12'h078, 32'd1, "uncorrectable ecc counted");
+      drop_valid <= 1'b1;
+      drop_tagged <= 1'b1;
+      drop_tag <= dropped_tag;
+      drop_overflow <= 1'b1;
+      drop_stripe <= 16'd1;
+      @(posedge clk_i);
+      drop_valid <= 1'b0;
+      drop_tagged <= 1'b0;
+      drop_overflow <= 1'b0;
+      @(posedge clk_i);
+      check(records[dropped_tag].valid && records[dropped_tag].flags.dropped,
+            "dropped stripe keeps its slot until the transform has passed it");
+      expect_reg(12'h058, {8'h5a, 16'd1, 8'd2}, "overflow drop logged");
+      dispatched = jobs_seen.size();
+      finish_coefficients(dropped_tag);
+      repeat (50) @(posedge clk_i);
+      check(!records[dropped_tag].valid, "dropped stripe freed at its coefficient end");
+      check(jobs_seen.size() == dispatched, "dropped stripe not dispatched");
+      check(grant && grant_tag == dropped_tag && grant_buffer == dropped_buffer,
+            "tag and buffer of the dropped stripe offered again");
+    end
+
+    // job end by the last packet and by a dropped last stripe
+    expect_start(1'b1, "second job");
+    read_reg(12'h00c, value);
+    check(value[0], "second job active");
+    write_reg(12'h050, 32'h3f);
+    publish <= 1'b1;
+    publish_tag <= tag;
+    publish_stripe_end <= 1'b1;
+    publish_job_end <= 1'b1;
+    @(posedge clk_i);
+    publish <= 1'b0;
+    publish_stripe_end <= 1'b0;
+    publish_job_end <= 1'b0;
+    @(posedge clk_i);
+    read_reg(12'h00c, value);
+    check(!value[0], "job ended by its last packet");
+    read_reg(12'h050, value);
+    check(value[1:0] == 2'b11, "job done and descriptor interrupts");
+    check(!records[tag].valid, "last stripe record freed");
+    expect_start(1'b1, "third job");
+    write_reg(12'h050, 32'h3f);
+    drop_valid  <= 1'b1;
+    drop_last   <= 1'b1;
+    drop_stripe <= 16'd2;
+    @(posedge clk_i);
+    drop_valid <= 1'b0;
+    drop_last  <= 1'b0;
+    @(posedge clk_i);
+    read_reg(12'h00c, value);
+    check(!value[0], "job ended by a dropped last stripe");
+    read_reg(12'h050, value);
+    check(value[3] && value[1], "drop and job done interrupts");
+    expect_reg(12'h058, {8'h5a, 16'd2, 8'd1}, "drop without a buffer logged");
+
+    // share unit against the reference
+    for (int unsigned trial = 0; trial < 3000; trial++) begin
+      int unsigned budget;
+      int unsigned bands;
+      int unsigned cap;
+      bit over;
+      int unsigned limit;
+      longint unsigned want;
+      case (trial % 4)
+        0: budget = rng.next();
+        1: budget = rng.below(256 * 64);
+        2: budget = 32'hffff_ffff - rng.below(16);
+        default: budget = rng.below(1 << 20);
+      endcase
+      bands = 16 * (1 + rng.below(16));
+      cap   = (trial % 7 == 0) ? 255 : rng.below(256);
+      want  = reference_cap(budget, bands, cap, over, limit);
+      share_budget <= budget;
+      share_bands <= 9'(bands);
+      share_cap <= 8'(cap);
+      share_start <= 1'b1;
+      @(posedge clk_i);
+      share_start <= 1'b0;
+      @(posedge clk_i);
+      while (!share_done) @(posedge clk_i);
+      check(share_limit == limit && share_over == over && share_cap_bytes == 32'(want), $sformatf(
+            "share of %0d over %0d bands, cap %0d: limit %0d cap %0d, expected %0d %0d",
+            budget,
+            bands,
+            cap,
+            share_limit,
+            share_cap_bytes,
+            limit,
+            want
+            ));
+    end
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $error("control test failed");
+    $finish;
+  end
+
+  initial begin
+    #(64'd10_000_000);
+    $display("FAIL: simulation timeout");
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $error("control test timed out");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,776 @@
+module tb;
+
+  import lmj_pkg::*;
+  import tb_random::*;
+
+  import "DPI-C" function int unsigned tb_crc_byte(
+    input int unsigned  crc,
+    input byte unsigned value
+  );
+
+  localparam cfg_t Cfg = DefaultCfg;
+  localparam int unsigned Lanes = Cfg.num_lanes;
+  localparam int unsigned Slots = Cfg.record_slots;
+  localparam logic [31:0] HullMagic = 32'h4c4d_4855;
+  localparam logic [31:0] PacketMagic = 32'h4c4d_4a50;
+  localparam int unsigned MaxStream = 3072;
+  localparam longint unsigned Timeout = 2_000_000;
+
+  typedef byte unsigned bytes_t[$];
+
+  typedef struct {
+    bytes_t bytes;
+    int unsigned length;
+    int unsigned job;
+    int unsigned stripe;
+    int unsigned cube;
+    bit stripe_end;
+    bit job_end;
+    bit error;
+  } packet_t;
+
+  typedef struct {
+    cube_done_t  report;
+    int unsigned delay;
+  } lane_item_t;
+
+  typedef struct {
+    axi_ax_t ax;
+    longint unsigned due;
+  } read_t;
+
+  typedef struct {
+    logic [1:0] resp;
+    longint unsigned due;
+  } write_rsp_t;
+
+  // clock and reset
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b1;
+  longint unsigned cycle = 0;
+
+  always #1 clk_i = ~clk_i;
+
+  always @(posedge clk_i) cycle <= cycle + 1;
+
+  // device under test
+  logic abort;
+  stripe_rec_t [Slots-1:0] records;
+  logic order_valid;
+  logic order_ready;
+  tag_t order_tag;
+  logic [Lanes-1:0] done_valid;
+  logic [Lanes-1:0] done_ready;
+  cube_done_t [Lanes-1:0] done;
+  logic [31:0] stream_base;
+  logic [31:0] slot_bytes;
+  logic [31:0] dring_base;
+  logic [31:0] dring_size;
+  logic [31:0] dring_rd;
+  logic [31:0] desc_base;
+  logic [31:0] desc_count;
+  logic [15:0] desc_cons;
+  logic [31:0] dring_wr;
+  logic [15:0] desc_prod;
+  axi_req_t lpddr_req;
+  axi_rsp_t lpddr_rsp;
+  axi_req_t mass_req;
+  axi_rsp_t mass_rsp;
+  logic publish;
+  tag_t publish_tag;
+  logic publish_stripe_end;
+  logic publish_job_end;
+  logic packet_error;
+  tag_t packet_error_tag;
+  logic desc_error;
+  tag_t desc_error_tag;
+  logic idle;
+
+  lmj_packetizer #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .abort_i             (abort),
+      .records_i           (records),
+      .order_valid_i       (order_valid),
+      .order_ready_o       (order_ready),
+      .order_tag_i         (order_tag),
+      .done_valid_i        (done_valid),
+      .done_ready_o        (done_ready),
+      .done_i              (done),
+      .stream_base_i       (stream_base),
+      .slot_bytes_i        (slot_bytes),
+      .dring_base_i        (dring_base),
+      .dring_size_i        (dring_size),
+      .dring_rd_i          (dring_rd),
+      .desc_base_i         (desc_base),
+      .desc_count_i        (desc_count),
+      .desc_cons_i         (desc_cons),
+      .dring_wr_o          (dring_wr),
+      .desc_prod_o         (desc_prod),
+      .lpddr_req_o         (lpddr_req),
+      .lpddr_rsp_i         (lpddr_rsp),
+      .mass_req_o          (mass_req),
+      .mass_rsp_i          (mass_rsp),
+      .publish_o           (publish),
+      .publish_tag_o       (publish_tag),
+      .publish_stripe_end_o(publish_stripe_end),
+      .publish_job_end_o   (publish_job_end),
+      .packet_error_o      (packet_error),
+      .packet_error_tag_o  (packet_error_tag),
+      .desc_error_o        (desc_error),
+      .desc_error_tag_o    (desc_error_tag),
+      .idle_o              (idle)
+  );
+
+  // results
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+
+  function automatic void check(input bit condition, input string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL %0d: %s", cycle, what);
+    end
+  endfunction
+
+  generator rng;
+  int unsigned seed;
+
+  // expected packets in ring order
+  packet_t expected[$];
+  bit packet_error_inject[int unsigned];
+  bit desc_error_inject[int unsigned];
+  bit read_error_word[int unsigned];
+
+  function automatic int unsigned packet_key(input int unsigned job, input int unsigned stripe,
+                                             input int unsigned cube);
+    return (job << 24) | (stripe << 8) | cube;
+  endfunction
+
+  // lpddr model, reads only
+  logic [127:0] lpddr_mem[int unsigned];
+  read_t reads[$];
+  longint unsigned read_free_at = 0;
+  int unsigned read_beat = 0;
+  int unsigned unknown_reads = 0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      lpddr_rsp <= '0;
+      reads.delete();
+      read_beat = 0;
+    end else begin
+      if (lpddr_req.ar_valid && lpddr_rsp.ar_ready) begin
+        read_t request;
+        longint unsigned due;
+        due = cycle + 40 + longint'(rng.below(261));
+        if (due < read_free_at) due = read_free_at;
+        request.ax  = lpddr_req.ar;
+        request.due = due;
+        reads.push_back(request);
+        read_free_at = due + longint'(lpddr_req.ar.len) + 1;
+      end
+      lpddr_rsp.ar_ready <= rng.chance(75);
+      lpddr_rsp.r_valid  <= 1'b0;
+      if (reads.size() != 0 && reads[0].due <= cycle && rng.chance(90)) begin
+        int unsigned word;
+        word = (reads[0].ax.addr >> 4) + read_beat;
+        if (!lpddr_mem.exists(word)) unknown_reads++;
+        lpddr_rsp.r_valid <= 1'b1;
+        lpddr_rsp.r.id <= reads[0].ax.id;
+        lpddr_rsp.r.data <= lpddr_mem.exists(word) ? lpddr_mem[word] : '0;
+        lpddr_rsp.r.resp <= read_error_word.exists(word) ? AxiRespSlvErr : AxiRespOkay;
+        lpddr_rsp.r.last <= (read_beat == 32'(reads[0].ax.len));
+        if (read_beat == 32'(reads[0].ax.len)) begin
+          read_beat = 0;
+          void'(reads.pop_front());
+        end else begin
+          read_beat++;
+        end
+      end
+    end
+  end
+
+  // mass memory model, writes only, a quarter of the clocks not ready
+  logic [127:0] mass_mem[int unsigned];
+  axi_ax_t write_addresses[$];
+  logic [127:0] write_beats[$];
+  int unsigned write_bursts[$];
+  write_rsp_t write_rsps[$];
+  bit ring_owned[int unsigned];
+  bit desc_owned[int unsigned];
+  int unsigned aw_count = 0;
+  int unsigned bad_bursts = 0;
+  int unsigned overwrites = 0;
+  int unsigned desc_overwrites = 0;
+  int unsigned write_beat_count = 0;
+
+  function automatic logic [127:0] beat_at(input int unsigned index);
+    return write_beats[index];
+  endfunction
+
+  function automatic void finish_burst();
+    axi_ax_t ax;
+    int unsigned beats;
+    logic [1:0] resp;
+    write_rsp_t rsp;
+    logic [127:0] first;
+    ax = write_addresses.pop_front();
+    beats = write_bursts.pop_front();
+    if (beats != int'(ax.len) + 1 || ax.size != AxiSize16 || ax.burst != AxiBurstIncr) begin
+      bad_bursts++;
+    end
+    if ((ax.addr & 32'hfff) + beats * 16 > 4096) bad_bursts++;
+    first = write_beats[0];
+    resp  = AxiRespOkay;
+    if (ax.addr >= desc_base && ax.addr < desc_base + desc_count * 16) begin
+      int unsigned slot;
+      int unsigned key;
+      slot = (ax.addr - desc_base) >> 4;
+      key  = packet_key(32'(first[71:64]), 32'(first[87:72]), 32'(first[95:88]));
+      if (beats != 1) bad_bursts++;
+      if (desc_owned.exists(slot)) desc_overwrites++;
+      desc_owned[slot] = 1'b1;
+      if (desc_error_inject.exists(key)) begin
+        resp = AxiRespSlvErr;
+        desc_error_inject.delete(key);
+      end
+    end else begin
+      if (ax.addr < dring_base || ax.addr + beats * 16 > dring_base + dring_size) bad_bursts++;
+      if (first[31:0] == PacketMagic && first[63:32] == Cfg.engine_id) begin
+        int unsigned key;
+        key = packet_key(32'(first[71:64]), 32'(first[87:72]), 32'(first[95:88]));
+        if (packet_error_inject.exists(key)) begin
+          resp = AxiRespSlvErr;
+          packet_error_inject.delete(key);
+        end
+      end
+      for (int unsigned beat = 0; beat < beats; beat++) begin
+        int unsigned offset;
+        offset = (ax.addr - dring_base) >> 4;
+        offset += beat;
+        if (ring_owned.exists(offset)) overwrites++;
+        ring_owned[offset] = 1'b1;
+      end
+    end
+    for (int unsigned beat = 0; beat < beats; beat++) begin
+      mass_mem[(ax.addr>>4)+beat] = write_beats.pop_front();
+    end
+    rsp.resp = resp;
+    rsp.due  = cycle + 1 + longint'(rng.below(20));
+    if (write_rsps.size() != 0 && rsp.due < write_rsps[$].due) rsp.due = write_rsps[$].due;
+    write_rsps.push_back(rsp);
+  endfunction
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      mass_rsp <= '0;
+      write_beat_count = 0;
+    end else begin
+      if (mass_req.aw_valid && mass_rsp.aw_ready) begin
+        write_addresses.push_back(mass_req.aw);
+        aw_count++;
+      end
+      if (mass_req.w_valid && mass_rsp.w_ready) begin
+        write_beats.push_back(mass_req.w.data);
+        write_beat_count++;
+        if (mass_req.w.last) begin
+          write_bursts.push_back(write_beat_count);
+          write_beat_count = 0;
+        end
+      end
+      while (write_addresses.size() != 0 && write_bursts.size() != 0) finish_burst();
+      if (mass_rsp.b_valid) void'(write_rsps.pop_front());
+      mass_rsp.aw_ready <= rng.chance(75);
+      mass_rsp.w_ready  <= rng.chance(75);
+      mass_rsp.b_valid  <= 1'b0;
+      if (write_rsps.size() != 0) begin
+        write_rsp_t head;
+        head = write_rsps[0];
+        if (head.due <= cycle) begin
+          mass_rsp.b_valid <= 1'b1;
+          mass_rsp.b.id <= '0;
+          mass_rsp.b.resp <= head.resp;
+        end
+      end
+    end
+  end
+
+  // lane models, each reporting its own cubes in dispatch order
+  lane_item_t lane_queue[Lanes][$];
+  logic lane_valid[Lanes];
+  cube_done_t lane_report[Lanes];
+  bit lanes_abort = 1'b0;
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : gen_lane
+    assign done_valid[lane] = lane_valid[lane];
+    assign done[lane] = lane_report[lane];
+
+    initial begin
+      lane_valid[lane]  = 1'b0;
+      lane_report[lane] = '0;
+      forever begin
+        @(posedge clk_i);
+        if (lane_queue[lane].size() != 0 && !lanes_abort) begin
+          lane_item_t item;
+          item = lane_queue[lane].pop_front();
+          repeat (item.delay) @(posedge clk_i);
+          lane_valid[lane]  <= 1'b1;
+          lane_report[lane] <= item.report;
+          @(posedge clk_i);
+          while (!done_ready[lane] && !lanes_abort) @(posedge clk_i);
+          lane_valid[lane] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  // software consumer of both rings
+  int unsigned consume_delay = 0;
+  int unsigned consumed = 0;
+  int unsigned stripes_ended = 0;
+  int unsigned next_start = 0;
+  bit consumer_enable = 1'b1;
+
+  always @(posedge clk_i) begin
+    if (publish && publish_stripe_end) stripes_ended++;
+  end
+
+  function automatic bytes_t ring_bytes(input int unsigned start, input int unsigned length);
+    bytes_t result;
+    for (int unsigned index = 0; index < length; index += 16) begin
+      int unsigned offset;
+      int unsigned word;
+      offset = (start + index) & (dring_size - 1);
+      word   = (dring_base + offset) >> 4;
+      for (int unsigned lane = 0; lane < 16; lane++) begin
+        result.push_back(mass_mem.exists(word) ? mass_mem[word][8*lane+:8] : 8'hxx);
+      end
+      ring_owned.delete(offset >> 4);
+    end
+    return result;
+  endfunction
+
+  function automatic int unsigned crc_of(input bytes_t data, input int unsigned length);
+    int unsigned crc;
+    crc = 32'hffff_ffff;
+    for (int unsigned index = 0; index < length; index++) crc = tb_crc_byte(crc, data[index]);
+    return ~crc;
+  endfunction
+
+  initial begin
+    forever begin
+      @(posedge clk_i);
+      if (consumer_enable && rst_ni && desc_prod != 16'(consumed) && expected.size() != 0) begin
+        packet_t want;
+        logic [127:0] descriptor;
+        int unsigned slot;
+        bytes_t got;
+        int unsigned crc;
+        repeat (consume_delay) @(posedge clk_i);
+        slot = consumed & (desc_count - 1);
+        descriptor = mass_mem[(desc_base>>4)+slot];
+        want = expected.pop_front();
+        check(descriptor[31:0] == next_start, $sformatf(
+              "descriptor %0d start %0d, expected %0d", consumed, descriptor[31:0], next_start));
+        check(descriptor[63:32] == want.length, $sformatf(
+              "descriptor %0d length %0d, expected %0d", consumed, descriptor[63:32], want.length));
+        check(
+            {descriptor[71:64], descriptor[87:72], descriptor[95:88]}
+              == {8'(want.job), 16'(want.stripe), 8'(want.cube)},
+            $sformatf(
+            "descriptor %0d names job %0d stripe %0d cube %0d, expected %0d %0d %0d",
+            consumed,
+            descriptor[71:64],
+            descriptor[87:72],
+            descriptor[95:88],
+            want.job,
+            want.stripe,
+            want.cube
+            ));
+        check(descriptor[103:96] == {5'b0, want.job_end, want.stripe_end, want.error}, $sformatf(
+              "descriptor %0d flags %0h, expected %0h",
+              consumed,
+              descriptor[103:96],
+              {
+                want.job_end, want.stripe_end, want.error
+              }
+              ));
+        check(descriptor[127:104] == '0, "descriptor reserved bytes");
+        got = ring_bytes(descriptor[31:0], descriptor[63:32]);
+        check(got == want.bytes, $sformatf("packet %0d bytes differ from the model", consumed));
+        crc = crc_of(got, got.size() - 4);
+        check({got[got.size()-1], got[got.size()-2], got[got.size()-3], got[got.size()-4]} == crc,
+              $sformatf("packet %0d trailer crc", consumed));
+        if (got != want.bytes) begin
+          for (int unsigned index = 0; index < got.size(); index++) begin
+            if (index < want.bytes.size() && got[index] != want.bytes[index]) begin
+              $display("  byte %0d got %02x expected %02x", index, got[index], want.bytes[index]);
+              break;
+            end
+          end
+        end
+        desc_owned.delete(slot);
+        next_start += want.length;
+        consumed++;
+        dring_rd  <= dring_rd + want.length;
+        desc_cons <= desc_cons + 1'b1;
+      end
+    end
+  end
+
+  // new requests on either bus
+  int unsigned ar_rises = 0;
+  int unsigned aw_rises = 0;
+  logic ar_valid_last = 1'b0;
+  logic aw_valid_last = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (lpddr_req.ar_valid && (!ar_valid_last || lpddr_rsp.ar_ready)) ar_rises++;
+    if (mass_req.aw_valid && (!aw_valid_last || mass_rsp.aw_ready)) aw_rises++;
+    ar_valid_last <= lpddr_req.ar_valid && !lpddr_rsp.ar_ready;
+    aw_valid_last <= mass_req.aw_valid && !mass_rsp.aw_ready;
+  end
+
+  // ring waits, seen from inside the reader
+  int unsigned ring_wait = 0;
+  int unsigned desc_wait = 0;
+
+  always @(posedge clk_i) begin
+    if (32'(dut.u_reader.state_q) == 6 && dut.u_reader.settle_q == 2'd2) begin
+      if (dut.u_reader.ring_free_q[32] || dut.u_reader.ring_free_q[31:0]
+          < dut.u_reader.packet_bytes_q) begin
+        ring_wait++;
+      end
+      if (dut.u_reader.desc_free_q == '0) desc_wait++;
+    end
+  end
+
+  // stripe generation
+  int unsigned stripe_count = 0;
+
+  function automatic void put_bytes(ref bytes_t data, input int unsigned at,
+                                    input logic [31:0] value, input int unsigned count);
+    for (int unsigned index = 0; index < count; index++) data[at+index] = value[8*index+:8];
+  endfunction
+
+  task automatic make_stripe(input int unsigned job, input int unsigned stripe,
+                             input int unsigned bands, input mode_e mode, input int unsigned budget,
+                             input bit last_stripe, input stripe_flags_t flags,
+                             input int unsigned read_errors, input int unsigned write_errors,
+                             input int unsigned desc_errors, input int unsigned lane_delay);
+    stripe_rec_t record;
+    tag_t tag;
+    int unsigned area;
+    int unsigned share;
+    int unsigned limit;
+    bit over_budget;
+    int unsigned serial;
+
+    serial = stripe_count++;
+    tag = tag_t'(serial % Slots);
+    area = stripe % 2;
+    while (stripes_ended + 1 < serial) @(posedge clk_i);
+
+    record = '0;
+    record.valid = 1'b1;
+    record.job = JobWidth'(job);
+    record.stripe = StripeNumWidth'(stripe);
+    record.last_stripe = last_stripe;
+    record.bands = BandCountWidth'(bands);
+    record.filter = Filter53;
+    record.mode = mode;
+    record.budget = budget;
+    record.quality_plane = 5'(rng.below(8));
+    record.cube_cap = 8'(rng.below(256));
+    record.stream_area = area[0];
+    record.flags = flags;
+    share = (budget / bands) & ~32'd15;
+    over_budget = share < 48;
+    limit = over_budget ? 0 : share - 48;
+
+    for (int unsigned cube = 0; cube < bands; cube++) begin
+      packet_t packet;
+      int unsigned slot;
+      int unsigned stream_length;
+      int unsigned payload;
+      int unsigned padded;
+      int unsigned words;
+      int unsigned top;
+      int unsigned passes;
+      logic [7:0] hull_flags;
+      logic [127:0] hull;
+      cube_done_t report;
+      lane_item_t item;
+      logic [7:0] header_flags;
+      logic [7:0] trailer_flags;
+      bit read_error;
+      int unsigned key;
+
+      slot = stream_base + (256 * area + cube) * slot_bytes;
+      read_error_word.delete(slot / 16);
+      read_error_word.delete((slot + 1024) / 16);
+      case (rng.below(
+          6
+      ))
+        0: stream_length = 0;
+        1: stream_length = 16 * rng.below(MaxStream / 16 + 1);
+        2: stream_length = rng.below(64);
+        default: stream_length = rng.below(MaxStream + 1);
+      endcase
+      top = rng.below(20);
+      passes = rng.below(40);
+      hull_flags = rng.chance(10) ? 8'(rng.below(8)) : 8'h00;
+      hull = {32'h0, stream_length, hull_flags, 8'(passes), 8'(top), 8'(rng.below(48)), HullMagic};
+      lpddr_mem[slot>>4] = hull;
+      words = (stream_length + 15) / 16;
+      for (int unsigned word = 0; word < words; word++) begin
+        lpddr_mem[(slot+1024)/16+word] = {rng.next(), rng.next(), rng.next(), rng.next()};
+      end
+      payload = (mode == ModeFixedRate && stream_length > limit) ? limit : stream_length;
+      padded = (payload + 15) & ~32'd15;
+
+      report = '0;
+      report.tag = tag;
+      report.cube = CubeWidth'(cube);
+      report.stream_bytes = stream_length;
+      report.top_planes = PlaneWidth'(top);
+      report.slot_overflow = rng.chance(5);
+      report.lpddr_error = rng.chance(5);
+
+      key = packet_key(job, stripe, cube);
+      read_error = (cube < read_errors);
+      if (read_error) begin
+        read_error_word[(payload!=0)?(slot+1024)/16 : slot/16] = 1'b1;
+      end
+      if (cube >= read_errors && cube < read_errors + write_errors) begin
+        packet_error_inject[key] = 1'b1;
+      end
+      if (cube == bands - 1 - desc_errors + 1 && desc_errors != 0) desc_error_inject[key] = 1'b1;
+
+      header_flags = '0;
+      header_flags[0] = flags.fill;
+      header_flags[1] = flags.overlong || flags.extra_bands;
+      header_flags[2] = flags.saturated || hull_flags[2];
+      header_flags[3] = report.slot_overflow || flags.slot_overflow || hull_flags[0];
+      header_flags[4] = (mode == ModeFixedRate) && over_budget;
+      trailer_flags = '0;
+      trailer_flags[0] = read_error;
+      trailer_flags[1] = flags.ecc_error;
+      trailer_flags[2] = flags.lpddr_error || report.lpddr_error || hull_flags[1];
+
+      packet.length = 48 + padded;
+      packet.bytes = {};
+      for (int unsigned index = 0; index < packet.length; index++) packet.bytes.push_back(8'h00);
+      put_bytes(packet.bytes, 0, PacketMagic, 4);
+      put_bytes(packet.bytes, 4, Cfg.engine_id, 4);
+      put_bytes(packet.bytes, 8, job, 1);
+      put_bytes(packet.bytes, 9, stripe, 2);
+      put_bytes(packet.bytes, 11, cube, 1);
+      put_bytes(packet.bytes, 12, {27'd0, 1'b0, 2'b00, mode}, 1);
+      put_bytes(packet.bytes, 13, top, 1);
+      put_bytes(packet.bytes, 14, passes, 1);
+      put_bytes(packet.bytes, 16, bands, 2);
+      put_bytes(packet.bytes, 20, payload, 4);
+      put_bytes(packet.bytes, 24, stream_length, 4);
+      put_bytes(packet.bytes, 28, 32'(header_flags), 1);
+      for (int unsigned index = 0; index < payload; index++) begin
+        packet.bytes[32+index] = lpddr_mem[(slot+1024+index)/16][8*((slot+1024+index)%16)+:8];
+      end
+      put_bytes(packet.bytes, 32 + padded, 32'(trailer_flags), 1);
+      put_bytes(packet.bytes, 32 + padded + 4, payload, 4);
+      put_bytes(packet.bytes, 32 + padded + 12, crc_of(packet.bytes, 32 + padded + 12), 4);
+      packet.job = job;
+      packet.stripe = stripe;
+      packet.cube = cube;
+      packet.stripe_end = (cube == bands - 1);
+      packet.job_end = (cube == bands - 1) && last_stripe;
+      packet.error = packet_error_inject.exists(key) || (trailer_flags != 0);
+      expected.push_back(packet);
+
+      item.report = report;
+      item.delay  = rng.below(lane_delay + 1);
+      lane_queue[rng.below(Lanes)].push_back(item);
+    end
+
+    records[tag] <= record;
+    @(posedge clk_i);
+    order_valid <= 1'b1;
+    order_tag   <= tag;
+    @(posedge clk_i);
+    while (!order_ready) @(posedge clk_i);
+    order_valid <= 1'b0;
+  endtask
+
+  task automatic wait_drained(input string what);
+    longint unsigned start;
+    start = cycle;
+    while ((expected.size() != 0 || !idle) && cycle - start < Timeout) @(posedge clk_i);
+    check(expected.size() == 0 && idle, $sformatf("%s: every packet published and consumed", what));
+  endtask
+
+  task automatic set_rings(input int unsigned base, input int unsigned size,
+                           input int unsigned descriptors);
+    dring_base <= base;
+    dring_size <= size;
+    desc_count <= descriptors;
+    @(posedge clk_i);
+  endtask
+
+  // abort, drain, and let software pick up from DRING_WR
+  task automatic abort_and_resync(input string what);
+    int unsigned prod_at_abort;
+    int unsigned ar_at_abort;
+    int unsigned aw_at_abort;
+    longint unsigned start;
+    lanes_abort = 1'b1;
+    abort <= 1'b1;
+    @(posedge clk_i);
+    abort <= 1'b0;
+    prod_at_abort = 32'(desc_prod);
+
+    // requests loaded before the abort was seen are counted one clock later
+    @(posedge clk_i);
+    ar_at_abort = ar_rises;
+    aw_at_abort = aw_rises;
+    @(posedge clk_i);
+    lanes_abort = 1'b0;
+    for (int unsigned lane = 0; lane < Lanes; lane++) lane_queue[lane].delete();
+    start = cycle;
+    while (!idle && cycle - start < Timeout) @(posedge clk_i);
+    check(idle, $sformatf("%s: idle after abort", what));
+    check(ar_rises == ar_at_abort && aw_rises == aw_at_abort, $sformatf(
+          "%s: no new read or write after abort", what));
+    check(32'(desc_prod) <= prod_at_abort + 1, $sformatf(
+          "%s: at most the issued descriptor completes", what));
+    start = cycle;
+    while (16'(consumed) != desc_prod && cycle - start < Timeout) @(posedge clk_i);
+    repeat (consume_delay + 5) @(posedge clk_i);
+    check(16'(consumed) == desc_prod, $sformatf("%s: published packets consumed", what));
+    expected.delete();
+    ring_owned.delete();
+    desc_owned.delete();
+    desc_error_inject.delete();
+    packet_error_inject.delete();
+    dring_rd <= dring_wr;
+    next_start = dring_wr;
+    stripes_ended = stripe_count - 1;
+    @(posedge clk_i);
+  endtask
+
+  // stimulus
+  initial begin
+    int unsigned aw_before;
+    int unsigned prod_before;
+    rst_ni = 1'b0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng = new(seed);
+    abort = 1'b0;
+    records = '0;
+    order_valid = 1'b0;
+    order_tag = '0;
+    stream_base = 32'h0100_0000;
+    slot_bytes = 32'h1000;
+    dring_base = 32'h2000_0010;
+    dring_size = 32'd4096;
+    dring_rd = '0;
+    desc_base = 32'h3000_0000;
+    desc_count = 32'd8;
+    desc_cons = '0;
+    repeat (5) @(posedge clk_i);
+    rst_ni <= 1'b1;
+    repeat (5) @(posedge clk_i);
+    check(idle && dring_wr == 0 && desc_prod == 0, "idle and empty rings after reset");
+
+    // every mode, ring wrap across a 4 KB line, read and write errors
+    set_rings(32'h2000_0010, 32'd16384, 8);
+    consume_delay = 0;
+    make_stripe(1, 0, 16, ModeLossless, 0, 1'b0, '0, 1, 0, 0, 300);
+    make_stripe(1, 1, 16, ModeFixedRate, 16 * 2048, 1'b0, '{fill: 1'b1, default: 1'b0}, 0, 2, 0,
+                300);
+    make_stripe(1, 2, 32, ModeFixedQuality, 0, 1'b0, '{ecc_error: 1'b1, default: 1'b0}, 0, 0, 0,
+                100);
+    make_stripe(1, 3, 16, ModeFixedRate, 16 * 40, 1'b0, '{overlong: 1'b1, default: 1'b0}, 0, 0, 0,
+                300);
+    make_stripe(1, 4, 16, ModeFixedRate, 16 * 700, 1'b1, '0, 2, 1, 0, 300);
+    wait_drained("mixed modes");
+    check(unknown_reads == 0, "reads stay inside written slot data");
+
+    // slow consumer against a small data ring
+    set_rings(32'h2000_0ff0, 32'd4096, 64);
+    consume_delay = 400;
+    make_stripe(2, 0, 16, ModeLossless, 0, 1'b0, '0, 0, 0, 0, 50);
+    make_stripe(2, 1, 16, ModeLossless, 0, 1'b1, '0, 0, 0, 0, 50);
+    wait_drained("data ring full");
+    check(ring_wait != 0, "the reader waited for data ring space");
+
+    // slow consumer against a two entry descriptor ring
+    set_rings(32'h2000_0000, 32'h10_0000, 2);
+    desc_wait = 0;
+    consume_delay = 300;
+    make_stripe(3, 0, 16, ModeFixedRate, 16 * 200, 1'b1, '0, 0, 0, 0, 50);
+    wait_drained("descriptor ring full");
+    check(desc_wait != 0, "the reader waited for a free descriptor");
+
+    check(overwrites == 0, "no ring word written before it was consumed");
+    check(desc_overwrites == 0, "no descriptor written before it was consumed");
+    check(bad_bursts == 0, "every write burst well formed and inside its ring");
+
+    // abort in the middle of a stripe, with reads and writes in flight
+    set_rings(32'h2000_0000, 32'h10_0000, 64);
+    consume_delay = 0;
+    begin
+      int unsigned published_before;
+      published_before = consumed;
+      make_stripe(6, 0, 32, ModeLossless, 0, 1'b1, '0, 0, 0, 0, 20);
+      while (consumed < published_before + 3 + rng.below(8)) @(posedge clk_i);
+      repeat (rng.below(40)) @(posedge clk_i);
+      check(!idle && !dut.reads_idle, "abort lands with reads in flight");
+      abort_and_resync("mid-stripe");
+      make_stripe(7, 0, 16, ModeFixedRate, 16 * 500, 1'b1, '0, 0, 0, 0, 100);
+      wait_drained("after a mid-stripe abort");
+    end
+
+    // descriptor error ends the job and stops all writes
+    set_rings(32'h2000_0000, 32'h10_0000, 16);
+    consume_delay = 0;
+    make_stripe(4, 0, 16, ModeLossless, 0, 1'b1, '0, 0, 0, 8, 20);
+    begin
+      longint unsigned start;
+      start = cycle;
+      while (!desc_error && cycle - start < Timeout) @(posedge clk_i);
+      check(desc_error, "descriptor error reported");
+      prod_before = 32'(desc_prod);
+      repeat (3) @(posedge clk_i);
+      aw_before = aw_count + (mass_req.aw_valid ? 1 : 0);
+      repeat (3000) @(posedge clk_i);
+      check(aw_count == aw_before, "no write issued after the descriptor error");
+      check(desc_prod == 16'(prod_before), "descriptor count held after the error");
+      check(desc_prod == 16'(consumed), "packets after the failed one stay unpublished");
+    end
+
+    // abort drains and the engine starts clean
+    abort_and_resync("descriptor error");
+    check(desc_prod == 16'(prod_before), "abort published nothing more");
+    make_stripe(5, 0, 16, ModeFixedQuality, 0, 1'b1, '0, 0, 0, 0, 100);
+    wait_drained("after abort");
+    check(overwrites == 0 && bad_bursts == 0, "writes after abort well formed");
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $error("packetizer test failed");
+    $finish;
+  end
+
+  initial begin
+    #(64'd40_000_000);
+    $display("FAIL: simulation timeout");
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $error("packetizer test timed out");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,142 @@
+#ifndef LMJ_REGS_H
+#define LMJ_REGS_H
+
+#include <stdint.h>
+
+/* register offsets from the APB base */
+#define LMJ_ID 0x000u
+#define LMJ_VERSION 0x004u
+#define LMJ_CTRL 0x008u
+#define LMJ_STATUS 0x00Cu
+#define LMJ_JOB_BANDS 0x010u
+#define LMJ_JOB_MODE 0x014u
+#define LMJ_JOB_STRIPES 0x018u
+#define LMJ_JOB_BUDGET 0x01Cu
+#define LMJ_JOB_ID 0x020u
+#define LMJ_COEF_BASE 0x024u
+#define LMJ_STREAM_BASE 0x028u
+#define LMJ_SLOT_BYTES 0x02Cu
+#define LMJ_DRING_BASE 0x030u
+#define LMJ_DRING_SIZE 0x034u
+#define LMJ_DRING_WR 0x038u
+#define LMJ_DRING_RD 0x03Cu
+#define LMJ_DESC_BASE 0x040u
+#define LMJ_DESC_COUNT 0x044u
+#define LMJ_DESC_PROD 0x048u
+#define LMJ_DESC_CONS 0x04Cu
+#define LMJ_IRQ_STATUS 0x050u
+#define LMJ_IRQ_ENABLE 0x054u
+#define LMJ_ERROR_LOG 0x058u
+#define LMJ_IDLE_TIMEOUT 0x05Cu
+#define LMJ_STAT_DISCARDED 0x060u
+#define LMJ_STAT_FILLED 0x064u
+#define LMJ_STAT_DROPPED 0x068u
+#define LMJ_STAT_PACKETS 0x06Cu
+#define LMJ_STAT_BUS_ERRORS 0x070u
+#define LMJ_STAT_ECC_CORRECTED 0x074u
+#define LMJ_STAT_ECC_UNCORRECTED 0x078u
+
+/* reset values */
+#define LMJ_ID_VALUE 0x4C4D0001u
+#define LMJ_VERSION_VALUE 0x00010000u
+#define LMJ_STATUS_RESET 0x00000006u
+#define LMJ_JOB_BANDS_RESET 16u
+#define LMJ_JOB_MODE_RESET 0x00080000u
+#define LMJ_JOB_STRIPES_RESET 1u
+#define LMJ_SLOT_BYTES_RESET 0x00010000u
+#define LMJ_DRING_SIZE_RESET 0x00100000u
+#define LMJ_DESC_COUNT_RESET 64u
+
+/* CTRL */
+#define LMJ_CTRL_START (1u << 0)
+#define LMJ_CTRL_ABORT (1u << 1)
+
+/* STATUS */
+#define LMJ_STATUS_JOB_ACTIVE (1u << 0)
+#define LMJ_STATUS_INGEST_IDLE (1u << 1)
+#define LMJ_STATUS_ENGINE_IDLE (1u << 2)
+#define LMJ_STATUS_START_REFUSED (1u << 3)
+#define LMJ_STATUS_JOB_ERROR (1u << 4)
+
+/* JOB_BANDS */
+#define LMJ_JOB_BANDS_MASK 0x1FFu
+
+/* JOB_MODE */
+#define LMJ_MODE_SHIFT 0u
+#define LMJ_MODE_MASK (0x3u << LMJ_MODE_SHIFT)
+#define LMJ_MODE_LOSSLESS 0u
+#define LMJ_MODE_FIXED_RATE 1u
+#define LMJ_MODE_FIXED_QUALITY 2u
+#define LMJ_FILTER_SHIFT 4u
+#define LMJ_FILTER_MASK (0x1u << LMJ_FILTER_SHIFT)
+#define LMJ_FILTER_53 0u
+#define LMJ_FILTER_97 1u
+#define LMJ_QUALITY_PLANE_SHIFT 8u
+#define LMJ_QUALITY_PLANE_MASK (0x1Fu << LMJ_QUALITY_PLANE_SHIFT)
+#define LMJ_CUBE_CAP_SHIFT 16u
+#define LMJ_CUBE_CAP_MASK (0xFFu << LMJ_CUBE_CAP_SHIFT)
+
+#define LMJ_JOB_MODE_VALUE(mode, filter, plane, cap)                                   \
+  ((((uint32_t)(mode) << LMJ_MODE_SHIFT) & LMJ_MODE_MASK) |                             \
+   (((uint32_t)(filter) << LMJ_FILTER_SHIFT) & LMJ_FILTER_MASK) |                       \
+   (((uint32_t)(plane) << LMJ_QUALITY_PLANE_SHIFT) & LMJ_QUALITY_PLANE_MASK) |          \
+   (((uint32_t)(cap) << LMJ_CUBE_CAP_SHIFT) & LMJ_CUBE_CAP_MASK))
+
+/* JOB_STRIPES, JOB_ID, DESC_PROD, DESC_CONS */
+#define LMJ_JOB_STRIPES_MASK 0xFFFFu
+#define LMJ_JOB_ID_MASK 0xFFu
+#define LMJ_DESC_INDEX_MASK 0xFFFFu
+
+/* IRQ_STATUS and IRQ_ENABLE */
+#define LMJ_IRQ_DESC_PUBLISHED (1u << 0)
+#define LMJ_IRQ_JOB_DONE (1u << 1)
+#define LMJ_IRQ_JOB_ERROR (1u << 2)
+#define LMJ_IRQ_STRIPE_DROPPED (1u << 3)
+#define LMJ_IRQ_ECC_UNCORRECTABLE (1u << 4)
+#define LMJ_IRQ_START_REFUSED (1u << 5)
+#define LMJ_IRQ_ALL 0x3Fu
+
+/* ERROR_LOG */
+#define LMJ_LOG_REASON(value) ((uint32_t)(value) & 0xFFu)
+#define LMJ_LOG_STRIPE(value) (((uint32_t)(value) >> 8) & 0xFFFFu)
+#define LMJ_LOG_JOB(value) (((uint32_t)(value) >> 24) & 0xFFu)
+#define LMJ_REASON_NO_BUFFER 1u
+#define LMJ_REASON_FIFO_OVERFLOW 2u
+#define LMJ_REASON_LPDDR_ERROR 3u
+#define LMJ_REASON_PACKET_ERROR 4u
+#define LMJ_REASON_DESCRIPTOR_ERROR 5u
+#define LMJ_REASON_START_REFUSED 6u
+#define LMJ_REASON_ABORTED 7u
+
+/* packets in the data ring */
+#define LMJ_PACKET_MAGIC 0x4C4D4A50u
+#define LMJ_PACKET_HEADER_BYTES 32u
+#define LMJ_PACKET_TRAILER_BYTES 16u
+#define LMJ_PACKET_OVERHEAD_BYTES 48u
+#define LMJ_HEADER_FLAG_FILLED (1u << 0)
+#define LMJ_HEADER_FLAG_OVERLONG (1u << 1)
+#define LMJ_HEADER_FLAG_SATURATED (1u << 2)
+#define LMJ_HEADER_FLAG_SLOT_OVERFLOW (1u << 3)
+#define LMJ_HEADER_FLAG_OVER_BUDGET (1u << 4)
+#define LMJ_TRAILER_FLAG_READ_ERROR (1u << 0)
+#define LMJ_TRAILER_FLAG_ECC_ERROR (1u << 1)
+#define LMJ_TRAILER_FLAG_CUBE_LPDDR_ERROR (1u << 2)
+
+/* descriptors */
+#define LMJ_DESCRIPTOR_BYTES 16u
+#define LMJ_DESC_FLAG_ERROR (1u << 0)
+#define LMJ_DESC_FLAG_STRIPE_END (1u << 1)
+#define LMJ_DESC_FLAG_JOB_END (1u << 2)
+
+struct lmj_descriptor {
+  uint32_t start;
+  uint32_t length;
+  uint8_t job;
+  uint8_t stripe_low;
+  uint8_t stripe_high;
+  uint8_t cube;
+  uint8_t flags;
+  uint8_t reserved[3];
+};
+
+#endif

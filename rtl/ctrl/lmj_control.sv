@@ -1,0 +1,457 @@
+module lmj_control #(
+    parameter lmj_pkg::cfg_t Cfg = lmj_pkg::DefaultCfg,
+    parameter type apb_req_t = lmj_pkg::apb_req_t,
+    parameter type apb_rsp_t = lmj_pkg::apb_rsp_t,
+    localparam int unsigned Slots = Cfg.record_slots,
+    localparam int unsigned Lanes = Cfg.num_lanes
+) (
+    input  logic                                                 clk_i,
+    input  logic                                                 rst_ni,
+    input  apb_req_t                                             apb_req_i,
+    output apb_rsp_t                                             apb_rsp_o,
+    output logic                                                 irq_o,
+    output logic                                                 abort_o,
+    input  logic                                                 ingest_idle_i,
+    input  logic                                                 dwt_idle_i,
+    input  logic                                                 pipeline_idle_i,
+    output logic                                                 job_start_o,
+    output lmj_pkg::stripe_rec_t                                 job_rec_o,
+    output logic                   [lmj_pkg::StripeNumWidth-1:0] job_stripes_o,
+    output logic                   [   lmj_pkg::LengthWidth-1:0] idle_timeout_o,
+    output logic                                                 stripe_grant_o,
+    output lmj_pkg::tag_t                                        stripe_grant_tag_o,
+    output logic                   [                        1:0] stripe_grant_buffer_o,
+    input  logic                                                 stripe_take_i,
+    input  logic                                                 rec_write_i,
+    input  lmj_pkg::tag_t                                        rec_tag_i,
+    input  lmj_pkg::stripe_rec_t                                 rec_i,
+    input  logic                                                 flag_valid_i,
+    input  lmj_pkg::tag_t                                        flag_tag_i,
+    input  lmj_pkg::stripe_flags_t                               flag_set_i,
+    input  logic                                                 drop_valid_i,
+    input  logic                                                 drop_overflow_i,
+    input  logic                                                 drop_tagged_i,
+    input  lmj_pkg::tag_t                                        drop_tag_i,
+    input  logic                   [lmj_pkg::StripeNumWidth-1:0] drop_stripe_i,
+    input  logic                                                 drop_last_i,
+    input  logic                                                 sample_discarded_i,
+    input  logic                                                 sample_filled_i,
+    input  lmj_pkg::coef_done_t                                  coef_done_i,
+    input  lmj_pkg::tag_event_t                                  loader_error_i,
+    input  logic                                                 buffer_release_i,
+    input  logic                   [                        1:0] buffer_release_id_i,
+    input  logic                                                 ecc_corrected_i,
+    input  lmj_pkg::tag_event_t                                  ecc_uncorrected_i,
+    input  logic                                                 lpddr_read_error_i,
+    input  logic                                                 lpddr_write_error_i,
+    output lmj_pkg::stripe_rec_t   [                  Slots-1:0] records_o,
+    input  logic                   [                  Lanes-1:0] lane_free_i,
+    output logic                                                 job_valid_o,
+    input  logic                                                 job_ready_i,
+    output lmj_pkg::cube_job_t                                   job_o,
+    output logic                                                 order_valid_o,
+    input  logic                                                 order_ready_i,
+    output lmj_pkg::tag_t                                        order_tag_o,
+    output logic                   [  lmj_pkg::AxiAddrWidth-1:0] stream_base_o,
+    output logic                   [   lmj_pkg::LengthWidth-1:0] slot_bytes_o,
+    output logic                   [  lmj_pkg::AxiAddrWidth-1:0] dring_base_o,
+    output logic                   [   lmj_pkg::LengthWidth-1:0] dring_size_o,
+    output logic                   [   lmj_pkg::LengthWidth-1:0] dring_rd_o,
+    output logic                   [  lmj_pkg::AxiAddrWidth-1:0] desc_base_o,
+    output logic                   [   lmj_pkg::LengthWidth-1:0] desc_count_o,
+    output logic                   [                       15:0] desc_cons_o,
+    input  logic                   [   lmj_pkg::LengthWidth-1:0] dring_wr_i,
+    input  logic                   [                       15:0] desc_prod_i,
+    input  logic                                                 publish_i,
+    input  lmj_pkg::tag_t                                        publish_tag_i,
+    input  logic                                                 publish_stripe_end_i,
+    input  logic                                                 publish_job_end_i,
+    input  logic                                                 packet_error_i,
+    input  lmj_pkg::tag_t                                        packet_error_tag_i,
+    input  logic                                                 desc_error_i,
+    input  lmj_pkg::tag_t                                        desc_error_tag_i,
+    input  logic                                                 packetizer_idle_i
+);
+
+  import lmj_pkg::*;
+  import lmj_ctrl_pkg::*;
+
+  localparam int unsigned JobCountWidth = 4;
+  localparam int unsigned DrainClocks = 4;
+  localparam int unsigned DrainWidth = 3;
+  localparam int unsigned CounterWidth = ApbDataWidth;
+
+  regs_t regs;
+  irq_t irq_status;
+  irq_t irq_set;
+  observed_t observed;
+  logic start_write;
+  logic abort_write;
+
+  lmj_apb_regs #(
+      .Cfg      (Cfg),
+      .apb_req_t(apb_req_t),
+      .apb_rsp_t(apb_rsp_t)
+  ) u_regs (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .apb_req_i   (apb_req_i),
+      .apb_rsp_o   (apb_rsp_o),
+      .observed_i  (observed),
+      .irq_set_i   (irq_set),
+      .regs_o      (regs),
+      .irq_status_o(irq_status),
+      .start_o     (start_write),
+      .abort_o     (abort_write)
+  );
+
+  // job registers checked ahead of start
+  logic regs_ok_q;
+  logic bands_ok;
+  logic slot_ok;
+  logic dring_ok;
+  logic desc_ok;
+
+  assign bands_ok = (regs.bands[3:0] == '0) && (regs.bands != '0)
+                  && (regs.bands <= BandCountWidth'(MaxBands));
+  assign slot_ok = (regs.mode != ModeLossless) || (regs.slot_bytes >= LosslessSlotBytes);
+  assign dring_ok = ((regs.dring_size & (regs.dring_size - 1'b1)) == '0)
+                  && (regs.dring_size >= MinDringSize);
+  assign desc_ok = ((regs.desc_count & (regs.desc_count - 1'b1)) == '0)
+                 && (regs.desc_count >= MinDescCount) && (regs.desc_count <= MaxDescCount);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      regs_ok_q <= 1'b0;
+    end else begin
+      regs_ok_q <= bands_ok && (regs.filter == Filter53) && (regs.mode <= ModeFixedQuality)
+                 && slot_ok && dring_ok && desc_ok && (regs.stripes != '0);
+    end
+  end
+
+  // start and abort
+  logic aborting_q;
+  logic [DrainWidth-1:0] drain_q;
+  logic drained;
+  logic clear;
+  logic start_accept;
+  logic start_refuse;
+  logic abort_q;
+  logic job_start_q;
+  stripe_rec_t context_q;
+  logic [StripeNumWidth-1:0] stripes_q;
+  logic [AxiAddrWidth-1:0] coef_base_q;
+  logic [AxiAddrWidth-1:0] stream_base_q;
+  logic [LengthWidth-1:0] slot_bytes_q;
+  logic [JobCountWidth-1:0] jobs_q;
+  logic refused_q;
+  logic job_error_q;
+
+  assign start_accept = start_write && !abort_write && !aborting_q && regs_ok_q && ingest_idle_i
+                      && dwt_idle_i;
+  assign start_refuse = start_write && !start_accept;
+  assign drained = aborting_q && (drain_q == DrainWidth'(DrainClocks)) && ingest_idle_i
+                 && dwt_idle_i && pipeline_idle_i && packetizer_idle_i;
+  assign clear = drained;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aborting_q <= 1'b0;
+      drain_q <= '0;
+      abort_q <= 1'b0;
+      job_start_q <= 1'b0;
+      context_q <= '0;
+      stripes_q <= '0;
+      coef_base_q <= '0;
+      stream_base_q <= '0;
+      slot_bytes_q <= '0;
+      refused_q <= 1'b0;
+      job_error_q <= 1'b0;
+    end else begin
+      abort_q <= abort_write;
+      job_start_q <= start_accept;
+      if (abort_write) begin
+        aborting_q <= 1'b1;
+        drain_q <= '0;
+      end else if (drained) begin
+        aborting_q <= 1'b0;
+      end else if (aborting_q && drain_q != DrainWidth'(DrainClocks)) begin
+        drain_q <= drain_q + 1'b1;
+      end
+      if (start_accept) begin
+        context_q <= '0;
+        context_q.valid <= 1'b1;
+        context_q.job <= regs.job_id;
+        context_q.bands <= regs.bands;
+        context_q.filter <= filter_e'(regs.filter);
+        context_q.mode <= mode_e'(regs.mode);
+        context_q.budget <= regs.budget;
+        context_q.quality_plane <= regs.quality_plane;
+        context_q.cube_cap <= regs.cube_cap;
+        stripes_q <= regs.stripes;
+        coef_base_q <= regs.coef_base;
+        stream_base_q <= regs.stream_base;
+        slot_bytes_q <= regs.slot_bytes;
+        refused_q <= 1'b0;
+        job_error_q <= 1'b0;
+      end else if (start_refuse) begin
+        refused_q <= 1'b1;
+      end
+      if (desc_error_i) begin
+        job_error_q <= 1'b1;
+      end
+    end
+  end
+
+  // records, tags, buffers and areas
+  logic area_take;
+  logic area_take_id;
+  logic [1:0] area_busy;
+  logic ready_valid;
+  tag_t ready_tag;
+  logic ready_pop;
+  logic dropped_free;
+  logic dropped_last;
+  logic records_busy;
+  stripe_rec_t [Slots-1:0] records;
+  tag_event_t drop_tagged;
+  tag_event_t stripe_end;
+
+  assign drop_tagged = '{valid: drop_valid_i && drop_tagged_i, tag: drop_tag_i};
+  assign stripe_end  = '{valid: publish_i && publish_stripe_end_i, tag: publish_tag_i};
+
+  lmj_ctrl_records #(
+      .Cfg(Cfg)
+  ) u_records (
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .clear_i            (clear),
+      .grant_enable_i     (!aborting_q && !abort_write),
+      .grant_valid_o      (stripe_grant_o),
+      .grant_tag_o        (stripe_grant_tag_o),
+      .grant_buffer_o     (stripe_grant_buffer_o),
+      .take_i             (stripe_take_i),
+      .rec_write_i        (rec_write_i),
+      .rec_tag_i          (rec_tag_i),
+      .rec_i              (rec_i),
+      .flag_valid_i       (flag_valid_i),
+      .flag_tag_i         (flag_tag_i),
+      .flag_set_i         (flag_set_i),
+      .coef_done_i        (coef_done_i),
+      .loader_error_i     (loader_error_i),
+      .ecc_error_i        (ecc_uncorrected_i),
+      .drop_i             (drop_tagged),
+      .buffer_release_i   (buffer_release_i),
+      .buffer_release_id_i(buffer_release_id_i),
+      .stripe_end_i       (stripe_end),
+      .area_take_i        (area_take),
+      .area_take_id_i     (area_take_id),
+      .records_o          (records),
+      .area_busy_o        (area_busy),
+      .ready_valid_o      (ready_valid),
+      .ready_tag_o        (ready_tag),
+      .ready_pop_i        (ready_pop),
+      .dropped_free_o     (dropped_free),
+      .dropped_last_o     (dropped_last),
+      .busy_o             (records_busy)
+  );
+
+  // cube dispatch
+  logic dispatch_idle;
+
+  lmj_ctrl_dispatch #(
+      .Cfg(Cfg)
+  ) u_dispatch (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .clear_i       (clear || aborting_q),
+      .ready_valid_i (ready_valid),
+      .ready_tag_i   (ready_tag),
+      .ready_pop_o   (ready_pop),
+      .records_i     (records),
+      .area_busy_i   (area_busy),
+      .area_take_o   (area_take),
+      .area_take_id_o(area_take_id),
+      .order_valid_o (order_valid_o),
+      .order_ready_i (order_ready_i),
+      .order_tag_o   (order_tag_o),
+      .coef_base_i   (coef_base_q),
+      .stream_base_i (stream_base_q),
+      .slot_bytes_i  (slot_bytes_q),
+      .lane_free_i   (lane_free_i),
+      .job_valid_o   (job_valid_o),
+      .job_ready_i   (job_ready_i),
+      .job_o         (job_o),
+      .idle_o        (dispatch_idle)
+  );
+
+  // jobs in flight
+  logic job_end;
+  logic job_end_error;
+
+  assign job_end = (publish_i && publish_job_end_i) || dropped_last
+                 || (drop_valid_i && !drop_tagged_i && drop_last_i);
+  assign job_end_error = desc_error_i;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      jobs_q <= '0;
+    end else if (abort_write) begin
+      jobs_q <= '0;
+    end else begin
+      jobs_q <= jobs_q + JobCountWidth'(start_accept)
+              - JobCountWidth'((job_end || job_end_error) && (jobs_q != '0));
+    end
+  end
+
+  // interrupt causes
+  always_comb begin
+    irq_set = '0;
+    irq_set[IrqPublished] = publish_i;
+    irq_set[IrqJobDone] = job_end || drained;
+    irq_set[IrqJobError] = desc_error_i;
+    irq_set[IrqDropped] = drop_valid_i;
+    irq_set[IrqEcc] = ecc_uncorrected_i.valid;
+    irq_set[IrqRefused] = start_refuse;
+  end
+
+  logic irq_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      irq_q <= 1'b0;
+    end else begin
+      irq_q <= |(irq_status & regs.irq_enable);
+    end
+  end
+
+  // error log, the highest reason wins within a clock
+  error_log_t log_q;
+  error_log_t log_d;
+  logic log_write;
+
+  always_comb begin
+    log_write = 1'b1;
+    log_d = '{job: context_q.job, stripe: '0, reason: ReasonNone};
+    if (desc_error_i) begin
+      log_d = '{
+          job: records[desc_error_tag_i].job,
+          stripe: records[desc_error_tag_i].stripe,
+          reason: ReasonDescriptor
+      };
+    end else if (packet_error_i) begin
+      log_d = '{
+          job: records[packet_error_tag_i].job,
+          stripe: records[packet_error_tag_i].stripe,
+          reason: ReasonPacket
+      };
+    end else if (lpddr_read_error_i || lpddr_write_error_i) begin
+      log_d.reason = ReasonLpddr;
+    end else if (abort_write) begin
+      log_d.reason = ReasonAborted;
+    end else if (start_refuse) begin
+      log_d.job = regs.job_id;
+      log_d.reason = ReasonRefused;
+    end else if (drop_valid_i) begin
+      log_d.stripe = drop_stripe_i;
+      log_d.reason = drop_overflow_i ? ReasonOverflow : ReasonNoBuffer;
+    end else begin
+      log_write = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      log_q <= '0;
+    end else if (log_write) begin
+      log_q <= log_d;
+    end
+  end
+
+  // statistics, saturating
+  logic [Stats-1:0][2:0] stat_step;
+  stats_t stats_q;
+
+  always_comb begin
+    stat_step = '0;
+    stat_step[StatDiscarded] = 3'(sample_discarded_i);
+    stat_step[StatFilled] = 3'(sample_filled_i);
+    stat_step[StatDropped] = 3'(drop_valid_i);
+    stat_step[StatPackets] = 3'(publish_i);
+    stat_step[StatBusErrors] = 3'(lpddr_read_error_i) + 3'(lpddr_write_error_i)
+                             + 3'(packet_error_i) + 3'(desc_error_i);
+    stat_step[StatEccCorrected] = 3'(ecc_corrected_i);
+    stat_step[StatEccUncorrected] = 3'(ecc_uncorrected_i.valid);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      stats_q <= '0;
+    end else begin
+      for (int unsigned stat = 0; stat < Stats; stat++) begin
+        logic [CounterWidth:0] sum;
+        sum = {1'b0, stats_q[stat]} + (CounterWidth + 1)'(stat_step[stat]);
+        stats_q[stat] <= sum[CounterWidth] ? '1 : sum[CounterWidth-1:0];
+      end
+    end
+  end
+
+  // status
+  logic engine_idle;
+
+  assign engine_idle = ingest_idle_i && dwt_idle_i && pipeline_idle_i && packetizer_idle_i
+                     && !records_busy && dispatch_idle && !aborting_q;
+
+  assign observed = '{
+          status: '{
+              job_error: job_error_q,
+              refused: refused_q,
+              engine_idle: engine_idle,
+              ingest_idle: ingest_idle_i,
+              job_active: jobs_q != '0
+          },
+          dring_wr: dring_wr_i,
+          desc_prod: desc_prod_i,
+          error_log: log_q,
+          stats: stats_q
+      };
+
+  // outputs
+  assign irq_o = irq_q;
+  assign abort_o = abort_q;
+  assign job_start_o = job_start_q;
+  assign job_rec_o = context_q;
+  assign job_stripes_o = stripes_q;
+  assign idle_timeout_o = regs.idle_timeout;
+  assign records_o = records;
+  assign stream_base_o = stream_base_q;
+  assign slot_bytes_o = slot_bytes_q;
+  assign dring_base_o = regs.dring_base;
+  assign dring_size_o = regs.dring_size;
+  assign dring_rd_o = regs.dring_rd;
+  assign desc_base_o = regs.desc_base;
+  assign desc_count_o = regs.desc_count;
+  assign desc_cons_o = regs.desc_cons;
+
+  logic unused_signals;
+  assign unused_signals = ^{dropped_free, irq_status};
+
+`ifndef SYNTHESIS
+  assert_start_or_refuse :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(start_accept && start_refuse))
+  else $error("start both accepted and refused");
+
+  assert_no_grant_in_abort :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aborting_q |=> !stripe_grant_o)
+  else $error("stripe granted during abort");
+
+  assert_no_dispatch_in_abort :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aborting_q |=> !job_valid_o)
+  else $error("cube dispatched during abort");
+
+  assert_job_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) jobs_q != '1)
+  else $error("job count overflow");
+`endif
+
+endmodule

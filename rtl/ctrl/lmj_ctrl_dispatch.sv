@@ -1,0 +1,233 @@
+module lmj_ctrl_dispatch #(
+    parameter  lmj_pkg::cfg_t Cfg   = lmj_pkg::DefaultCfg,
+    localparam int unsigned   Slots = Cfg.record_slots,
+    localparam int unsigned   Lanes = Cfg.num_lanes
+) (
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  logic                                             clear_i,
+    input  logic                                             ready_valid_i,
+    input  lmj_pkg::tag_t                                    ready_tag_i,
+    output logic                                             ready_pop_o,
+    input  lmj_pkg::stripe_rec_t [                Slots-1:0] records_i,
+    input  logic                 [                      1:0] area_busy_i,
+    output logic                                             area_take_o,
+    output logic                                             area_take_id_o,
+    output logic                                             order_valid_o,
+    input  logic                                             order_ready_i,
+    output lmj_pkg::tag_t                                    order_tag_o,
+    input  logic                 [lmj_pkg::AxiAddrWidth-1:0] coef_base_i,
+    input  logic                 [lmj_pkg::AxiAddrWidth-1:0] stream_base_i,
+    input  logic                 [ lmj_pkg::LengthWidth-1:0] slot_bytes_i,
+    input  logic                 [                Lanes-1:0] lane_free_i,
+    output logic                                             job_valid_o,
+    input  logic                                             job_ready_i,
+    output lmj_pkg::cube_job_t                               job_o,
+    output logic                                             idle_o
+);
+
+  import lmj_pkg::*;
+
+  localparam logic [AxiAddrWidth-1:0] BufferBytes = 32'h00a0_0000;
+  localparam logic [AxiAddrWidth-1:0] CubeStride = CubeBytes;
+  localparam int unsigned AreaShift = 8;
+  localparam int unsigned LaneIndexWidth = LaneWidth;
+
+  typedef enum logic [2:0] {
+    StateIdle,
+    StateShare,
+    StateSetup,
+    StatePick,
+    StateSend
+  } state_e;
+
+  state_e state_q;
+  tag_t tag_q;
+  stripe_rec_t record;
+  logic [CubeWidth-1:0] cube_q;
+  logic [AxiAddrWidth-1:0] coef_addr_q;
+  logic [AxiAddrWidth-1:0] slot_addr_q;
+  logic [LengthWidth-1:0] cap_bytes_q;
+  logic [Lanes-1:0] promised_q;
+  logic [LaneIndexWidth-1:0] last_lane_q;
+  logic job_valid_q;
+  cube_job_t job_q;
+
+  assign record = records_i[tag_q];
+
+  // share and cap for fixed rate
+  logic share_start;
+  logic share_done;
+  logic share_busy;
+  logic [LengthWidth-1:0] unused_limit;
+  logic unused_over_budget;
+  logic [LengthWidth-1:0] cap_bytes;
+
+  lmj_ctrl_share u_share (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (share_start),
+      .budget_i     (records_i[ready_tag_i].budget),
+      .bands_i      (records_i[ready_tag_i].bands),
+      .cap_i        (records_i[ready_tag_i].cube_cap),
+      .busy_o       (share_busy),
+      .done_o       (share_done),
+      .limit_o      (unused_limit),
+      .over_budget_o(unused_over_budget),
+      .cap_bytes_o  (cap_bytes)
+  );
+
+  // a stripe starts once its stream area is clear
+  logic head_area;
+
+  assign head_area = records_i[ready_tag_i].stream_area;
+  assign share_start = (state_q == StateIdle) && ready_valid_i && !area_busy_i[head_area]
+                     && order_ready_i && !share_busy && !clear_i;
+  assign area_take_o = share_start;
+  assign area_take_id_o = head_area;
+  assign order_valid_o = share_start;
+  assign order_tag_o = ready_tag_i;
+
+  // lane choice, round robin over lanes with a free idle buffer
+  logic [Lanes-1:0] lane_open;
+  logic lane_found;
+  logic [LaneIndexWidth-1:0] lane_pick;
+
+  assign lane_open = lane_free_i & ~promised_q;
+
+  always_comb begin
+    lane_found = 1'b0;
+    lane_pick  = '0;
+    for (int unsigned step = 1; step <= Lanes; step++) begin
+      logic [LaneIndexWidth-1:0] candidate;
+      candidate = last_lane_q + LaneIndexWidth'(step);
+      if (!lane_found && lane_open[candidate]) begin
+        lane_found = 1'b1;
+        lane_pick  = candidate;
+      end
+    end
+  end
+
+  logic job_fire;
+  logic last_cube;
+
+  assign job_fire = job_valid_q && job_ready_i;
+  assign last_cube = (BandCountWidth'(cube_q) == record.bands - 1'b1);
+  assign ready_pop_o = job_fire && last_cube;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= StateIdle;
+      tag_q <= '0;
+      cube_q <= '0;
+      coef_addr_q <= '0;
+      slot_addr_q <= '0;
+      cap_bytes_q <= '0;
+      last_lane_q <= LaneIndexWidth'(Lanes - 1);
+      job_valid_q <= 1'b0;
+      job_q <= '0;
+    end else if (clear_i) begin
+      state_q <= StateIdle;
+      job_valid_q <= 1'b0;
+    end else begin
+      case (state_q)
+        StateIdle: begin
+          if (share_start) begin
+            tag_q   <= ready_tag_i;
+            state_q <= StateShare;
+          end
+        end
+
+        StateShare: begin
+          if (share_done) begin
+            cap_bytes_q <= (record.mode == ModeFixedRate) ? cap_bytes : '1;
+            state_q <= StateSetup;
+          end
+        end
+
+        StateSetup: begin
+          cube_q <= '0;
+          coef_addr_q <= coef_base_i + ((record.coef_buffer == 2'd0) ? '0
+                       : (record.coef_buffer == 2'd1) ? BufferBytes : (BufferBytes << 1));
+          slot_addr_q <= stream_base_i + (record.stream_area ? (slot_bytes_i << AreaShift) : '0);
+          state_q <= StatePick;
+        end
+
+        StatePick: begin
+          if (lane_found) begin
+            job_valid_q <= 1'b1;
+            job_q <= '{
+                tag: tag_q,
+                cube: cube_q,
+                lane: lane_pick,
+                coef_addr: coef_addr_q,
+                slot_addr: slot_addr_q,
+                slot_bytes: slot_bytes_i,
+                mode: record.mode,
+                cap_bytes: cap_bytes_q,
+                quality_plane: record.quality_plane
+            };
+            last_lane_q <= lane_pick;
+            state_q <= StateSend;
+          end
+        end
+
+        StateSend: begin
+          if (job_fire) begin
+            job_valid_q <= 1'b0;
+            cube_q <= cube_q + 1'b1;
+            coef_addr_q <= coef_addr_q + CubeStride;
+            slot_addr_q <= slot_addr_q + slot_bytes_i;
+            state_q <= last_cube ? StateIdle : StatePick;
+          end
+        end
+
+        default: state_q <= StateIdle;
+      endcase
+    end
+  end
+
+  // a promise lasts until the loader starts filling that buffer
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      promised_q <= '0;
+    end else if (clear_i) begin
+      promised_q <= '0;
+    end else begin
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        if (job_fire && job_q.lane == LaneIndexWidth'(lane)) begin
+          promised_q[lane] <= 1'b1;
+        end else if (!lane_free_i[lane]) begin
+          promised_q[lane] <= 1'b0;
+        end
+      end
+    end
+  end
+
+  assign job_valid_o = job_valid_q;
+  assign job_o = job_q;
+  assign idle_o = (state_q == StateIdle) && !job_valid_q;
+
+  logic unused_share;
+  assign unused_share = ^{unused_limit, unused_over_budget, record};
+
+`ifndef SYNTHESIS
+  assert_job_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || clear_i)
+    job_valid_o && !job_ready_i |=> job_valid_o && $stable(
+      job_o
+  ))
+  else $error("cube job changed while waiting");
+
+  assert_lane_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == StatePick && lane_found |-> lane_free_i[lane_pick] && !promised_q[lane_pick])
+  else $error("cube sent to a lane without a free buffer");
+
+  assert_cube_in_stripe :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_valid_o |-> BandCountWidth'(job_o.cube) < record.bands)
+  else $error("cube index past the stripe");
+`endif
+
+endmodule

@@ -1,0 +1,247 @@
+module lmj_ctrl_records #(
+    parameter lmj_pkg::cfg_t Cfg = lmj_pkg::DefaultCfg,
+    localparam int unsigned Slots = Cfg.record_slots,
+    localparam int unsigned Buffers = Cfg.coef_buffers
+) (
+    input  logic                               clk_i,
+    input  logic                               rst_ni,
+    input  logic                               clear_i,
+    input  logic                               grant_enable_i,
+    output logic                               grant_valid_o,
+    output lmj_pkg::tag_t                      grant_tag_o,
+    output logic                   [      1:0] grant_buffer_o,
+    input  logic                               take_i,
+    input  logic                               rec_write_i,
+    input  lmj_pkg::tag_t                      rec_tag_i,
+    input  lmj_pkg::stripe_rec_t               rec_i,
+    input  logic                               flag_valid_i,
+    input  lmj_pkg::tag_t                      flag_tag_i,
+    input  lmj_pkg::stripe_flags_t             flag_set_i,
+    input  lmj_pkg::coef_done_t                coef_done_i,
+    input  lmj_pkg::tag_event_t                loader_error_i,
+    input  lmj_pkg::tag_event_t                ecc_error_i,
+    input  lmj_pkg::tag_event_t                drop_i,
+    input  logic                               buffer_release_i,
+    input  logic                   [      1:0] buffer_release_id_i,
+    input  lmj_pkg::tag_event_t                stripe_end_i,
+    input  logic                               area_take_i,
+    input  logic                               area_take_id_i,
+    output lmj_pkg::stripe_rec_t   [Slots-1:0] records_o,
+    output logic                   [      1:0] area_busy_o,
+    output logic                               ready_valid_o,
+    output lmj_pkg::tag_t                      ready_tag_o,
+    input  logic                               ready_pop_i,
+    output logic                               dropped_free_o,
+    output logic                               dropped_last_o,
+    output logic                               busy_o
+);
+
+  import lmj_pkg::*;
+
+  localparam int unsigned ReadyCountWidth = $clog2(Slots + 1);
+
+  logic [Slots-1:0] tag_busy_q;
+  logic [Buffers-1:0] buffer_busy_q;
+  logic [1:0] area_busy_q;
+  stripe_rec_t [Slots-1:0] records_q;
+
+  // dropped stripes are released when the transform has passed them
+  logic drop_done;
+  stripe_rec_t done_record;
+
+  assign done_record = records_q[coef_done_i.tag];
+  assign drop_done = coef_done_i.valid
+                   && (done_record.flags.dropped || (drop_i.valid && drop_i.tag == coef_done_i.tag));
+
+  // record table
+  stripe_rec_t [Slots-1:0] records_d;
+  logic [Slots-1:0] tag_free;
+
+  always_comb begin
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      records_d[slot] = records_q[slot];
+      if (rec_write_i && rec_tag_i == tag_t'(slot)) begin
+        records_d[slot] = rec_i;
+      end
+      if (flag_valid_i && flag_tag_i == tag_t'(slot)) begin
+        records_d[slot].flags = records_d[slot].flags | flag_set_i;
+      end
+      if (coef_done_i.valid && coef_done_i.tag == tag_t'(slot)) begin
+        records_d[slot].flags.lpddr_error = records_d[slot].flags.lpddr_error
+                                          || coef_done_i.lpddr_error;
+        records_d[slot].flags.saturated = records_d[slot].flags.saturated || coef_done_i.saturated;
+      end
+      if (loader_error_i.valid && loader_error_i.tag == tag_t'(slot)) begin
+        records_d[slot].flags.lpddr_error = 1'b1;
+      end
+      if (ecc_error_i.valid && ecc_error_i.tag == tag_t'(slot)) begin
+        records_d[slot].flags.ecc_error = 1'b1;
+      end
+      if (drop_i.valid && drop_i.tag == tag_t'(slot)) begin
+        records_d[slot].flags.dropped = 1'b1;
+      end
+      tag_free[slot] = (stripe_end_i.valid && stripe_end_i.tag == tag_t'(slot))
+                     || (drop_done && coef_done_i.tag == tag_t'(slot));
+      if (tag_free[slot]) begin
+        records_d[slot].valid = 1'b0;
+      end
+    end
+  end
+
+  // tags, buffers and stream areas
+  logic [Slots-1:0] tag_busy_d;
+  logic [Buffers-1:0] buffer_busy_d;
+  logic [1:0] area_busy_d;
+  logic [Slots-1:0] tag_taken;
+  logic [Buffers-1:0] buffer_taken;
+  logic [Buffers-1:0] buffer_freed;
+
+  always_comb begin
+    tag_taken = '0;
+    buffer_taken = '0;
+    buffer_freed = '0;
+    if (take_i && grant_valid_o) begin
+      tag_taken[grant_tag_o] = 1'b1;
+      buffer_taken[grant_buffer_o] = 1'b1;
+    end
+    if (buffer_release_i) begin
+      buffer_freed[buffer_release_id_i] = 1'b1;
+    end
+    if (drop_done) begin
+      buffer_freed[done_record.coef_buffer] = 1'b1;
+    end
+    tag_busy_d = (tag_busy_q & ~tag_free) | tag_taken;
+    buffer_busy_d = (buffer_busy_q & ~buffer_freed) | buffer_taken;
+    area_busy_d = area_busy_q;
+    if (stripe_end_i.valid) begin
+      area_busy_d[records_q[stripe_end_i.tag].stream_area] = 1'b0;
+    end
+    if (area_take_i) begin
+      area_busy_d[area_take_id_i] = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_busy_q <= '0;
+      buffer_busy_q <= '0;
+      area_busy_q <= '0;
+      records_q <= '0;
+    end else if (clear_i) begin
+      tag_busy_q <= '0;
+      buffer_busy_q <= '0;
+      area_busy_q <= '0;
+      records_q <= '0;
+    end else begin
+      tag_busy_q <= tag_busy_d;
+      buffer_busy_q <= buffer_busy_d;
+      area_busy_q <= area_busy_d;
+      records_q <= records_d;
+    end
+  end
+
+  // next grant, lowest free tag and buffer
+  logic grant_valid_q;
+  tag_t grant_tag_q;
+  logic [1:0] grant_buffer_q;
+  logic tag_found;
+  logic buffer_found;
+  tag_t free_tag;
+  logic [1:0] free_buffer;
+
+  always_comb begin
+    tag_found = 1'b0;
+    free_tag  = '0;
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      if (!tag_found && !tag_busy_d[slot]) begin
+        tag_found = 1'b1;
+        free_tag  = tag_t'(slot);
+      end
+    end
+    buffer_found = 1'b0;
+    free_buffer  = '0;
+    for (int unsigned buffer = 0; buffer < Buffers; buffer++) begin
+      if (!buffer_found && !buffer_busy_d[buffer]) begin
+        buffer_found = 1'b1;
+        free_buffer  = 2'(buffer);
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      grant_valid_q <= 1'b0;
+      grant_tag_q <= '0;
+      grant_buffer_q <= '0;
+    end else begin
+      grant_valid_q <= tag_found && buffer_found && grant_enable_i && !clear_i;
+      grant_tag_q <= free_tag;
+      grant_buffer_q <= free_buffer;
+    end
+  end
+
+  // complete stripes in arrival order
+  logic ready_push;
+  logic ready_space;
+  logic [ReadyCountWidth-1:0] ready_count;
+
+  assign ready_push = coef_done_i.valid && !drop_done;
+
+  lmj_fifo #(
+      .T    (tag_t),
+      .Depth(Slots)
+  ) u_ready (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (clear_i),
+      .in_valid_i (ready_push),
+      .in_ready_o (ready_space),
+      .in_data_i  (coef_done_i.tag),
+      .out_valid_o(ready_valid_o),
+      .out_ready_i(ready_pop_i || clear_i),
+      .out_data_o (ready_tag_o),
+      .count_o    (ready_count)
+  );
+
+  assign grant_valid_o = grant_valid_q;
+  assign grant_tag_o = grant_tag_q;
+  assign grant_buffer_o = grant_buffer_q;
+  assign records_o = records_q;
+  assign area_busy_o = area_busy_q;
+  assign dropped_free_o = drop_done;
+  assign dropped_last_o = drop_done && done_record.last_stripe;
+  assign busy_o = (tag_busy_q != '0) || (ready_count != '0);
+
+  logic unused_record;
+  assign unused_record = ^done_record;
+
+`ifndef SYNTHESIS
+  assert_take_granted :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) take_i |-> grant_valid_o)
+  else $error("stripe taken without a grant");
+
+  assert_write_taken_tag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) rec_write_i |-> tag_busy_q[rec_tag_i])
+  else $error("record written to a free tag");
+
+  assert_done_busy_tag :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    coef_done_i.valid |-> tag_busy_q[coef_done_i.tag])
+  else $error("coefficients done for a free tag");
+
+  assert_ready_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ready_push |-> ready_space)
+  else $error("complete stripe queue overflow");
+
+  assert_release_busy :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    buffer_release_i |-> buffer_busy_q[buffer_release_id_i])
+  else $error("release of a free coefficient buffer");
+
+  assert_area_free_on_take :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    area_take_i |-> !area_busy_q[area_take_id_i])
+  else $error("stream area taken twice");
+`endif
+
+endmodule

@@ -1,0 +1,284 @@
+module lmj_packetizer #(
+    parameter lmj_pkg::cfg_t Cfg = lmj_pkg::DefaultCfg,
+    parameter type axi_req_t = lmj_pkg::axi_req_t,
+    parameter type axi_rsp_t = lmj_pkg::axi_rsp_t,
+    localparam int unsigned Lanes = Cfg.num_lanes,
+    localparam int unsigned Slots = Cfg.record_slots
+) (
+    input  logic                                             clk_i,
+    input  logic                                             rst_ni,
+    input  logic                                             abort_i,
+    input  lmj_pkg::stripe_rec_t [                Slots-1:0] records_i,
+    input  logic                                             order_valid_i,
+    output logic                                             order_ready_o,
+    input  lmj_pkg::tag_t                                    order_tag_i,
+    input  logic                 [                Lanes-1:0] done_valid_i,
+    output logic                 [                Lanes-1:0] done_ready_o,
+    input  lmj_pkg::cube_done_t  [                Lanes-1:0] done_i,
+    input  logic                 [lmj_pkg::AxiAddrWidth-1:0] stream_base_i,
+    input  logic                 [ lmj_pkg::LengthWidth-1:0] slot_bytes_i,
+    input  logic                 [lmj_pkg::AxiAddrWidth-1:0] dring_base_i,
+    input  logic                 [ lmj_pkg::LengthWidth-1:0] dring_size_i,
+    input  logic                 [ lmj_pkg::LengthWidth-1:0] dring_rd_i,
+    input  logic                 [lmj_pkg::AxiAddrWidth-1:0] desc_base_i,
+    input  logic                 [ lmj_pkg::LengthWidth-1:0] desc_count_i,
+    input  logic                 [                     15:0] desc_cons_i,
+    output logic                 [ lmj_pkg::LengthWidth-1:0] dring_wr_o,
+    output logic                 [                     15:0] desc_prod_o,
+    output axi_req_t                                         lpddr_req_o,
+    input  axi_rsp_t                                         lpddr_rsp_i,
+    output axi_req_t                                         mass_req_o,
+    input  axi_rsp_t                                         mass_rsp_i,
+    output logic                                             publish_o,
+    output lmj_pkg::tag_t                                    publish_tag_o,
+    output logic                                             publish_stripe_end_o,
+    output logic                                             publish_job_end_o,
+    output logic                                             packet_error_o,
+    output lmj_pkg::tag_t                                    packet_error_tag_o,
+    output logic                                             desc_error_o,
+    output lmj_pkg::tag_t                                    desc_error_tag_o,
+    output logic                                             idle_o
+);
+
+  import lmj_pkg::*;
+  import lmj_pkt_pkg::*;
+
+  localparam int unsigned ReadDepth = 64;
+  localparam int unsigned WordDepth = 64;
+  localparam int unsigned ReadFillWidth = $clog2(ReadDepth + 1);
+  localparam int unsigned BufferCountWidth = $clog2(WordDepth + 1);
+
+  // abort drains the buses, then clears every queue at once
+  // every queue also pops while it is flushed, so a stalled head is released, not rewritten
+  logic aborting_q;
+  logic flush_q;
+  logic reads_idle;
+  logic writes_idle;
+  logic halted;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aborting_q <= 1'b0;
+      flush_q <= 1'b0;
+    end else begin
+      flush_q <= aborting_q && !abort_i && reads_idle && writes_idle && !flush_q;
+      if (abort_i) begin
+        aborting_q <= 1'b1;
+      end else if (flush_q) begin
+        aborting_q <= 1'b0;
+      end
+    end
+  end
+
+  // reader
+  logic info_valid;
+  logic info_ready;
+  packet_info_t info;
+  logic desc_valid;
+  logic desc_ready;
+  packet_desc_t desc;
+  logic read_pop;
+  logic reader_idle;
+  axi_ax_t ar;
+  logic ar_valid;
+
+  lmj_pkt_reader #(
+      .Cfg      (Cfg),
+      .ReadDepth(ReadDepth)
+  ) u_reader (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush_q),
+      .stop_i       (aborting_q || abort_i || halted),
+      .discard_i    (aborting_q),
+      .records_i    (records_i),
+      .order_valid_i(order_valid_i),
+      .order_ready_o(order_ready_o),
+      .order_tag_i  (order_tag_i),
+      .done_valid_i (done_valid_i),
+      .done_ready_o (done_ready_o),
+      .done_i       (done_i),
+      .stream_base_i(stream_base_i),
+      .slot_bytes_i (slot_bytes_i),
+      .dring_size_i (dring_size_i),
+      .dring_rd_i   (dring_rd_i),
+      .dring_wr_i   (dring_wr_o),
+      .desc_count_i (desc_count_i),
+      .desc_cons_i  (desc_cons_i),
+      .desc_prod_i  (desc_prod_o),
+      .ar_valid_o   (ar_valid),
+      .ar_ready_i   (lpddr_rsp_i.ar_ready),
+      .ar_o         (ar),
+      .r_valid_i    (lpddr_rsp_i.r_valid),
+      .read_pop_i   (read_pop),
+      .info_valid_o (info_valid),
+      .info_ready_i (info_ready),
+      .info_o       (info),
+      .desc_valid_o (desc_valid),
+      .desc_ready_i (desc_ready),
+      .desc_o       (desc),
+      .reads_idle_o (reads_idle),
+      .idle_o       (reader_idle)
+  );
+
+  always_comb begin
+    lpddr_req_o = '0;
+    lpddr_req_o.ar = ar;
+    lpddr_req_o.ar_valid = ar_valid;
+    lpddr_req_o.r_ready = 1'b1;
+    lpddr_req_o.b_ready = 1'b1;
+  end
+
+  // read data, room reserved before each read
+  read_beat_t read_in;
+  read_beat_t read_head;
+  logic read_valid;
+  logic read_space;
+  logic [ReadFillWidth-1:0] read_count;
+
+  assign read_in = '{data: lpddr_rsp_i.r.data, error: lpddr_rsp_i.r.resp[1]};
+
+  lmj_fifo #(
+      .T    (read_beat_t),
+      .Depth(ReadDepth)
+  ) u_read_buffer (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_q),
+      .in_valid_i (lpddr_rsp_i.r_valid),
+      .in_ready_o (read_space),
+      .in_data_i  (read_in),
+      .out_valid_o(read_valid),
+      .out_ready_i(read_pop || flush_q),
+      .out_data_o (read_head),
+      .count_o    (read_count)
+  );
+
+  // assembler
+  logic  word_valid;
+  logic  word_space;
+  word_t word;
+  logic  trailer_valid;
+  logic  trailer_ready;
+  logic  trailer_error;
+  logic  assembler_idle;
+  logic  read_ready;
+
+  assign read_pop = read_valid && read_ready;
+
+  lmj_pkt_assembler #(
+      .Cfg(Cfg)
+  ) u_assembler (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (flush_q),
+      .info_valid_i   (info_valid),
+      .info_ready_o   (info_ready),
+      .info_i         (info),
+      .read_valid_i   (read_valid),
+      .read_ready_o   (read_ready),
+      .read_i         (read_head),
+      .word_valid_o   (word_valid),
+      .word_ready_i   (word_space && trailer_ready),
+      .word_o         (word),
+      .trailer_valid_o(trailer_valid),
+      .trailer_ready_i(trailer_ready),
+      .trailer_error_o(trailer_error),
+      .idle_o         (assembler_idle)
+  );
+
+  // packet words, a whole burst present before its address
+  logic word_push;
+  logic buffer_valid;
+  logic buffer_pop;
+  word_t buffer_head;
+  logic [BufferCountWidth-1:0] word_count;
+
+  assign word_push = word_valid && word_space && trailer_ready;
+
+  lmj_fifo #(
+      .T    (word_t),
+      .Depth(WordDepth)
+  ) u_word_buffer (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_q),
+      .in_valid_i (word_push),
+      .in_ready_o (word_space),
+      .in_data_i  (word),
+      .out_valid_o(buffer_valid),
+      .out_ready_i(buffer_pop || flush_q),
+      .out_data_o (buffer_head),
+      .count_o    (word_count)
+  );
+
+  // writer
+  logic writer_idle;
+
+  lmj_pkt_writer #(
+      .WordDepth(WordDepth)
+  ) u_writer (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .flush_i             (flush_q),
+      .stop_i              (aborting_q || abort_i),
+      .desc_valid_i        (desc_valid),
+      .desc_ready_o        (desc_ready),
+      .desc_i              (desc),
+      .word_push_i         (word_push),
+      .word_valid_i        (buffer_valid),
+      .word_ready_o        (buffer_pop),
+      .word_i              (buffer_head),
+      .trailer_valid_i     (trailer_valid),
+      .trailer_ready_o     (trailer_ready),
+      .trailer_error_i     (trailer_error),
+      .dring_base_i        (dring_base_i),
+      .dring_size_i        (dring_size_i),
+      .desc_base_i         (desc_base_i),
+      .desc_count_i        (desc_count_i),
+      .mass_req_o          (mass_req_o),
+      .mass_rsp_i          (mass_rsp_i),
+      .dring_wr_o          (dring_wr_o),
+      .desc_prod_o         (desc_prod_o),
+      .publish_o           (publish_o),
+      .publish_tag_o       (publish_tag_o),
+      .publish_stripe_end_o(publish_stripe_end_o),
+      .publish_job_end_o   (publish_job_end_o),
+      .packet_error_o      (packet_error_o),
+      .packet_error_tag_o  (packet_error_tag_o),
+      .desc_error_o        (desc_error_o),
+      .desc_error_tag_o    (desc_error_tag_o),
+      .halted_o            (halted),
+      .writes_idle_o       (writes_idle),
+      .idle_o              (writer_idle)
+  );
+
+  assign idle_o = reader_idle && assembler_idle && writer_idle && (read_count == '0)
+                && (word_count == '0) && !aborting_q;
+
+  logic unused_lpddr;
+  assign unused_lpddr = ^{lpddr_rsp_i.aw_ready, lpddr_rsp_i.w_ready, lpddr_rsp_i.b,
+                          lpddr_rsp_i.b_valid, lpddr_rsp_i.r.id, lpddr_rsp_i.r.last,
+                          lpddr_rsp_i.r.resp[0]};
+
+`ifndef SYNTHESIS
+  assert_read_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lpddr_rsp_i.r_valid |-> read_space)
+  else $error("read beat arrived without room");
+
+  assert_lpddr_reads_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    !lpddr_req_o.aw_valid && !lpddr_req_o.w_valid)
+  else $error("packetizer wrote to lpddr");
+
+  assert_mass_writes_only :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !mass_req_o.ar_valid)
+  else $error("packetizer read from mass memory");
+
+  assert_quiet_flush :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    flush_q |-> reads_idle && writes_idle && !lpddr_rsp_i.r_valid)
+  else $error("queues cleared with transfers in flight");
+`endif
+
+endmodule

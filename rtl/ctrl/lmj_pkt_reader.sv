@@ -1,0 +1,497 @@
+module lmj_pkt_reader #(
+    parameter lmj_pkg::cfg_t Cfg = lmj_pkg::DefaultCfg,
+    parameter int unsigned ReadDepth = 64,
+    localparam int unsigned Lanes = Cfg.num_lanes,
+    localparam int unsigned Slots = Cfg.record_slots
+) (
+    input  logic                                                        clk_i,
+    input  logic                                                        rst_ni,
+    input  logic                                                        flush_i,
+    input  logic                                                        stop_i,
+    input  logic                                                        discard_i,
+    input  lmj_pkg::stripe_rec_t      [                      Slots-1:0] records_i,
+    input  logic                                                        order_valid_i,
+    output logic                                                        order_ready_o,
+    input  lmj_pkg::tag_t                                               order_tag_i,
+    input  logic                      [                      Lanes-1:0] done_valid_i,
+    output logic                      [                      Lanes-1:0] done_ready_o,
+    input  lmj_pkg::cube_done_t       [                      Lanes-1:0] done_i,
+    input  logic                      [      lmj_pkg::AxiAddrWidth-1:0] stream_base_i,
+    input  logic                      [       lmj_pkg::LengthWidth-1:0] slot_bytes_i,
+    input  logic                      [       lmj_pkg::LengthWidth-1:0] dring_size_i,
+    input  logic                      [       lmj_pkg::LengthWidth-1:0] dring_rd_i,
+    input  logic                      [       lmj_pkg::LengthWidth-1:0] dring_wr_i,
+    input  logic                      [       lmj_pkg::LengthWidth-1:0] desc_count_i,
+    input  logic                      [lmj_pkt_pkg::DescIndexWidth-1:0] desc_cons_i,
+    input  logic                      [lmj_pkt_pkg::DescIndexWidth-1:0] desc_prod_i,
+    output logic                                                        ar_valid_o,
+    input  logic                                                        ar_ready_i,
+    output lmj_pkg::axi_ax_t                                            ar_o,
+    input  logic                                                        r_valid_i,
+    input  logic                                                        read_pop_i,
+    output logic                                                        info_valid_o,
+    input  logic                                                        info_ready_i,
+    output lmj_pkt_pkg::packet_info_t                                   info_o,
+    output logic                                                        desc_valid_o,
+    input  logic                                                        desc_ready_i,
+    output lmj_pkt_pkg::packet_desc_t                                   desc_o,
+    output logic                                                        reads_idle_o,
+    output logic                                                        idle_o
+);
+
+  import lmj_pkg::*;
+  import lmj_pkt_pkg::*;
+
+  localparam int unsigned CreditWidth = $clog2(ReadDepth + 1);
+  localparam int unsigned ReportDepth = 2;
+  localparam int unsigned ReportCountWidth = $clog2(ReportDepth + 1);
+  localparam int unsigned OrderCountWidth = $clog2(Slots + 1);
+  localparam int unsigned SettleClocks = 3;
+  localparam int unsigned SettleWidth = 2;
+  localparam int unsigned AreaShift = 8;
+  localparam logic [LengthWidth-1:0] HullOffset = HullBytes;
+  localparam logic [LengthWidth-1:0] OverheadBytes = PacketOverheadBytes;
+  localparam logic [CreditWidth-1:0] CreditLimit = CreditWidth'(ReadDepth);
+
+  typedef enum logic [3:0] {
+    StateIdle,
+    StateShare,
+    StateReport,
+    StateLength,
+    StateWords,
+    StateSize,
+    StateSpace,
+    StateHull,
+    StatePayload,
+    StateNext
+  } state_e;
+
+  // stripe order from control
+  logic order_valid;
+  logic order_pop;
+  tag_t order_tag;
+  logic [OrderCountWidth-1:0] order_count;
+
+  lmj_fifo #(
+      .T    (tag_t),
+      .Depth(Slots)
+  ) u_order (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_valid_i (order_valid_i),
+      .in_ready_o (order_ready_o),
+      .in_data_i  (order_tag_i),
+      .out_valid_o(order_valid),
+      .out_ready_i(order_pop || flush_i),
+      .out_data_o (order_tag),
+      .count_o    (order_count)
+  );
+
+  // lane reports, two per lane so a lane can move on
+  logic [Lanes-1:0] report_valid;
+  logic [Lanes-1:0] report_pop;
+  logic [Lanes-1:0] report_match;
+  cube_done_t report_head[Lanes];
+  logic [ReportCountWidth-1:0] report_count[Lanes];
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : gen_report
+    lmj_fifo #(
+        .T    (cube_done_t),
+        .Depth(ReportDepth)
+    ) u_report (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (flush_i),
+        .in_valid_i (done_valid_i[lane]),
+        .in_ready_o (done_ready_o[lane]),
+        .in_data_i  (done_i[lane]),
+        .out_valid_o(report_valid[lane]),
+        .out_ready_i(report_pop[lane] || flush_i),
+        .out_data_o (report_head[lane]),
+        .count_o    (report_count[lane])
+    );
+  end
+
+  // state
+  state_e state_q;
+  tag_t stripe_tag_q;
+  logic [CubeWidth-1:0] cube_q;
+  logic [AxiAddrWidth-1:0] slot_addr_q;
+  logic [AxiAddrWidth-1:0] read_addr_q;
+  word_count_t words_left_q;
+  cube_done_t report_q;
+  stripe_rec_t record_q;
+  logic [LengthWidth-1:0] payload_q;
+  word_count_t payload_words_q;
+  logic [LengthWidth-1:0] packet_bytes_q;
+  logic [LengthWidth-1:0] alloc_wr_q;
+  logic [DescIndexWidth-1:0] desc_alloc_q;
+  logic [SettleWidth-1:0] settle_q;
+  logic [CreditWidth-1:0] credits_q;
+  logic [CreditWidth-1:0] outstanding_q;
+  logic ar_valid_q;
+  axi_ax_t ar_q;
+
+  stripe_rec_t stripe_record;
+  assign stripe_record = records_i[stripe_tag_q];
+
+  // share and limit once per stripe
+  logic share_start;
+  logic share_busy;
+  logic share_done;
+  logic [LengthWidth-1:0] limit;
+  logic over_budget;
+  logic [LengthWidth-1:0] unused_cap_bytes;
+
+  lmj_ctrl_share u_share (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .start_i      (share_start),
+      .budget_i     (records_i[order_tag].budget),
+      .bands_i      (records_i[order_tag].bands),
+      .cap_i        (records_i[order_tag].cube_cap),
+      .busy_o       (share_busy),
+      .done_o       (share_done),
+      .limit_o      (limit),
+      .over_budget_o(over_budget),
+      .cap_bytes_o  (unused_cap_bytes)
+  );
+
+  // report of the expected cube
+  logic report_found;
+
+  always_comb begin
+    report_match = '0;
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      report_match[lane] = report_valid[lane] && (report_head[lane].tag == stripe_tag_q)
+                         && (report_head[lane].cube == cube_q);
+    end
+  end
+
+  assign report_found = |report_match;
+
+  cube_done_t report_selected;
+
+  always_comb begin
+    report_selected = report_head[0];
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      if (report_match[lane]) report_selected = report_head[lane];
+    end
+  end
+
+  always_comb begin
+    report_pop = '0;
+    if (discard_i) begin
+      report_pop = report_valid;
+    end else if (state_q == StateReport) begin
+      report_pop = report_match;
+    end
+  end
+
+  // ring space from registered differences
+  logic [LengthWidth-1:0] ring_used_q;
+  logic [LengthWidth:0] ring_free_q;
+  logic [DescIndexWidth-1:0] desc_used_q;
+  logic [LengthWidth:0] desc_free_q;
+  logic space_ok;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ring_used_q <= '0;
+      ring_free_q <= '0;
+      desc_used_q <= '0;
+      desc_free_q <= '0;
+    end else begin
+      ring_used_q <= alloc_wr_q - dring_rd_i;
+      ring_free_q <= {1'b0, dring_size_i} - {1'b0, ring_used_q};
+      desc_used_q <= desc_alloc_q - desc_cons_i;
+      desc_free_q <= {1'b0, desc_count_i} - (LengthWidth + 1)'(desc_used_q);
+    end
+  end
+
+  assign space_ok = !ring_free_q[LengthWidth] && (ring_free_q[LengthWidth-1:0] >= packet_bytes_q)
+                  && !desc_free_q[LengthWidth] && (desc_free_q[LengthWidth-1:0] != '0)
+                  && (settle_q == SettleWidth'(SettleClocks - 1));
+
+  // next read burst
+  logic [BeatCountWidth-1:0] burst_beats;
+  logic credit_ok;
+  logic ar_load;
+  logic ar_done;
+  logic packet_start;
+  logic last_cube;
+
+  assign burst_beats = (words_left_q >= word_count_t'(MaxBurstBeats))
+                     ? BeatCountWidth'(MaxBurstBeats) : BeatCountWidth'(words_left_q);
+  assign ar_done = ar_valid_q && ar_ready_i;
+  assign last_cube = (BandCountWidth'(cube_q) == stripe_record.bands - 1'b1);
+  assign packet_start = (state_q == StateSpace) && space_ok && !stop_i && info_ready_i
+                      && desc_ready_i;
+
+  always_comb begin
+    credit_ok = 1'b0;
+    ar_load   = 1'b0;
+    if (!ar_valid_q && !stop_i) begin
+      if (state_q == StateHull) begin
+        credit_ok = (credits_q < CreditLimit);
+        ar_load   = credit_ok;
+      end else if (state_q == StatePayload && words_left_q != '0) begin
+        credit_ok = ((CreditWidth + 1)'(credits_q) + (CreditWidth + 1)'(burst_beats))
+                  <= (CreditWidth + 1)'(CreditLimit);
+        ar_load = credit_ok;
+      end
+    end
+  end
+
+  assign share_start = (state_q == StateIdle) && order_valid && !stop_i && !share_busy;
+  assign order_pop   = share_start;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      state_q <= StateIdle;
+      stripe_tag_q <= '0;
+      cube_q <= '0;
+      slot_addr_q <= '0;
+      read_addr_q <= '0;
+      words_left_q <= '0;
+      report_q <= '0;
+      record_q <= '0;
+      payload_q <= '0;
+      payload_words_q <= '0;
+      packet_bytes_q <= '0;
+      settle_q <= '0;
+    end else if (flush_i) begin
+      state_q <= StateIdle;
+      words_left_q <= '0;
+      settle_q <= '0;
+    end else begin
+      case (state_q)
+        StateIdle: begin
+          if (share_start) begin
+            stripe_tag_q <= order_tag;
+            cube_q <= '0;
+            slot_addr_q <= stream_base_i
+                         + (records_i[order_tag].stream_area ? (slot_bytes_i << AreaShift) : '0);
+            state_q <= StateShare;
+          end
+        end
+
+        StateShare: begin
+          if (share_done) begin
+            state_q <= StateReport;
+          end
+        end
+
+        StateReport: begin
+          if (report_found && !discard_i) begin
+            report_q <= report_selected;
+            record_q <= stripe_record;
+            state_q  <= StateLength;
+          end
+        end
+
+        StateLength: begin
+          payload_q <= (record_q.mode == ModeFixedRate && report_q.stream_bytes > limit)
+                     ? limit : report_q.stream_bytes;
+          state_q <= StateWords;
+        end
+
+        StateWords: begin
+          payload_words_q <= word_count_t'(payload_q[LengthWidth-1:WordShift])
+                           + word_count_t'(payload_q[WordShift-1:0] != '0);
+          state_q <= StateSize;
+        end
+
+        StateSize: begin
+          packet_bytes_q <= LengthWidth'(payload_words_q << WordShift) + OverheadBytes;
+          settle_q <= '0;
+          state_q <= StateSpace;
+        end
+
+        StateSpace: begin
+          if (settle_q != SettleWidth'(SettleClocks - 1)) begin
+            settle_q <= settle_q + 1'b1;
+          end
+          if (packet_start) begin
+            words_left_q <= payload_words_q;
+            read_addr_q <= slot_addr_q + HullOffset;
+            state_q <= StateHull;
+          end
+        end
+
+        StateHull: begin
+          if (ar_load) begin
+            state_q <= StatePayload;
+          end
+        end
+
+        StatePayload: begin
+          if (ar_load) begin
+            words_left_q <= words_left_q - word_count_t'(burst_beats);
+            read_addr_q  <= read_addr_q + (AxiAddrWidth'(burst_beats) << WordShift);
+          end else if (words_left_q == '0) begin
+            state_q <= StateNext;
+          end
+        end
+
+        StateNext: begin
+          cube_q <= cube_q + 1'b1;
+          slot_addr_q <= slot_addr_q + slot_bytes_i;
+          state_q <= last_cube ? StateIdle : StateReport;
+        end
+
+        default: state_q <= StateIdle;
+      endcase
+    end
+  end
+
+  // read address channel
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ar_valid_q <= 1'b0;
+      ar_q <= '0;
+    end else begin
+      if (ar_done) begin
+        ar_valid_q <= 1'b0;
+      end
+      if (ar_load) begin
+        ar_valid_q <= 1'b1;
+        ar_q.id <= '0;
+        ar_q.addr <= (state_q == StateHull) ? slot_addr_q : read_addr_q;
+        ar_q.len <= (state_q == StateHull) ? '0 : AxiLenWidth'(burst_beats - 1'b1);
+        ar_q.size <= AxiSize16;
+        ar_q.burst <= AxiBurstIncr;
+        ar_q.lock <= 1'b0;
+        ar_q.cache <= '0;
+        ar_q.prot <= '0;
+        ar_q.qos <= '0;
+      end
+    end
+  end
+
+  // buffer credits and beats in flight
+  logic [CreditWidth-1:0] load_beats;
+
+  assign load_beats = !ar_load ? '0 : (state_q == StateHull) ? CreditWidth'(1)
+                    : CreditWidth'(burst_beats);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      credits_q <= '0;
+      outstanding_q <= '0;
+    end else begin
+      credits_q <= flush_i ? '0 : credits_q + load_beats - CreditWidth'(read_pop_i);
+      outstanding_q <= outstanding_q + (ar_done ? CreditWidth'(ar_q.len) + 1'b1 : '0)
+                     - CreditWidth'(r_valid_i);
+    end
+  end
+
+  // ring allocation ahead of completion
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      alloc_wr_q   <= '0;
+      desc_alloc_q <= '0;
+    end else if (flush_i) begin
+      alloc_wr_q   <= dring_wr_i;
+      desc_alloc_q <= desc_prod_i;
+    end else if (packet_start) begin
+      alloc_wr_q   <= alloc_wr_q + packet_bytes_q;
+      desc_alloc_q <= desc_alloc_q + 1'b1;
+    end
+  end
+
+  // packet for the assembler and the writer
+  header_flags_t  header_flags;
+  trailer_flags_t trailer_flags;
+
+  always_comb begin
+    header_flags = '0;
+    header_flags.filled = record_q.flags.fill;
+    header_flags.overlong = record_q.flags.overlong || record_q.flags.extra_bands;
+    header_flags.saturated = record_q.flags.saturated;
+    header_flags.slot_overflow = report_q.slot_overflow || record_q.flags.slot_overflow;
+    header_flags.over_budget = (record_q.mode == ModeFixedRate) && over_budget;
+    trailer_flags = '0;
+    trailer_flags.ecc_error = record_q.flags.ecc_error;
+    trailer_flags.cube_lpddr_error = record_q.flags.lpddr_error || report_q.lpddr_error;
+  end
+
+  assign info_valid_o = packet_start;
+  assign info_o = '{
+          job: record_q.job,
+          stripe: record_q.stripe,
+          cube: cube_q,
+          mode: record_q.mode,
+          filter: record_q.filter,
+          top_planes: report_q.top_planes,
+          bands: record_q.bands,
+          payload_bytes: payload_q,
+          stream_bytes: report_q.stream_bytes,
+          payload_words: payload_words_q,
+          header_flags: header_flags,
+          trailer_flags: trailer_flags
+      };
+
+  assign desc_valid_o = packet_start;
+  assign desc_o = '{
+          tag: stripe_tag_q,
+          job: record_q.job,
+          stripe: record_q.stripe,
+          cube: cube_q,
+          stripe_end: last_cube,
+          job_end: last_cube && record_q.last_stripe,
+          start: alloc_wr_q,
+          length: packet_bytes_q
+      };
+
+  assign ar_valid_o = ar_valid_q;
+  assign ar_o = ar_q;
+  assign reads_idle_o = !ar_valid_q && (outstanding_q == '0);
+
+  logic reports_empty;
+
+  always_comb begin
+    reports_empty = 1'b1;
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      reports_empty &= (report_count[lane] == '0);
+    end
+  end
+
+  assign idle_o = (state_q == StateIdle) && (order_count == '0) && reports_empty && reads_idle_o
+                && (credits_q == '0);
+
+  logic unused_inputs;
+  assign unused_inputs = ^{unused_cap_bytes, report_q, record_q};
+
+`ifndef SYNTHESIS
+  assert_ar_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ar_valid_o && !ar_ready_i |=> ar_valid_o && $stable(
+      ar_o
+  ))
+  else $error("read address changed while waiting");
+
+  assert_credit_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) credits_q <= CreditLimit)
+  else $error("read buffer promised past its depth");
+
+  assert_outstanding_bound :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) outstanding_q <= CreditLimit)
+  else $error("more read beats in flight than buffer credits");
+
+  assert_ar_4k :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ar_valid_o |-> (32'(ar_o.addr[11:0]) + ((32'(ar_o.len) + 1) << WordShift)) <= PageBytes)
+  else $error("read burst crosses 4 KB");
+
+  assert_one_report :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(report_match))
+  else $error("two lanes reported the same cube");
+
+  assert_no_read_when_stopped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stop_i |-> !ar_load)
+  else $error("read issued while stopped");
+`endif
+
+endmodule
