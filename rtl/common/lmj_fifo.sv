@@ -121,7 +121,7 @@ module lmj_fifo #(
 
   assert_out_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+    out_valid_o && !out_ready_i && !flush_i |=> out_valid_o && $stable(
       out_data_o
   ))
   else $error("fifo output changed while stalled");
