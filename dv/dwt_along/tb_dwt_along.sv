@@ -1,0 +1,491 @@
+module tb;
+
+  import lmj_pkg::*;
+
+  parameter int unsigned Level = 1;
+
+  localparam cfg_t Cfg = DefaultCfg;
+  localparam int unsigned MaxStripes = 4;
+  localparam int unsigned TimeoutCycles = 40_000_000;
+  localparam bit HasNext = Level < Cfg.levels;
+
+  logic clk;
+  logic rst_n;
+
+  stripe_rec_t [Cfg.record_slots-1:0] records;
+  logic in_valid;
+  logic in_ready;
+  dwt_beat_t in_beat;
+  logic pair_valid;
+  logic pair_ready;
+  dwt_pair_t pair;
+  logic next_valid;
+  logic next_ready;
+  dwt_beat_t next_beat;
+  logic idle;
+
+  // run settings
+  int unsigned bands;
+  int unsigned stripes;
+  int unsigned stall;
+  int unsigned order;
+  int unsigned seed;
+  string in_path[MaxStripes];
+  string ref_path[MaxStripes];
+  string out_path[MaxStripes];
+  int unsigned cut[MaxStripes];
+
+  // stripe arrays, indexed line, band, pixel
+  int unsigned lines;
+  int unsigned band_lines;
+  int unsigned pixels;
+  int stimulus[MaxStripes][];
+  int expected[MaxStripes][];
+  int got[MaxStripes][];
+  byte writes[MaxStripes][];
+  bit expected_ok[MaxStripes];
+
+  // flag bookkeeping per stripe
+  int unsigned pair_beats[MaxStripes];
+  int unsigned next_beats[MaxStripes];
+  int unsigned pair_first_errors[MaxStripes];
+  int unsigned pair_last_seen[MaxStripes];
+  int unsigned next_first_errors[MaxStripes];
+  int unsigned next_last_seen[MaxStripes];
+  int unsigned pair_markers[MaxStripes];
+  int unsigned next_markers[MaxStripes];
+  int unsigned late_beats[MaxStripes];
+  int unsigned last_pair_index[MaxStripes];
+  int unsigned last_next_index[MaxStripes];
+  bit pair_done[MaxStripes];
+  bit next_done[MaxStripes];
+
+  int unsigned ready_drops;
+  int unsigned bad_positions;
+  int unsigned passed;
+  int unsigned failed;
+  bit sending_done;
+  bit idle_seen_busy;
+
+  tb_random::generator rng;
+
+  lmj_dwt_along #(
+      .Cfg  (Cfg),
+      .Level(Level)
+  ) dut (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .records_i   (records),
+      .in_valid_i  (in_valid),
+      .in_ready_o  (in_ready),
+      .in_i        (in_beat),
+      .pair_valid_o(pair_valid),
+      .pair_ready_i(pair_ready),
+      .pair_o      (pair),
+      .next_valid_o(next_valid),
+      .next_ready_i(next_ready),
+      .next_o      (next_beat),
+      .idle_o      (idle)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  // handshakes are judged on the values before the edge
+  clocking cb @(posedge clk);
+    input rst_n, in_valid, in_ready, pair_valid, pair_ready, pair, next_valid, next_ready;
+    input next_beat, idle;
+  endclocking
+
+  function automatic void check(input bit condition, input string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL %s", what);
+    end
+  endfunction
+
+  function automatic int unsigned index_of(input int unsigned line, input int unsigned band,
+                                           input int unsigned pixel);
+    return (line * band_lines + band) * pixels + pixel;
+  endfunction
+
+  function automatic int tag_stripe(input tag_t tag);
+    for (int unsigned stripe = 0; stripe < stripes; stripe++) begin
+      if (tag == tag_t'(stripe + 1)) return int'(stripe);
+    end
+    return -1;
+  endfunction
+
+  // text array files: "Y NB W" and then the values
+  function automatic bit read_array(input string path, output int values[]);
+    int fd;
+    int code;
+    int y;
+    int nb;
+    int w;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("FAIL cannot open %s", path);
+      return 1'b0;
+    end
+    code = $fscanf(fd, "%d %d %d", y, nb, w);
+    if (code != 3 || y != int'(lines) || nb != int'(band_lines) || w != int'(pixels)) begin
+      $display("FAIL %s: shape %0d %0d %0d, expected %0d %0d %0d", path, y, nb, w, lines,
+               band_lines, pixels);
+      $fclose(fd);
+      return 1'b0;
+    end
+    values = new[lines * band_lines * pixels];
+    foreach (values[index]) begin
+      code = $fscanf(fd, "%d", values[index]);
+      if (code != 1) begin
+        $display("FAIL %s: short at value %0d", path, index);
+        $fclose(fd);
+        return 1'b0;
+      end
+    end
+    $fclose(fd);
+    return 1'b1;
+  endfunction
+
+  function automatic void write_array(input string path, input int values[]);
+    int fd;
+    fd = $fopen(path, "w");
+    if (fd == 0) begin
+      $display("FAIL cannot write %s", path);
+      failed++;
+      return;
+    end
+    $fdisplay(fd, "%0d %0d %0d", lines, band_lines, pixels);
+    for (int unsigned row = 0; row < lines * band_lines; row++) begin
+      for (int unsigned pixel = 0; pixel < pixels; pixel++) begin
+        $fwrite(fd, "%0d%s", values[row*pixels+pixel], (pixel == pixels - 1) ? "\n" : " ");
+      end
+    end
+    $fclose(fd);
+  endfunction
+
+  // driver
+  task automatic send_stripe(input int unsigned stripe);
+    int unsigned beat;
+    int unsigned total;
+    int unsigned band;
+    int unsigned pixel;
+    dwt_beat_t   next_in;
+    total = (cut[stripe] != 0) ? cut[stripe] : lines * band_lines * pixels;
+    beat  = 0;
+    for (int unsigned line = 0; line < lines && beat < total; line++) begin
+      for (int unsigned outer = 0; outer < band_lines * pixels && beat < total; outer++) begin
+        // order 1 walks pixels outermost to show that the stage ignores position fields
+        if (order == 1) begin
+          band  = outer % band_lines;
+          pixel = outer / band_lines;
+        end else begin
+          band  = outer / pixels;
+          pixel = outer % pixels;
+        end
+        while (stall != 0 && rng.chance(
+            20
+        )) begin
+          in_valid <= 1'b0;
+          @(cb);
+        end
+        next_in = '0;
+        next_in.data = coef_t'(stimulus[stripe][index_of(line, band, pixel)]);
+        next_in.band = BandWidth'(band);
+        next_in.pixel = PixelWidth'(pixel);
+        next_in.line = LineWidth'(line);
+        next_in.tag = tag_t'(stripe + 1);
+        next_in.first = (beat == 0);
+        next_in.last = (beat == lines * band_lines * pixels - 1);
+        in_valid <= 1'b1;
+        in_beat  <= next_in;
+        do @(cb); while (!cb.in_ready);
+        beat++;
+      end
+    end
+    if (cut[stripe] != 0) begin
+      next_in = '0;
+      next_in.tag = tag_t'(stripe + 1);
+      next_in.abort = 1'b1;
+      in_valid <= 1'b1;
+      in_beat  <= next_in;
+      do @(cb); while (!cb.in_ready);
+    end
+  endtask
+
+  // output readiness
+  always @(cb) begin
+    if (stall != 0) begin
+      pair_ready <= rng.chance(70);
+      next_ready <= rng.chance(70);
+    end else begin
+      pair_ready <= 1'b1;
+      next_ready <= 1'b1;
+    end
+  end
+
+  // in_ready must hold while every output is taken
+  always @(cb) begin
+    if (cb.rst_n && stall == 0 && cb.in_valid && !cb.in_ready) begin
+      ready_drops++;
+    end
+    if (cb.rst_n && cb.in_valid && !cb.idle) begin
+      idle_seen_busy = 1'b1;
+    end
+  end
+
+  task automatic place(input int stripe, input int unsigned line, input int unsigned band,
+                       input int unsigned pixel, input int value);
+    int unsigned index;
+    if (line >= lines || band >= band_lines || pixel >= pixels) begin
+      bad_positions++;
+      return;
+    end
+    index = index_of(line, band, pixel);
+    got[stripe][index] = value;
+    if (writes[stripe][index] != 8'd127) begin
+      writes[stripe][index]++;
+    end
+  endtask
+
+  // pair monitor
+  always @(cb) begin
+    int stripe;
+    dwt_pair_t pair_seen;
+    pair_seen = cb.pair;
+    if (cb.rst_n && cb.pair_valid && cb.pair_ready) begin
+      stripe = tag_stripe(pair_seen.tag);
+      if (stripe < 0) begin
+        bad_positions++;
+      end else if (pair_markers[stripe] != 0 || pair_done[stripe]) begin
+        late_beats[stripe]++;
+      end else if (pair_seen.abort) begin
+        pair_markers[stripe]++;
+      end else begin
+        if (pair_seen.first != (pair_beats[stripe] == 0)) begin
+          pair_first_errors[stripe]++;
+        end
+        if (pair_seen.last) begin
+          pair_last_seen[stripe]++;
+          last_pair_index[stripe] = pair_beats[stripe];
+          pair_done[stripe] = 1'b1;
+        end
+        if (pair_seen.lo_valid) begin
+          place(stripe, int'(pair_seen.lo_line), int'(pair_seen.band), int'(pair_seen.pixel),
+                int'(pair_seen.lo));
+        end
+        if (pair_seen.hi_valid) begin
+          place(stripe, int'(pair_seen.hi_line), int'(pair_seen.band), int'(pair_seen.pixel),
+                int'(pair_seen.hi));
+        end
+        pair_beats[stripe]++;
+      end
+    end
+  end
+
+  // next-level monitor
+  always @(cb) begin
+    int stripe;
+    dwt_beat_t next_seen;
+    next_seen = cb.next_beat;
+    if (cb.rst_n && cb.next_valid && cb.next_ready) begin
+      stripe = tag_stripe(next_seen.tag);
+      if (!HasNext || stripe < 0) begin
+        bad_positions++;
+      end else if (next_markers[stripe] != 0 || next_done[stripe]) begin
+        late_beats[stripe]++;
+      end else if (next_seen.abort) begin
+        next_markers[stripe]++;
+      end else begin
+        if (next_seen.first != (next_beats[stripe] == 0)) begin
+          next_first_errors[stripe]++;
+        end
+        if (next_seen.last) begin
+          next_last_seen[stripe]++;
+          last_next_index[stripe] = next_beats[stripe];
+          next_done[stripe] = 1'b1;
+        end
+        place(stripe, int'(next_seen.line), int'(next_seen.band), int'(next_seen.pixel),
+              int'(next_seen.data));
+        next_beats[stripe]++;
+      end
+    end
+  end
+
+  // a pair leaves on every even line from 2 and on the last line
+  function automatic int unsigned written_before(input int unsigned beats);
+    int unsigned count;
+    int unsigned line_positions;
+    int unsigned in_line;
+    line_positions = band_lines * pixels;
+    count = 0;
+    for (int unsigned line = 1; line < lines; line++) begin
+      in_line = (beats > line * line_positions) ? beats - line * line_positions : 0;
+      if (in_line > line_positions) in_line = line_positions;
+      if (line % 2 == 0 || line == lines - 1) count += 2 * in_line;
+    end
+    return count;
+  endfunction
+
+  // results of one stripe against the reference
+  task automatic check_stripe(input int unsigned stripe);
+    int unsigned mismatches;
+    int unsigned missing;
+    int unsigned doubles;
+    int unsigned shown;
+    int unsigned total;
+    int unsigned lll_per_line;
+    total = lines * band_lines * pixels;
+    lll_per_line = band_lines * pixels / 4;
+    mismatches = 0;
+    missing = 0;
+    doubles = 0;
+    shown = 0;
+    for (int unsigned index = 0; index < total; index++) begin
+      if (writes[stripe][index] == 0) begin
+        missing++;
+      end else begin
+        if (writes[stripe][index] > 1) doubles++;
+        if (!expected_ok[stripe] || got[stripe][index] != expected[stripe][index]) begin
+          mismatches++;
+          if (shown < 8 && expected_ok[stripe]) begin
+            shown++;
+            $display("stripe %0d line %0d band %0d pixel %0d: got %0d, expected %0d", stripe,
+                     index / (band_lines * pixels), (index / pixels) % band_lines, index % pixels,
+                     got[stripe][index], expected[stripe][index]);
+          end
+        end
+      end
+    end
+    check(expected_ok[stripe], $sformatf("stripe %0d reference read", stripe));
+    check(doubles == 0, $sformatf("stripe %0d: %0d positions written twice", stripe, doubles));
+    check(mismatches == 0, $sformatf("stripe %0d: %0d values differ", stripe, mismatches));
+    check(late_beats[stripe] == 0, $sformatf(
+          "stripe %0d: %0d beats after its end", stripe, late_beats[stripe]));
+    if (cut[stripe] == 0) begin
+      check(missing == 0, $sformatf("stripe %0d: %0d positions never written", stripe, missing));
+      check(pair_beats[stripe] == lines / 2 * band_lines * pixels, $sformatf(
+            "stripe %0d: %0d pair beats", stripe, pair_beats[stripe]));
+      check(pair_first_errors[stripe] == 0, $sformatf("stripe %0d pair first flags", stripe));
+      check(pair_last_seen[stripe] == 1 && last_pair_index[stripe] == pair_beats[stripe] - 1,
+            $sformatf("stripe %0d pair last flag", stripe));
+      check(pair_markers[stripe] == 0 && next_markers[stripe] == 0, $sformatf(
+            "stripe %0d: marker on a whole stripe", stripe));
+      if (HasNext) begin
+        check(next_beats[stripe] == lines / 2 * lll_per_line, $sformatf(
+              "stripe %0d: %0d next beats", stripe, next_beats[stripe]));
+        check(next_first_errors[stripe] == 0, $sformatf("stripe %0d next first flags", stripe));
+        check(next_last_seen[stripe] == 1 && last_next_index[stripe] == next_beats[stripe] - 1,
+              $sformatf("stripe %0d next last flag", stripe));
+      end
+      write_array(out_path[stripe], got[stripe]);
+    end else begin
+      // an aborted stripe keeps what was complete and ends with markers
+      check(pair_markers[stripe] == 1, $sformatf("stripe %0d pair marker", stripe));
+      check(!HasNext || next_markers[stripe] == 1, $sformatf("stripe %0d next marker", stripe));
+      check(pair_last_seen[stripe] == 0 && next_last_seen[stripe] == 0, $sformatf(
+            "stripe %0d: last flag on an aborted stripe", stripe));
+      check(total - missing == written_before(cut[stripe]), $sformatf(
+            "stripe %0d: %0d positions before the abort, expected %0d",
+            stripe,
+            total - missing,
+            written_before(
+                cut[stripe]
+            )
+            ));
+    end
+  endtask
+
+  initial begin
+    int unsigned cycles;
+    if (!$value$plusargs("bands=%d", bands)) bands = 256;
+    if (!$value$plusargs("stripes=%d", stripes)) stripes = 2;
+    if (!$value$plusargs("stall=%d", stall)) stall = 0;
+    if (!$value$plusargs("order=%d", order)) order = 0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng = new(seed);
+    lines = Cfg.stripe_lines >> (Level - 1);
+    band_lines = bands >> (Level - 1);
+    pixels = Cfg.strip_pixels >> (Level - 1);
+    passed = 0;
+    failed = 0;
+    ready_drops = 0;
+    bad_positions = 0;
+    idle_seen_busy = 1'b0;
+    sending_done = 1'b0;
+
+    check(stripes >= 1 && stripes <= MaxStripes, "stripe count");
+    for (int unsigned stripe = 0; stripe < stripes; stripe++) begin
+      if (!$value$plusargs($sformatf("in%0d=%%s", stripe), in_path[stripe])) in_path[stripe] = "";
+      if (!$value$plusargs($sformatf("ref%0d=%%s", stripe), ref_path[stripe])) begin
+        ref_path[stripe] = "";
+      end
+      if (!$value$plusargs($sformatf("out%0d=%%s", stripe), out_path[stripe])) begin
+        out_path[stripe] = $sformatf("along_out%0d.txt", stripe);
+      end
+      if (!$value$plusargs($sformatf("cut%0d=%%d", stripe), cut[stripe])) cut[stripe] = 0;
+      check(read_array(in_path[stripe], stimulus[stripe]), $sformatf("stripe %0d input", stripe));
+      expected_ok[stripe] = read_array(ref_path[stripe], expected[stripe]);
+      got[stripe] = new[lines * band_lines * pixels];
+      writes[stripe] = new[lines * band_lines * pixels];
+      pair_beats[stripe] = 0;
+      next_beats[stripe] = 0;
+      pair_first_errors[stripe] = 0;
+      next_first_errors[stripe] = 0;
+      pair_last_seen[stripe] = 0;
+      next_last_seen[stripe] = 0;
+      pair_markers[stripe] = 0;
+      next_markers[stripe] = 0;
+      late_beats[stripe] = 0;
+      pair_done[stripe] = 1'b0;
+      next_done[stripe] = 1'b0;
+    end
+
+    records = '0;
+    for (int unsigned slot = 0; slot < Cfg.record_slots; slot++) begin
+      records[slot].valid = 1'b1;
+      records[slot].bands = BandCountWidth'(bands);
+    end
+
+    in_valid = 1'b0;
+    in_beat = '0;
+    rst_n = 1'b0;
+    repeat (3) @(cb);
+    #1 rst_n = 1'b1;
+    @(cb);
+    check(idle, "idle after reset");
+
+    fork
+      begin
+        for (int unsigned stripe = 0; stripe < stripes; stripe++) begin
+          if (stimulus[stripe].size() != 0) send_stripe(stripe);
+        end
+        in_valid <= 1'b0;
+        sending_done = 1'b1;
+      end
+      begin
+        cycles = 0;
+        while (cycles < TimeoutCycles && !(sending_done && cb.idle)) begin
+          @(cb);
+          cycles++;
+        end
+      end
+    join
+
+    check(sending_done && idle, "stage drains to idle");
+    check(idle_seen_busy, "idle low while a stripe is in the stage");
+    check(stall != 0 || ready_drops == 0, $sformatf("in_ready fell %0d times", ready_drops));
+    check(bad_positions == 0, $sformatf("%0d beats with a bad tag or position", bad_positions));
+    for (int unsigned stripe = 0; stripe < stripes; stripe++) begin
+      check_stripe(stripe);
+    end
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule
