@@ -1,0 +1,266 @@
+Ingest
+======
+
+Ingest (``lmj_ingest``) takes the sensor stream, checks every line against
+the job's band count, repairs line faults by fill or by discarding, subtracts
+8192 from every sample and hands complete stripes to the level-1 spectral
+stage. It also starts each stripe: it takes a record slot and a coefficient
+stripe buffer from control and writes the stripe's record.
+
+The unit has three parts. The line check (``lmj_ingest_check``) follows the
+sensor beat by beat and writes entries into a 16,384-entry input FIFO
+(``lmj_fifo_sram``). The line assembly (``lmj_ingest_assembly``) reads the
+FIFO, expands fill, emits one beat per clock and handles stripe starts, drops
+and events. Because fill is expanded behind the FIFO, new input queues while
+a line is being completed. ``lmj_ingest_pkg`` holds the entry type shared by
+the two parts.
+
+Ports
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - Cfg, axis_req_t, axis_rsp_t
+     - parameter
+     - configuration and the sensor stream types
+   * - clk_i, rst_ni
+     - in
+     - clock, active-low asynchronous reset
+   * - sensor_req_i, sensor_rsp_o
+     - in, out
+     - AXI4-Stream slave, tready low only in reset
+   * - job_start_i
+     - in
+     - pulse when control accepts START
+   * - job_rec_i
+     - in
+     - record template of the job (job, bands, filter, mode, budget,
+       quality plane, cube cap), read at job_start_i
+   * - job_stripes_i
+     - in
+     - stripes in the job, read at job_start_i
+   * - abort_i
+     - in
+     - pulse, ends the job at once
+   * - idle_timeout_i
+     - in
+     - IDLE_TIMEOUT register, 0 disables
+   * - stripe_grant_i, grant_tag_i, grant_buffer_i
+     - in
+     - a free record slot and coefficient stripe buffer are offered
+   * - stripe_take_o
+     - out
+     - pulse, the offered slot and buffer are taken
+   * - rec_write_o, rec_tag_o, rec_o
+     - out
+     - stripe record written into slot rec_tag_o
+   * - flag_set_o, flag_tag_o, fill_segments_o, fill_columns_o
+     - out
+     - flags and fill masks OR-ed into the record of flag_tag_o
+   * - out_valid_o, out_ready_i, out_o
+     - out
+     - ``dwt_beat_t`` stream to the level-1 spectral stage
+   * - job_active_o
+     - out
+     - a job is armed, receiving or still emitting
+   * - ingest_idle_o
+     - out
+     - no job and nothing queued (STATUS bit 1)
+   * - stat_discard_o, stat_fill_o, stat_drop_o
+     - out
+     - one-clock pulses, one per discarded sample, filled sample and
+       dropped stripe
+   * - log_valid_o, log_reason_o, log_stripe_o
+     - out
+     - error log event with its reason and stripe number
+
+The sensor beat is registered once before the line check. Every event
+output is registered, so it follows the beat it describes by a few clocks.
+stripe_take_o and rec_write_o are raised in the same clock.
+
+Normal operation
+----------------
+
+After job_start_i the first beat with tuser starts the job at line 0. Beats
+before it are discarded and counted. Every beat of a line is written into
+the FIFO with its position implied by order. The assembly counts line (0 to
+31 within the stripe), band and pixel, and emits each sample as
+
+    data = sample - 8192
+
+with the beat's position, the stripe's tag, ``first`` on line 0, band 0,
+pixel 0 and ``last`` on line 31, band B-1, pixel 511. A stripe therefore
+always leaves whole and in order, 32 x B x 512 beats.
+
+When the assembly reaches the first position of a stripe with data to emit,
+it looks at stripe_grant_i in that clock. With a grant, it takes the slot
+and buffer and writes the record.
+
+.. list-table:: Record written at stripe start
+   :header-rows: 1
+
+   * - Field
+     - Value
+   * - valid
+     - 1
+   * - job, bands, filter, mode, budget, quality_plane, cube_cap
+     - from job_rec_i
+   * - stripe
+     - stripe number in the job
+   * - last_stripe
+     - stripe = JOB_STRIPES - 1
+   * - coef_buffer
+     - grant_buffer_i
+   * - stream_area
+     - bit 0 of the stripe number
+   * - flags, fill_segments, fill_columns
+     - 0
+
+After the job's last line has been received, beats are discarded and counted
+until the next START. job_active_o falls once the last stripe has left the
+output.
+
+FIFO entries
+------------
+
+An entry is 19 bits, a kind and a 16-bit payload, so two entries fill one
+38-bit word of the FIFO's RAM.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Kind
+     - Payload
+     - Meaning to the assembly
+   * - sample
+     - sample
+     - emit the sample at the next position
+   * - sample, fill band
+     - sample
+     - emit the sample, then fill to the end of the band-line
+   * - fill, sample
+     - sample
+     - fill to the end of the current line, then emit the sample
+   * - fill, sample, fill band
+     - sample
+     - both fills around the sample
+   * - fill line
+     - none
+     - fill to the end of the current line
+   * - abort
+     - stripe number
+     - the stripe is dropped from its current position on
+   * - flag
+     - bit 0 overlong, bit 1 extra band-lines
+     - set the flag in the current stripe's record
+
+Line faults
+-----------
+
+Faults are found by the line check and repaired in the stream, so the
+output keeps its shape. A filled position carries 8192 before the level
+shift, that is 0 at the output. Each filled sample sets the ``fill`` flag of
+its stripe, the segment bit (band / 16) in fill_segments_o and the column
+bit (pixel / 32) in fill_columns_o, and pulses stat_fill_o.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Condition
+     - Detected by
+     - Action
+   * - early tlast
+     - tlast before pixel 511
+     - sample written with fill to the band-line end
+   * - band-line longer than 512
+     - no tlast on pixel 511
+     - beats up to tlast discarded and counted, overlong flag once per
+       band-line
+   * - tuser before B band-lines
+     - tuser inside an unfinished line
+     - the new line's first sample carries fill of the old line's rest
+   * - more than B band-lines
+     - beats after a complete line without tuser
+     - discarded and counted, extra_bands flag once per line
+   * - IDLE_TIMEOUT clocks without a beat
+     - counter of idle clocks inside an unfinished line
+     - fill line entry, the line counts as complete
+   * - tuser after the job's last line
+     - line counter
+     - fill line entry for an unfinished last line, the beat discarded
+
+A beat that arrives after an idle-timeout fill and before the next tuser is
+treated as an extra band-line.
+
+Drops
+-----
+
+A stripe that finds no grant at its start is dropped whole. Nothing of it is
+emitted, its entries are read and thrown away, stat_drop_o pulses and the
+error log gets reason 1 with the stripe number. The next stripe starts with
+its own grant check.
+
+If an entry of a stripe finds the FIFO full, the rest of that stripe is
+dropped. The line check stops writing the stripe's entries and writes an
+abort entry as soon as the FIFO has room. When the assembly reads it, it
+emits a marker beat (``abort``, tag only) if the stripe had started with a
+grant, sets the ``dropped`` flag in its record, pulses stat_drop_o and logs
+reason 2. It then moves to the next stripe, which starts clean. Dropped
+samples are not counted as discarded.
+
+At the flight rate of 0.295 samples per clock, a line of 192 bands that
+misses 96 band-lines needs 49,152 fill clocks, during which about 14,500
+samples of the next line queue, so it passes without a drop. With 191
+missing the fill takes 97,792 clocks, the FIFO overflows during the next
+line and the stripe is dropped.
+
+If the FIFO is still full when the next stripe begins, that stripe is
+dropped as well and the abort entry names the later stripe. The assembly
+then closes every stripe up to and including the one named, one per clock.
+Each gets a marker if it had started with a grant, and each that was not
+already dropped for want of a buffer is counted and logged with reason 2.
+
+ABORT
+-----
+
+abort_i empties the FIFO, returns the line check to no job and ends the
+assembly's job. A stripe that had started with a grant gets a marker beat
+behind the beats already in the output queue. tready stays high and later
+beats are discarded. The error log reason 7 is written by control.
+
+Verification
+------------
+
+The testbench in ``dv/ingest`` builds the sensor stream from a list of line
+descriptions and, from the same descriptions, a model of the job written
+from the interface chapter: the expected sample or fill at every position of
+every line, the flags and fill masks of every stripe, the discard count, the
+dropped stripes and the error log. It acts as control, offering grants with
+rotating tags and buffers and collecting records and flags. Every output
+beat is checked against the model in order (position, data, tag, first,
+last), and each job ends with checks of the records, flags, fill masks,
+counters, the error log and the return to idle.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Jobs
+   * - 1
+     - clean lines at 16 bands with samples before START, before the first
+       tuser and after the job; no grant for the middle of three stripes;
+       reset in mid-line and a clean job after it; one job of 16 bands at
+       the flight rate with every line fault (short and long band-lines at
+       the first, middle and last band, missing band-lines down to one,
+       extra band-lines, idle timeout in the middle and on the last sample)
+   * - 2
+     - clean lines at 192 bands; 96 of 192 band-lines missing on two lines
+       at the flight rate, no drop; one line of 192 with 191 missing, the
+       stripe dropped with a marker and the next stripe clean
+
+``make test-ingest`` runs both in Verilator with line coverage, and ``make
+test-ingest-sim`` runs the first in the four-state simulator.

@@ -1,0 +1,3 @@
+-f rtl/common/common.f
+-f rtl/macros/macros.f
+-f rtl/ingest/ingest.f

@@ -1,0 +1,681 @@
+module tb;
+
+  import lmj_pkg::*;
+
+  localparam cfg_t Cfg = DefaultCfg;
+  localparam int Pixels = 512;
+  localparam int StripeLines = 32;
+  localparam int FillValue = 8192;
+  localparam int IdleTimeout = 600;
+  localparam int FlightRate = 295;
+  localparam int FullRate = 1000;
+  localparam int DrainCycles = 4_000_000;
+
+  logic clk;
+  logic rst_n;
+
+  axis_req_t sensor_req;
+  axis_rsp_t sensor_rsp;
+  logic job_start;
+  stripe_rec_t job_rec;
+  logic [StripeNumWidth-1:0] job_stripes;
+  logic abort;
+  logic [31:0] idle_timeout;
+  logic stripe_grant;
+  tag_t grant_tag;
+  logic [1:0] grant_buffer;
+  logic stripe_take;
+  logic rec_write;
+  tag_t rec_tag;
+  stripe_rec_t rec;
+  stripe_flags_t flag_set;
+  tag_t flag_tag;
+  logic [15:0] fill_segments;
+  logic [15:0] fill_columns;
+  logic out_valid;
+  logic out_ready;
+  dwt_beat_t out_beat;
+  logic job_active;
+  logic ingest_idle;
+  logic stat_discard;
+  logic stat_fill;
+  logic stat_drop;
+  logic log_valid;
+  logic [7:0] log_reason;
+  logic [StripeNumWidth-1:0] log_stripe;
+
+  lmj_ingest #(
+      .Cfg       (Cfg),
+      .axis_req_t(axis_req_t),
+      .axis_rsp_t(axis_rsp_t)
+  ) dut (
+      .clk_i          (clk),
+      .rst_ni         (rst_n),
+      .sensor_req_i   (sensor_req),
+      .sensor_rsp_o   (sensor_rsp),
+      .job_start_i    (job_start),
+      .job_rec_i      (job_rec),
+      .job_stripes_i  (job_stripes),
+      .abort_i        (abort),
+      .idle_timeout_i (idle_timeout),
+      .stripe_grant_i (stripe_grant),
+      .grant_tag_i    (grant_tag),
+      .grant_buffer_i (grant_buffer),
+      .stripe_take_o  (stripe_take),
+      .rec_write_o    (rec_write),
+      .rec_tag_o      (rec_tag),
+      .rec_o          (rec),
+      .flag_set_o     (flag_set),
+      .flag_tag_o     (flag_tag),
+      .fill_segments_o(fill_segments),
+      .fill_columns_o (fill_columns),
+      .out_valid_o    (out_valid),
+      .out_ready_i    (out_ready),
+      .out_o          (out_beat),
+      .job_active_o   (job_active),
+      .ingest_idle_o  (ingest_idle),
+      .stat_discard_o (stat_discard),
+      .stat_fill_o    (stat_fill),
+      .stat_drop_o    (stat_drop),
+      .log_valid_o    (log_valid),
+      .log_reason_o   (log_reason),
+      .log_stripe_o   (log_stripe)
+  );
+
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  clocking cb @(posedge clk);
+    input rst_n, sensor_req, sensor_rsp, stripe_take, rec_write, rec_tag, rec, flag_set, flag_tag;
+    input fill_segments, fill_columns, out_valid, out_ready, out_beat, job_active, ingest_idle;
+    input stat_discard, stat_fill, stat_drop, log_valid, log_reason, log_stripe;
+  endclocking
+
+  int unsigned passed;
+  int unsigned failed;
+  tb_random::generator rng;
+
+  function automatic void check(input bit condition, input string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL %s", what);
+    end
+  endfunction
+
+  // sensor operations
+  typedef struct {
+    bit idle;
+    int cycles;
+    int rate;
+    logic [15:0] data;
+    bit user;
+    bit last;
+  } op_t;
+
+  op_t ops[$];
+
+  // model of the job under test, from the interface chapter
+  int bands;
+  int stripes;
+  int job_lines;
+  int expected_value[][];
+  bit expected_fill[][];
+  bit no_grant[int];
+  bit may_drop[int];
+  bit aborted_job;
+  bit stripe_overlong[int];
+  bit stripe_extra[int];
+  int expected_discards;
+  string expected_logs[$];
+
+  // observations
+  int cur_stripe;
+  int cur_position;
+  bit in_check;
+  int starts_seen;
+  tag_t next_tag;
+  logic [1:0] next_buffer;
+  int seen_discards;
+  int seen_fills;
+  int seen_drops;
+  int emitted_fills;
+  int beat_errors;
+  int shown_errors;
+  int ready_errors;
+  string seen_logs[$];
+  stripe_rec_t rec_table[8];
+  bit rec_seen[8];
+  stripe_flags_t flag_table[8];
+  logic [15:0] segment_table[8];
+  logic [15:0] column_table[8];
+  tag_t stripe_tag[int];
+  logic [1:0] stripe_buffer[int];
+  bit stripe_done[int];
+  bit stripe_aborted[int];
+  bit stripe_had_fill[int];
+  logic [15:0] stripe_segments[int];
+  logic [15:0] stripe_columns[int];
+
+  function automatic logic [15:0] random_sample();
+    // upper bits are noise the engine must ignore
+    return 16'(rng.next());
+  endfunction
+
+  function automatic void push_beat(input logic [15:0] data, input bit user, input bit last,
+                                    input int rate);
+    op_t op;
+    op.idle   = 1'b0;
+    op.cycles = 0;
+    op.rate   = rate;
+    op.data   = data;
+    op.user   = user;
+    op.last   = last;
+    ops.push_back(op);
+  endfunction
+
+  function automatic void push_idle(input int cycles);
+    op_t op;
+    op.idle   = 1'b1;
+    op.cycles = cycles;
+    op.rate   = FullRate;
+    op.data   = '0;
+    op.user   = 1'b0;
+    op.last   = 1'b0;
+    ops.push_back(op);
+  endfunction
+
+  // beats outside a job, with tuser only where allowed
+  function automatic void push_junk(input int count, input bit users);
+    for (int index = 0; index < count; index++) begin
+      push_beat(random_sample(), users && rng.chance(10), rng.chance(5), FullRate);
+      expected_discards++;
+    end
+  endfunction
+
+  // one sensor line and its expected content
+  function automatic void push_line(input int line, input int sent, input int short_band = -1,
+                                    input int short_length = 0, input int long_band = -1,
+                                    input int long_length = 0, input int cut_band = -1,
+                                    input int cut_pixel = 0, input int rate = FullRate);
+    int length;
+    int stripe;
+    logic [15:0] data;
+    stripe = line / StripeLines;
+    expected_value[line] = new[bands * Pixels];
+    expected_fill[line] = new[bands * Pixels];
+    foreach (expected_value[line][index]) begin
+      expected_value[line][index] = FillValue;
+      expected_fill[line][index]  = 1'b1;
+    end
+    for (int band = 0; band < sent; band++) begin
+      length = Pixels;
+      if (band == short_band) length = short_length;
+      if (band == long_band) length = long_length;
+      if (band == cut_band) length = cut_pixel;
+      for (int pixel = 0; pixel < length; pixel++) begin
+        data = random_sample();
+        push_beat(data, band == 0 && pixel == 0, pixel == length - 1 && band != cut_band, rate);
+        if (band >= bands || pixel >= Pixels) begin
+          expected_discards++;
+        end else begin
+          expected_value[line][band*Pixels+pixel] = int'(data[SampleWidth-1:0]);
+          expected_fill[line][band*Pixels+pixel]  = 1'b0;
+        end
+      end
+      if (band >= bands) stripe_extra[stripe] = 1'b1;
+      if (band < bands && length > Pixels) stripe_overlong[stripe] = 1'b1;
+      if (band == cut_band) begin
+        push_idle(IdleTimeout + 50);
+        break;
+      end
+    end
+  endfunction
+
+  // control's side: grants, records and flags
+  assign stripe_grant = !no_grant.exists(starts_seen);
+  assign grant_tag = next_tag;
+  assign grant_buffer = next_buffer;
+
+  always @(cb) begin
+    if (!cb.rst_n) begin
+      // nothing to watch in reset
+    end else begin
+      if (cb.stripe_take) begin
+        next_tag <= next_tag + 1'b1;
+        next_buffer <= (next_buffer == 2'd2) ? 2'd0 : next_buffer + 1'b1;
+        stripe_buffer[starts_seen] = next_buffer;
+        starts_seen++;
+      end
+      if (cb.rec_write) begin
+        rec_table[cb.rec_tag] = cb.rec;
+        rec_seen[cb.rec_tag] = 1'b1;
+        flag_table[cb.rec_tag] = '0;
+        segment_table[cb.rec_tag] = '0;
+        column_table[cb.rec_tag] = '0;
+      end
+      if (cb.flag_set != '0) begin
+        flag_table[cb.flag_tag] |= cb.flag_set;
+        segment_table[cb.flag_tag] |= cb.fill_segments;
+        column_table[cb.flag_tag] |= cb.fill_columns;
+      end
+      if (cb.log_valid) begin
+        seen_logs.push_back($sformatf("reason %0d stripe %0d", cb.log_reason, cb.log_stripe));
+        if (cb.log_reason == 8'd1) starts_seen++;
+      end
+      seen_discards += int'(cb.stat_discard);
+      seen_fills += int'(cb.stat_fill);
+      seen_drops += int'(cb.stat_drop);
+      if (!cb.sensor_rsp.tready && cb.sensor_req.tvalid) ready_errors++;
+    end
+  end
+
+  // output stream against the model, beat by beat
+  always @(cb) begin
+    dwt_beat_t beat;
+    int line;
+    int band;
+    int pixel;
+    int stripe_positions;
+    beat = cb.out_beat;
+    if (cb.rst_n && in_check && cb.out_valid && cb.out_ready) begin
+      while (cur_stripe < stripes && no_grant.exists(cur_stripe)) cur_stripe++;
+      stripe_positions = StripeLines * bands * Pixels;
+      if (cur_stripe >= stripes) begin
+        beat_errors++;
+      end else if (beat.abort) begin
+        if (!may_drop.exists(cur_stripe)) beat_errors++;
+        if (cur_position != 0 && beat.tag != stripe_tag[cur_stripe]) beat_errors++;
+        stripe_aborted[cur_stripe] = 1'b1;
+        cur_stripe++;
+        cur_position = 0;
+      end else begin
+        line  = cur_position / (bands * Pixels);
+        band  = (cur_position / Pixels) % bands;
+        pixel = cur_position % Pixels;
+        if (cur_position == 0) stripe_tag[cur_stripe] = beat.tag;
+        if (int'(beat.line) != line || int'(beat.band) != band || int'(beat.pixel) != pixel
+            || beat.tag != stripe_tag[cur_stripe] || beat.first != (cur_position == 0)
+            || beat.last != (cur_position == stripe_positions - 1)
+            || int'(beat.data) != expected_value[cur_stripe*StripeLines+line][band*Pixels+pixel]
+            - FillValue) begin
+          beat_errors++;
+          if (shown_errors < 5) begin
+            shown_errors++;
+            $display(
+                "stripe %0d line %0d band %0d pixel %0d: got line %0d band %0d pixel %0d data %0d first %b last %b, expected data %0d",
+                cur_stripe, line, band, pixel, beat.line, beat.band, beat.pixel, int'(beat.data),
+                beat.first, beat.last,
+                expected_value[cur_stripe*StripeLines+line][band*Pixels+pixel] - FillValue);
+          end
+        end
+        if (expected_fill[cur_stripe*StripeLines+line][band*Pixels+pixel]) begin
+          emitted_fills++;
+          stripe_had_fill[cur_stripe] = 1'b1;
+          stripe_segments[cur_stripe] |= 16'(1) << (band / 16);
+          stripe_columns[cur_stripe] |= 16'(1) << (pixel / 32);
+        end
+        cur_position++;
+        if (cur_position == stripe_positions) begin
+          stripe_done[cur_stripe] = 1'b1;
+          cur_stripe++;
+          cur_position = 0;
+        end
+      end
+    end
+  end
+
+  // the level-1 stage may hold off the output now and then
+  bit out_stall;
+
+  always @(cb) begin
+    out_ready <= !out_stall || rng.chance(75);
+  end
+
+  // sensor driver
+  // whole-struct assignments only, one per clock
+  task automatic drive_ops();
+    op_t op;
+    axis_req_t idle_req;
+    axis_req_t beat_req;
+    idle_req = '0;
+    while (ops.size() != 0) begin
+      op = ops.pop_front();
+      if (op.idle) begin
+        sensor_req <= idle_req;
+        repeat (op.cycles) @(cb);
+      end else begin
+        while (op.rate < FullRate && rng.below(
+            FullRate
+        ) >= op.rate) begin
+          sensor_req <= idle_req;
+          @(cb);
+        end
+        beat_req = '0;
+        beat_req.tdata = op.data;
+        beat_req.tlast = op.last;
+        beat_req.tuser = op.user;
+        beat_req.tvalid = 1'b1;
+        sensor_req <= beat_req;
+        @(cb);
+      end
+    end
+    sensor_req <= idle_req;
+  endtask
+
+  task automatic new_job(input int band_count, input int stripe_count);
+    bands = band_count;
+    stripes = stripe_count;
+    job_lines = stripe_count * StripeLines;
+    expected_value = new[job_lines];
+    expected_fill = new[job_lines];
+    no_grant.delete();
+    may_drop.delete();
+    aborted_job = 1'b0;
+    stripe_overlong.delete();
+    stripe_extra.delete();
+    stripe_tag.delete();
+    stripe_buffer.delete();
+    stripe_done.delete();
+    stripe_aborted.delete();
+    stripe_had_fill.delete();
+    stripe_segments.delete();
+    stripe_columns.delete();
+    for (int stripe = 0; stripe < stripes; stripe++) begin
+      stripe_segments[stripe] = '0;
+      stripe_columns[stripe]  = '0;
+      stripe_had_fill[stripe] = 1'b0;
+    end
+    expected_discards = 0;
+    expected_logs.delete();
+    seen_logs.delete();
+    cur_stripe = 0;
+    cur_position = 0;
+    starts_seen = 0;
+    seen_discards = 0;
+    seen_fills = 0;
+    seen_drops = 0;
+    emitted_fills = 0;
+    beat_errors = 0;
+    shown_errors = 0;
+    for (int slot = 0; slot < 8; slot++) rec_seen[slot] = 1'b0;
+  endtask
+
+  task automatic start_job();
+    stripe_rec_t template;
+    repeat (8) @(cb);
+    template = '0;
+    template.valid = 1'b1;
+    template.job = JobWidth'(bands);
+    template.bands = BandCountWidth'(bands);
+    template.mode = ModeLossless;
+    template.budget = 32'h1234;
+    template.cube_cap = 8'd8;
+    job_rec <= template;
+    job_stripes <= StripeNumWidth'(stripes);
+    idle_timeout <= IdleTimeout;
+    job_start <= 1'b1;
+    in_check = 1'b1;
+    @(cb);
+    job_start <= 1'b0;
+  endtask
+
+  // everything the model predicts once the job has drained
+  task automatic finish_job(input string name);
+    int cycles;
+    int drops;
+    int expected_fills;
+    bit records_ok;
+    bit flags_ok;
+    cycles = 0;
+    while (cycles < DrainCycles && !(cb.ingest_idle && cur_stripe >= stripes)) begin
+      while (cur_stripe < stripes && no_grant.exists(cur_stripe)) cur_stripe++;
+      @(cb);
+      cycles++;
+    end
+    repeat (4) @(cb);
+    check(cb.ingest_idle && !cb.job_active, $sformatf("%s: ingest idle after the job", name));
+    check(beat_errors == 0, $sformatf(
+          "%s: %0d output beats differ from the model", name, beat_errors));
+    drops = 0;
+    records_ok = 1'b1;
+    flags_ok = 1'b1;
+    for (int stripe = 0; stripe < stripes; stripe++) begin
+      if (no_grant.exists(stripe)) begin
+        drops++;
+        check(!stripe_done.exists(stripe), $sformatf(
+              "%s: stripe %0d emitted without a grant", name, stripe));
+      end else if (stripe_aborted.exists(stripe) && aborted_job) begin
+        check(may_drop.exists(stripe), $sformatf("%s: stripe %0d cut by ABORT", name, stripe));
+      end else if (stripe_aborted.exists(stripe)) begin
+        drops++;
+        check(may_drop.exists(stripe), $sformatf("%s: stripe %0d dropped", name, stripe));
+        check(flag_table[stripe_tag[stripe]].dropped, $sformatf(
+              "%s: stripe %0d dropped flag", name, stripe));
+      end else begin
+        check(stripe_done.exists(stripe), $sformatf("%s: stripe %0d complete", name, stripe));
+        if (stripe_done.exists(stripe)) begin
+          tag_t tag;
+          stripe_rec_t expected_rec;
+          tag = stripe_tag[stripe];
+          expected_rec = job_rec;
+          expected_rec.stripe = StripeNumWidth'(stripe);
+          expected_rec.last_stripe = (stripe == stripes - 1);
+          expected_rec.coef_buffer = stripe_buffer[stripe];
+          expected_rec.stream_area = stripe[0];
+          if (!rec_seen[tag] || rec_table[tag] != expected_rec) begin
+            records_ok = 1'b0;
+            $display("%s: stripe %0d record %p", name, stripe, rec_table[tag]);
+          end
+          if (flag_table[tag].fill != stripe_had_fill[stripe]
+              || flag_table[tag].overlong != stripe_overlong.exists(
+                  stripe
+              ) || flag_table[tag].extra_bands != stripe_extra.exists(
+                  stripe
+              ) || flag_table[tag].dropped || segment_table[tag] != stripe_segments[stripe] ||
+                  column_table[tag] != stripe_columns[stripe]) begin
+            flags_ok = 1'b0;
+            $display(
+                "%s: stripe %0d flags %b segments %h columns %h, expected fill %b overlong %b extra %b segments %h columns %h",
+                name, stripe, flag_table[tag], segment_table[tag], column_table[tag],
+                stripe_had_fill[stripe], stripe_overlong.exists(stripe), stripe_extra.exists(stripe
+                ), stripe_segments[stripe], stripe_columns[stripe]);
+          end
+        end
+      end
+    end
+    $display("%s: %0d discarded, %0d filled, %0d dropped, %0d log events", name, seen_discards,
+             seen_fills, seen_drops, seen_logs.size());
+    check(records_ok, $sformatf("%s: stripe records", name));
+    check(flags_ok, $sformatf("%s: stripe flags and fill masks", name));
+    check(aborted_job || stripe_aborted.size() == may_drop.size(), $sformatf(
+          "%s: %0d stripes ended by a marker, expected %0d",
+          name,
+          stripe_aborted.size(),
+          may_drop.size()
+          ));
+    check(seen_drops == drops, $sformatf(
+          "%s: %0d stripes counted dropped, expected %0d", name, seen_drops, drops));
+    check(seen_discards == expected_discards, $sformatf(
+          "%s: %0d samples counted discarded, expected %0d", name, seen_discards, expected_discards
+          ));
+    check(seen_fills == emitted_fills, $sformatf(
+          "%s: %0d samples counted filled, %0d emitted", name, seen_fills, emitted_fills));
+    check(seen_logs == expected_logs, $sformatf(
+          "%s: error log %p, expected %p", name, seen_logs, expected_logs));
+    in_check = 1'b0;
+  endtask
+
+  // the line faults of one job, every line checked against the model
+  task automatic lines_clean(input int rate);
+    for (int line = 0; line < job_lines; line++) push_line(line, bands, .rate(rate));
+  endtask
+
+  task automatic reset_pulse();
+    rst_n <= 1'b0;
+    repeat (3) @(cb);
+    check(!cb.sensor_rsp.tready, "tready low in reset");
+    rst_n <= 1'b1;
+    repeat (3) @(cb);
+    check(cb.sensor_rsp.tready, "tready high after reset");
+  endtask
+
+  initial begin
+    int seed;
+    int run;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("run=%d", run)) run = 0;
+    rng = new(seed);
+    passed = 0;
+    failed = 0;
+    ready_errors = 0;
+    in_check = 1'b0;
+    next_tag = '0;
+    next_buffer = '0;
+    sensor_req = '0;
+    job_start = 1'b0;
+    job_rec = '0;
+    job_stripes = '0;
+    abort = 1'b0;
+    idle_timeout = '0;
+    out_ready = 1'b1;
+    out_stall = 1'b0;
+    rst_n = 1'b0;
+    repeat (3) @(cb);
+    check(!cb.sensor_rsp.tready, "tready low in reset");
+    rst_n <= 1'b1;
+    repeat (3) @(cb);
+    check(cb.ingest_idle && !cb.job_active, "idle after reset");
+
+    if (run == 0 || run == 1) begin
+      // clean lines at 16 bands, samples before START and before the first tuser discarded
+      new_job(16, 2);
+      push_junk(300, 1'b1);
+      drive_ops();
+      start_job();
+      push_junk(700, 1'b0);
+      lines_clean(FullRate);
+      push_junk(400, 1'b1);
+      drive_ops();
+      finish_job("clean 16 bands");
+
+      // no grant for the middle stripe, the next one clean
+      new_job(16, 3);
+      no_grant[1] = 1'b1;
+      expected_logs.push_back("reason 1 stripe 1");
+      start_job();
+      lines_clean(FullRate);
+      drive_ops();
+      finish_job("no grant");
+
+      // reset in mid-line, then a clean job
+      new_job(32, 1);
+      start_job();
+      push_line(0, 32);
+      push_line(1, 32, .cut_band(5), .cut_pixel(100));
+      ops = ops[0:32*512+5*512+50];
+      drive_ops();
+      in_check = 1'b0;
+      reset_pulse();
+      new_job(32, 1);
+      start_job();
+      lines_clean(FullRate);
+      drive_ops();
+      finish_job("clean after reset");
+
+      // every line fault of the table in one job
+      new_job(16, 2);
+      start_job();
+      for (int line = 0; line < job_lines; line++) begin
+        case (line)
+          1: push_line(line, 16, .short_band(3), .short_length(200), .rate(FlightRate));
+          2: push_line(line, 16, .long_band(7), .long_length(530), .rate(FlightRate));
+          3: push_line(line, 10, .rate(FlightRate));
+          4: push_line(line, 19, .rate(FlightRate));
+          5: push_line(line, 16, .cut_band(12), .cut_pixel(77), .rate(FlightRate));
+          6: push_line(line, 16, .short_band(0), .short_length(1), .rate(FlightRate));
+          7: push_line(line, 16, .long_band(15), .long_length(600), .rate(FlightRate));
+          8: push_line(line, 16, .short_band(15), .short_length(511), .rate(FlightRate));
+          9: push_line(line, 1, .rate(FlightRate));
+          10: push_line(line, 16, .short_band(0), .short_length(1), .rate(FlightRate));
+          33: push_line(line, 16, .cut_band(0), .cut_pixel(1), .rate(FlightRate));
+          40: push_line(line, 17, .long_band(16), .long_length(700), .rate(FlightRate));
+          62: push_line(line, 16, .cut_band(15), .cut_pixel(511), .rate(FlightRate));
+          63: push_line(line, 12, .rate(FlightRate));
+          default: push_line(line, 16, .rate(FlightRate));
+        endcase
+      end
+      // a line start after the job closes its unfinished last line
+      push_beat(random_sample(), 1'b1, 1'b0, FullRate);
+      expected_discards++;
+      push_junk(50, 1'b1);
+      out_stall = 1'b1;
+      drive_ops();
+      finish_job("line faults");
+      out_stall = 1'b0;
+
+      // ABORT inside the second stripe: a marker for it, then discards
+      new_job(16, 2);
+      may_drop[1] = 1'b1;
+      aborted_job = 1'b1;
+      start_job();
+      for (int line = 0; line < 40; line++) push_line(line, 16);
+      drive_ops();
+      abort <= 1'b1;
+      @(cb);
+      abort <= 1'b0;
+      push_junk(200, 1'b1);
+      drive_ops();
+      finish_job("abort");
+    end
+
+    if (run == 0 || run == 2) begin
+      // clean lines at 192 bands
+      new_job(192, 1);
+      start_job();
+      lines_clean(FullRate);
+      drive_ops();
+      finish_job("clean 192 bands");
+
+      // 96 of 192 band-lines missing at the flight rate, no drop
+      new_job(192, 1);
+      start_job();
+      for (int line = 0; line < job_lines; line++) begin
+        if (line == 2 || line == 5) begin
+          push_line(line, 96, .rate(FlightRate));
+        end else if (line >= 2 && line <= 7) begin
+          push_line(line, 192, .rate(FlightRate));
+        end else begin
+          push_line(line, 192);
+        end
+      end
+      drive_ops();
+      finish_job("96 missing at flight rate");
+
+      // 191 missing overflows the fifo, the stripe is dropped and the next is clean
+      new_job(192, 2);
+      may_drop[0] = 1'b1;
+      expected_logs.push_back("reason 2 stripe 0");
+      start_job();
+      for (int line = 0; line < job_lines; line++) begin
+        if (line == 3) begin
+          push_line(line, 1, .rate(FlightRate));
+        end else if (line >= 3 && line <= 5) begin
+          push_line(line, 192, .rate(FlightRate));
+        end else begin
+          push_line(line, 192);
+        end
+      end
+      drive_ops();
+      finish_job("191 missing drops the stripe");
+    end
+
+    check(ready_errors == 0, $sformatf("tready low %0d times outside reset", ready_errors));
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

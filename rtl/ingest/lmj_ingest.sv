@@ -1,0 +1,181 @@
+module lmj_ingest #(
+    parameter lmj_pkg::cfg_t Cfg = lmj_pkg::DefaultCfg,
+    parameter type axis_req_t = lmj_pkg::axis_req_t,
+    parameter type axis_rsp_t = lmj_pkg::axis_rsp_t
+) (
+    input  logic                                                        clk_i,
+    input  logic                                                        rst_ni,
+    input  axis_req_t                                                   sensor_req_i,
+    output axis_rsp_t                                                   sensor_rsp_o,
+    input  logic                                                        job_start_i,
+    input  lmj_pkg::stripe_rec_t                                        job_rec_i,
+    input  logic                   [       lmj_pkg::StripeNumWidth-1:0] job_stripes_i,
+    input  logic                                                        abort_i,
+    input  logic                   [                              31:0] idle_timeout_i,
+    input  logic                                                        stripe_grant_i,
+    input  lmj_pkg::tag_t                                               grant_tag_i,
+    input  logic                   [                               1:0] grant_buffer_i,
+    output logic                                                        stripe_take_o,
+    output logic                                                        rec_write_o,
+    output lmj_pkg::tag_t                                               rec_tag_o,
+    output lmj_pkg::stripe_rec_t                                        rec_o,
+    output lmj_pkg::stripe_flags_t                                      flag_set_o,
+    output lmj_pkg::tag_t                                               flag_tag_o,
+    output logic                   [                              15:0] fill_segments_o,
+    output logic                   [                              15:0] fill_columns_o,
+    output logic                                                        out_valid_o,
+    input  logic                                                        out_ready_i,
+    output lmj_pkg::dwt_beat_t                                          out_o,
+    output logic                                                        job_active_o,
+    output logic                                                        ingest_idle_o,
+    output logic                                                        stat_discard_o,
+    output logic                                                        stat_fill_o,
+    output logic                                                        stat_drop_o,
+    output logic                                                        log_valid_o,
+    output logic                   [lmj_ingest_pkg::LogReasonWidth-1:0] log_reason_o,
+    output logic                   [       lmj_pkg::StripeNumWidth-1:0] log_stripe_o
+);
+
+  import lmj_pkg::*;
+  import lmj_ingest_pkg::*;
+
+  localparam int unsigned FifoCountWidth = $clog2(Cfg.ingest_fifo_depth + 1);
+
+  // sensor beat register
+  logic ready_q;
+  logic beat_valid_q;
+  logic [SampleWidth-1:0] beat_data_q;
+  logic beat_user_q;
+  logic beat_last_q;
+
+  logic check_active;
+  logic check_valid;
+  logic check_ready;
+  entry_t check_entry;
+  logic fifo_valid;
+  logic fifo_ready;
+  entry_t fifo_entry;
+  logic [FifoCountWidth-1:0] fifo_count;
+  logic assembly_busy;
+
+  // tready is low only in reset
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ready_q <= 1'b0;
+    end else begin
+      ready_q <= 1'b1;
+    end
+  end
+
+  assign sensor_rsp_o.tready = ready_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beat_valid_q <= 1'b0;
+      beat_data_q  <= '0;
+      beat_user_q  <= 1'b0;
+      beat_last_q  <= 1'b0;
+    end else begin
+      beat_valid_q <= sensor_req_i.tvalid && ready_q;
+      beat_data_q  <= sensor_req_i.tdata[SampleWidth-1:0];
+      beat_user_q  <= sensor_req_i.tuser;
+      beat_last_q  <= sensor_req_i.tlast;
+    end
+  end
+
+  lmj_ingest_check #(
+      .Cfg    (Cfg),
+      .entry_t(entry_t)
+  ) u_check (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .beat_valid_i  (beat_valid_q),
+      .beat_data_i   (beat_data_q),
+      .beat_user_i   (beat_user_q),
+      .beat_last_i   (beat_last_q),
+      .job_start_i   (job_start_i),
+      .job_bands_i   (job_rec_i.bands),
+      .job_stripes_i (job_stripes_i),
+      .abort_i       (abort_i),
+      .idle_timeout_i(idle_timeout_i),
+      .entry_valid_o (check_valid),
+      .entry_ready_i (check_ready),
+      .entry_o       (check_entry),
+      .active_o      (check_active),
+      .stat_discard_o(stat_discard_o)
+  );
+
+  // input fifo, emptied by abort
+  lmj_fifo_sram #(
+      .T    (entry_t),
+      .Depth(Cfg.ingest_fifo_depth)
+  ) u_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (abort_i),
+      .in_valid_i (check_valid),
+      .in_ready_o (check_ready),
+      .in_data_i  (check_entry),
+      .out_valid_o(fifo_valid),
+      .out_ready_i(fifo_ready),
+      .out_data_o (fifo_entry),
+      .count_o    (fifo_count)
+  );
+
+  lmj_ingest_assembly #(
+      .Cfg    (Cfg),
+      .entry_t(entry_t)
+  ) u_assembly (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .entry_valid_i  (fifo_valid),
+      .entry_ready_o  (fifo_ready),
+      .entry_i        (fifo_entry),
+      .job_start_i    (job_start_i),
+      .job_rec_i      (job_rec_i),
+      .job_stripes_i  (job_stripes_i),
+      .abort_i        (abort_i),
+      .stripe_grant_i (stripe_grant_i),
+      .grant_tag_i    (grant_tag_i),
+      .grant_buffer_i (grant_buffer_i),
+      .stripe_take_o  (stripe_take_o),
+      .rec_write_o    (rec_write_o),
+      .rec_tag_o      (rec_tag_o),
+      .rec_o          (rec_o),
+      .flag_set_o     (flag_set_o),
+      .flag_tag_o     (flag_tag_o),
+      .fill_segments_o(fill_segments_o),
+      .fill_columns_o (fill_columns_o),
+      .out_valid_o    (out_valid_o),
+      .out_ready_i    (out_ready_i),
+      .out_o          (out_o),
+      .busy_o         (assembly_busy),
+      .stat_fill_o    (stat_fill_o),
+      .stat_drop_o    (stat_drop_o),
+      .log_valid_o    (log_valid_o),
+      .log_reason_o   (log_reason_o),
+      .log_stripe_o   (log_stripe_o)
+  );
+
+  assign job_active_o  = check_active || assembly_busy;
+  assign ingest_idle_o = !job_active_o && (fifo_count == '0) && !check_valid;
+
+  // tdata bits above the sample are not used
+  logic unused_data;
+  assign unused_data = ^sensor_req_i.tdata[StreamDataWidth-1:SampleWidth];
+
+`ifndef SYNTHESIS
+  assert_ready_after_reset :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(rst_ni) |-> sensor_rsp_o.tready)
+  else $error("tready low outside reset");
+
+  assert_start_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_start_i |-> !job_active_o)
+  else $error("job start while ingest is active");
+
+  assert_out_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(out_valid_o))
+  else $error("output valid unknown");
+`endif
+
+endmodule

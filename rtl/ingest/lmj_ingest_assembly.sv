@@ -1,0 +1,425 @@
+module lmj_ingest_assembly #(
+    parameter lmj_pkg::cfg_t Cfg = lmj_pkg::DefaultCfg,
+    parameter type entry_t = lmj_ingest_pkg::entry_t
+) (
+    input  logic                                                        clk_i,
+    input  logic                                                        rst_ni,
+    input  logic                                                        entry_valid_i,
+    output logic                                                        entry_ready_o,
+    input  entry_t                                                      entry_i,
+    input  logic                                                        job_start_i,
+    input  lmj_pkg::stripe_rec_t                                        job_rec_i,
+    input  logic                   [       lmj_pkg::StripeNumWidth-1:0] job_stripes_i,
+    input  logic                                                        abort_i,
+    input  logic                                                        stripe_grant_i,
+    input  lmj_pkg::tag_t                                               grant_tag_i,
+    input  logic                   [                               1:0] grant_buffer_i,
+    output logic                                                        stripe_take_o,
+    output logic                                                        rec_write_o,
+    output lmj_pkg::tag_t                                               rec_tag_o,
+    output lmj_pkg::stripe_rec_t                                        rec_o,
+    output lmj_pkg::stripe_flags_t                                      flag_set_o,
+    output lmj_pkg::tag_t                                               flag_tag_o,
+    output logic                   [                              15:0] fill_segments_o,
+    output logic                   [                              15:0] fill_columns_o,
+    output logic                                                        out_valid_o,
+    input  logic                                                        out_ready_i,
+    output lmj_pkg::dwt_beat_t                                          out_o,
+    output logic                                                        busy_o,
+    output logic                                                        stat_fill_o,
+    output logic                                                        stat_drop_o,
+    output logic                                                        log_valid_o,
+    output logic                   [lmj_ingest_pkg::LogReasonWidth-1:0] log_reason_o,
+    output logic                   [       lmj_pkg::StripeNumWidth-1:0] log_stripe_o
+);
+
+  import lmj_pkg::*;
+  import lmj_ingest_pkg::*;
+
+  localparam logic [PixelWidth-1:0] LastPixel = PixelWidth'(Cfg.strip_pixels - 1);
+  localparam logic [LineWidth-1:0] LastLine = LineWidth'(Cfg.stripe_lines - 1);
+  localparam int unsigned SegmentShift = $clog2(Cfg.segment_bands);
+  localparam int unsigned ColumnShift = $clog2(Cfg.strip_pixels / 16);
+  localparam int unsigned OutDepth = 2;
+
+  // job context
+  logic busy_q;
+  stripe_rec_t template_q;
+  logic [StripeNumWidth-1:0] stripes_q;
+
+  // position of the next output
+  logic [StripeNumWidth-1:0] stripe_q;
+  logic [LineWidth-1:0] line_q;
+  logic [BandWidth-1:0] band_q;
+  logic [PixelWidth-1:0] pixel_q;
+  logic started_q;
+  logic active_q;
+  tag_t tag_q;
+  logic tag_live_q;
+  logic sample_done_q;
+
+  // marker for a stripe cut by abort
+  logic marker_pending_q;
+  tag_t marker_tag_q;
+
+  logic last_band;
+  logic last_pixel;
+  logic at_line_start;
+  logic at_stripe_start;
+  logic at_line_end;
+  logic at_stripe_end;
+  logic last_stripe;
+
+  logic emit;
+  logic emit_fill;
+  logic starting;
+  logic granted;
+  logic out_push;
+  logic out_room;
+  logic proceed;
+  logic advance;
+  logic pop;
+  logic abort_step;
+  logic abort_marker;
+  logic abort_close;
+  logic abort_pop;
+  logic flag_entry;
+  logic entry_done_sample;
+  logic [$clog2(OutDepth + 1)-1:0] out_count;
+
+  dwt_beat_t beat;
+
+  assign last_band = (BandCountWidth'(band_q) == template_q.bands - 1'b1);
+  assign last_pixel = (pixel_q == LastPixel);
+  assign at_line_start = (band_q == '0) && (pixel_q == '0);
+  assign at_stripe_start = at_line_start && (line_q == '0);
+  assign at_line_end = last_band && last_pixel;
+  assign at_stripe_end = at_line_end && (line_q == LastLine);
+  assign last_stripe = (stripe_q == stripes_q - 1'b1);
+
+  // what the head entry asks for this clock
+  always_comb begin
+    emit = 1'b0;
+    emit_fill = 1'b0;
+    pop = 1'b0;
+    abort_step = 1'b0;
+    flag_entry = 1'b0;
+    entry_done_sample = 1'b0;
+    if (entry_valid_i && busy_q && !marker_pending_q) begin
+      case (entry_i.kind)
+        EntryFillLine: begin
+          emit = !at_line_start;
+          emit_fill = 1'b1;
+          pop = at_line_end || at_line_start;
+        end
+        EntryAbort: begin
+          abort_step = 1'b1;
+        end
+        EntryFlag: begin
+          flag_entry = 1'b1;
+          pop = 1'b1;
+        end
+        EntrySample, EntrySampleFillBand, EntryFillSample, EntryFillSampleFillBand: begin
+          emit = 1'b1;
+          if (sample_done_q) begin
+            emit_fill = 1'b1;
+            pop = last_pixel;
+          end else if (fills_before(entry_i.kind) && !at_line_start) begin
+            emit_fill = 1'b1;
+          end else begin
+            entry_done_sample = 1'b1;
+            pop = !fills_after(entry_i.kind) || last_pixel;
+          end
+        end
+        default: begin
+          pop = 1'b1;
+        end
+      endcase
+    end else if (entry_valid_i && !busy_q) begin
+      pop = 1'b1;
+    end
+  end
+
+  // stripe start takes a grant or drops the stripe
+  assign starting = emit && at_stripe_start && !started_q;
+  assign granted = starting ? stripe_grant_i : active_q;
+
+  // abort entry: the stripe it names and any skipped before it end here
+  assign abort_close = abort_step && (stripe_q <= entry_i.payload);
+  assign abort_pop = abort_step && (stripe_q >= entry_i.payload);
+  assign abort_marker = abort_close && started_q && active_q;
+
+  assign out_push = (emit && granted) || abort_marker || marker_pending_q;
+  assign proceed = !out_push || out_room;
+  assign advance = emit && proceed;
+
+  assign entry_ready_o = (pop || abort_pop) && proceed;
+
+  // output beat
+  always_comb begin
+    beat = '0;
+    beat.band = band_q;
+    beat.pixel = pixel_q;
+    beat.line = line_q;
+    beat.tag = starting ? grant_tag_i : tag_q;
+    beat.first = at_stripe_start;
+    beat.last = at_stripe_end;
+    if (!emit_fill) begin
+      beat.data = coef_t'({{(CoefWidth - SampleWidth) {1'b0}}, entry_i.payload[SampleWidth-1:0]})
+                - coef_t'(SampleOffset);
+    end
+    if (marker_pending_q || abort_marker) begin
+      beat = '0;
+      beat.tag = marker_pending_q ? marker_tag_q : tag_q;
+      beat.abort = 1'b1;
+    end
+  end
+
+  lmj_fifo #(
+      .T    (dwt_beat_t),
+      .Depth(OutDepth)
+  ) u_out (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (out_push),
+      .in_ready_o (out_room),
+      .in_data_i  (beat),
+      .out_valid_o(out_valid_o),
+      .out_ready_i(out_ready_i),
+      .out_data_o (out_o),
+      .count_o    (out_count)
+  );
+
+  // position and stripe state
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+      template_q <= '0;
+      stripes_q <= '0;
+      stripe_q <= '0;
+      line_q <= '0;
+      band_q <= '0;
+      pixel_q <= '0;
+      started_q <= 1'b0;
+      active_q <= 1'b0;
+      tag_q <= '0;
+      tag_live_q <= 1'b0;
+      sample_done_q <= 1'b0;
+      marker_pending_q <= 1'b0;
+      marker_tag_q <= '0;
+    end else if (abort_i) begin
+      busy_q <= 1'b0;
+      started_q <= 1'b0;
+      active_q <= 1'b0;
+      tag_live_q <= 1'b0;
+      sample_done_q <= 1'b0;
+      if (busy_q && started_q && active_q) begin
+        marker_pending_q <= 1'b1;
+        marker_tag_q <= tag_q;
+      end
+    end else if (job_start_i) begin
+      busy_q <= 1'b1;
+      template_q <= job_rec_i;
+      stripes_q <= job_stripes_i;
+      stripe_q <= '0;
+      line_q <= '0;
+      band_q <= '0;
+      pixel_q <= '0;
+      started_q <= 1'b0;
+      active_q <= 1'b0;
+      tag_live_q <= 1'b0;
+      sample_done_q <= 1'b0;
+    end else begin
+      if (marker_pending_q && out_room) begin
+        marker_pending_q <= 1'b0;
+      end
+
+      if (advance) begin
+        if (starting) begin
+          started_q  <= 1'b1;
+          active_q   <= stripe_grant_i;
+          tag_live_q <= stripe_grant_i;
+          if (stripe_grant_i) begin
+            tag_q <= grant_tag_i;
+          end
+        end
+        if (entry_done_sample && !pop) begin
+          sample_done_q <= 1'b1;
+        end else if (pop) begin
+          sample_done_q <= 1'b0;
+        end
+
+        if (at_stripe_end) begin
+          started_q <= 1'b0;
+          active_q <= 1'b0;
+          stripe_q <= stripe_q + 1'b1;
+          busy_q <= !last_stripe;
+          line_q <= '0;
+          band_q <= '0;
+          pixel_q <= '0;
+        end else if (at_line_end) begin
+          line_q  <= line_q + 1'b1;
+          band_q  <= '0;
+          pixel_q <= '0;
+        end else if (last_pixel) begin
+          band_q  <= band_q + 1'b1;
+          pixel_q <= '0;
+        end else begin
+          pixel_q <= pixel_q + 1'b1;
+        end
+      end
+
+      // each abort step closes one stripe
+      if (abort_close && proceed) begin
+        started_q <= 1'b0;
+        active_q <= 1'b0;
+        tag_live_q <= 1'b0;
+        sample_done_q <= 1'b0;
+        stripe_q <= stripe_q + 1'b1;
+        busy_q <= !last_stripe;
+        line_q <= '0;
+        band_q <= '0;
+        pixel_q <= '0;
+      end
+    end
+  end
+
+  // events, one clock after the decision
+  logic take_q;
+  logic rec_write_q;
+  tag_t rec_tag_q;
+  stripe_rec_t rec_q;
+  stripe_flags_t flag_set_q;
+  tag_t flag_tag_q;
+  logic [15:0] fill_segments_q;
+  logic [15:0] fill_columns_q;
+  logic stat_fill_q;
+  logic stat_drop_q;
+  logic log_valid_q;
+  logic [LogReasonWidth-1:0] log_reason_q;
+  logic [StripeNumWidth-1:0] log_stripe_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      take_q <= 1'b0;
+      rec_write_q <= 1'b0;
+      rec_tag_q <= '0;
+      rec_q <= '0;
+      flag_set_q <= '0;
+      flag_tag_q <= '0;
+      fill_segments_q <= '0;
+      fill_columns_q <= '0;
+      stat_fill_q <= 1'b0;
+      stat_drop_q <= 1'b0;
+      log_valid_q <= 1'b0;
+      log_reason_q <= '0;
+      log_stripe_q <= '0;
+    end else begin
+      take_q <= 1'b0;
+      rec_write_q <= 1'b0;
+      flag_set_q <= '0;
+      fill_segments_q <= '0;
+      fill_columns_q <= '0;
+      stat_fill_q <= 1'b0;
+      stat_drop_q <= 1'b0;
+      log_valid_q <= 1'b0;
+
+      if (!abort_i && !job_start_i) begin
+        // stripe start
+        if (advance && starting) begin
+          if (stripe_grant_i) begin
+            take_q <= 1'b1;
+            rec_write_q <= 1'b1;
+            rec_tag_q <= grant_tag_i;
+            rec_q <= template_q;
+            rec_q.valid <= 1'b1;
+            rec_q.stripe <= stripe_q;
+            rec_q.last_stripe <= last_stripe;
+            rec_q.coef_buffer <= grant_buffer_i;
+            rec_q.stream_area <= stripe_q[0];
+            rec_q.flags <= '0;
+            rec_q.fill_segments <= '0;
+            rec_q.fill_columns <= '0;
+          end else begin
+            stat_drop_q  <= 1'b1;
+            log_valid_q  <= 1'b1;
+            log_reason_q <= LogNoBuffer;
+            log_stripe_q <= stripe_q;
+          end
+        end
+
+        // filled samples of a live stripe
+        if (advance && emit_fill && granted) begin
+          stat_fill_q <= 1'b1;
+          flag_set_q.fill <= 1'b1;
+          flag_tag_q <= starting ? grant_tag_i : tag_q;
+          fill_segments_q[band_q[BandWidth-1:SegmentShift]] <= 1'b1;
+          fill_columns_q[pixel_q[PixelWidth-1:ColumnShift]] <= 1'b1;
+        end
+
+        // faults found before the fifo
+        if (flag_entry && tag_live_q) begin
+          flag_set_q.overlong <= entry_i.payload[FlagOverlongBit];
+          flag_set_q.extra_bands <= entry_i.payload[FlagExtraBit];
+          flag_tag_q <= tag_q;
+        end
+
+        // overflow drop, unless the stripe already went for want of a buffer
+        if (abort_close && proceed) begin
+          if (abort_marker) begin
+            flag_set_q.dropped <= 1'b1;
+            flag_tag_q <= tag_q;
+          end
+          if (!started_q || active_q) begin
+            stat_drop_q  <= 1'b1;
+            log_valid_q  <= 1'b1;
+            log_reason_q <= LogOverflow;
+            log_stripe_q <= stripe_q;
+          end
+        end
+      end
+    end
+  end
+
+  assign stripe_take_o = take_q;
+  assign rec_write_o = rec_write_q;
+  assign rec_tag_o = rec_tag_q;
+  assign rec_o = rec_q;
+  assign flag_set_o = flag_set_q;
+  assign flag_tag_o = flag_tag_q;
+  assign fill_segments_o = fill_segments_q;
+  assign fill_columns_o = fill_columns_q;
+  assign stat_fill_o = stat_fill_q;
+  assign stat_drop_o = stat_drop_q;
+  assign log_valid_o = log_valid_q;
+  assign log_reason_o = log_reason_q;
+  assign log_stripe_o = log_stripe_q;
+  assign busy_o = busy_q || marker_pending_q || (out_count != '0);
+
+`ifndef SYNTHESIS
+  assert_push_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) out_push && proceed |-> out_room)
+  else $error("output pushed without room");
+
+  assert_sample_at_line_start :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    advance && entry_done_sample && fills_before(
+      entry_i.kind
+  ) |-> at_line_start)
+  else $error("line start sample away from band 0 pixel 0");
+
+  assert_abort_no_gap :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    abort_pop && (stripe_q > entry_i.payload) |-> !started_q)
+  else $error("late abort entry found the next stripe under way");
+
+  assert_out_stable :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid_o && !out_ready_i |=> out_valid_o && $stable(
+      out_o
+  ))
+  else $error("output changed while stalled");
+`endif
+
+endmodule

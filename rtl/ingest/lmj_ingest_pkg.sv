@@ -1,0 +1,37 @@
+package lmj_ingest_pkg;
+
+  // entries of the input fifo
+  typedef enum logic [2:0] {
+    EntrySample = 3'd0,
+    EntrySampleFillBand = 3'd1,
+    EntryFillSample = 3'd2,
+    EntryFillSampleFillBand = 3'd3,
+    EntryFillLine = 3'd4,
+    EntryAbort = 3'd5,
+    EntryFlag = 3'd6
+  } entry_kind_e;
+
+  typedef struct packed {
+    entry_kind_e kind;
+    logic [lmj_pkg::StreamDataWidth-1:0] payload;
+  } entry_t;
+
+  // flag entry payload bits
+  localparam int unsigned FlagOverlongBit = 0;
+  localparam int unsigned FlagExtraBit = 1;
+
+  // error log reasons
+  localparam logic [7:0] LogNoBuffer = 8'd1;
+  localparam logic [7:0] LogOverflow = 8'd2;
+
+  localparam int unsigned LogReasonWidth = 8;
+
+  function automatic logic fills_before(input entry_kind_e kind);
+    return (kind == EntryFillSample) || (kind == EntryFillSampleFillBand);
+  endfunction
+
+  function automatic logic fills_after(input entry_kind_e kind);
+    return (kind == EntrySampleFillBand) || (kind == EntryFillSampleFillBand);
+  endfunction
+
+endpackage
