@@ -28,6 +28,8 @@ module lmj_control #(
     input  logic                                                 flag_valid_i,
     input  lmj_pkg::tag_t                                        flag_tag_i,
     input  lmj_pkg::stripe_flags_t                               flag_set_i,
+    input  logic                 [                         15:0] fill_segments_i,
+    input  logic                 [                         15:0] fill_columns_i,
     input  logic                                                 drop_valid_i,
     input  logic                                                 drop_overflow_i,
     input  logic                                                 drop_tagged_i,
@@ -45,6 +47,7 @@ module lmj_control #(
     input  logic                                                 lpddr_read_error_i,
     input  logic                                                 lpddr_write_error_i,
     output lmj_pkg::stripe_rec_t   [                  Slots-1:0] records_o,
+    output logic                 [    lmj_pkg::AxiAddrWidth-1:0] coef_base_o,
     input  logic                   [                  Lanes-1:0] lane_free_i,
     output logic                                                 job_valid_o,
     input  logic                                                 job_ready_i,
@@ -237,6 +240,8 @@ module lmj_control #(
       .flag_valid_i       (flag_valid_i),
       .flag_tag_i         (flag_tag_i),
       .flag_set_i         (flag_set_i),
+      .fill_segments_i    (fill_segments_i),
+      .fill_columns_i     (fill_columns_i),
       .coef_done_i        (coef_done_i),
       .loader_error_i     (loader_error_i),
       .ecc_error_i        (ecc_uncorrected_i),
@@ -398,6 +403,8 @@ module lmj_control #(
 
   // status
   logic engine_idle;
+
+  assign coef_base_o = coef_base_q;
 
   assign engine_idle = ingest_idle_i && dwt_idle_i && pipeline_idle_i && packetizer_idle_i
                      && !records_busy && dispatch_idle && !aborting_q;

@@ -17,6 +17,8 @@ module lmj_ctrl_records #(
     input  logic                               flag_valid_i,
     input  lmj_pkg::tag_t                      flag_tag_i,
     input  lmj_pkg::stripe_flags_t             flag_set_i,
+    input  logic                   [     15:0] fill_segments_i,
+    input  logic                   [     15:0] fill_columns_i,
     input  lmj_pkg::coef_done_t                coef_done_i,
     input  lmj_pkg::tag_event_t                loader_error_i,
     input  lmj_pkg::tag_event_t                ecc_error_i,
@@ -65,6 +67,8 @@ module lmj_ctrl_records #(
       end
       if (flag_valid_i && flag_tag_i == tag_t'(slot)) begin
         records_d[slot].flags = records_d[slot].flags | flag_set_i;
+        records_d[slot].fill_segments = records_d[slot].fill_segments | fill_segments_i;
+        records_d[slot].fill_columns = records_d[slot].fill_columns | fill_columns_i;
       end
       if (coef_done_i.valid && coef_done_i.tag == tag_t'(slot)) begin
         records_d[slot].flags.lpddr_error = records_d[slot].flags.lpddr_error
