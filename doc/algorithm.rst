@@ -313,9 +313,11 @@ After a pass end this emits exactly the recorded length of that pass end.
 End of a cube. Coding of a cube ends, and the coder flushes, at the first of:
 
 * the refinement pass of plane 0 has ended (lossless);
-* the refinement pass of the quality plane has ended (fixed quality);
+* the refinement pass of the quality plane has ended (fixed quality; a
+  cube whose top plane count does not exceed the quality plane has no
+  passes);
 * a pass end whose recorded length is at or above the cube cap in bytes
-  (fixed rate);
+  (fixed rate only; the other modes have no cap);
 * E reaches the stream capacity C of the slot (slot overflow).
 
 A pass end whose recorded length exceeds C is not recorded, and the cube is

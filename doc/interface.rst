@@ -376,8 +376,9 @@ Hull record
    * - 6
      - passes coded (the pass count of the last recorded pass end)
    * - 7
-     - flags: bit 0 slot overflow, bit 1 LPDDR error while loading, bit 2
-       saturation
+     - flags: bit 0 slot overflow, bit 1 LPDDR error while loading, bits 7:2
+       zero (saturation is reported in the packet header from the stripe
+       record)
    * - 8 to 11
      - stream length in bytes
    * - 12 to 15

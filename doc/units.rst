@@ -121,7 +121,8 @@ its staging buffer, writes whole leaf words into the lane's idle buffer
 the buffer in address order (reads through the same port) and writes the 582
 octree words (kind FillOctree). It ends with a FillDone request carrying
 nothing and raises ``loaded_valid_o`` for the lane with ``loaded_cube_t``
-(the job, the 22 root plane counts and the top plane count). The loader
+(the job, the 22 root plane counts with subband t in bits [5t+4:5t], and
+the top plane count). The loader
 releases a coefficient stripe buffer to control after the last read of the
 stripe's last cube.
 
@@ -132,8 +133,10 @@ A lane swaps buffers when it is free and its idle buffer holds a loaded cube.
 The sequencer emits ``decision_t`` beats in the algorithm's order, at one per
 clock in steady state: context decisions, bypass decisions, a DecPassEnd beat
 after each pass, and DecCubeEnd when the algorithm is finished. A decision
-carries its context in ``context_index`` and distortion events (``new_significant``, ``refine_one`` with subband
-and plane). The coder takes a beat only when the sequencer offers one, and
+carries its context in ``context_index`` and distortion events
+(``new_significant``, ``refine_one`` with subband and plane). A pixel's
+``new_significant`` rides on its sign decision, because the significance of
+an implied last child is not coded. The coder takes a beat only when the sequencer offers one, and
 tells the sequencer to stop when the cube ends early (cap or slot). The pass
 recorder keeps the points, reduces them to the hull and hands the hull record
 to the stream writer, which writes the stream into the slot during coding
