@@ -1,0 +1,820 @@
+module tb_lane;
+  import lmj_pkg::*;
+
+  import "DPI-C" function int lmj_tb_make_cube(
+    input int kind,
+    input int seed,
+    input int param
+  );
+  import "DPI-C" function int lmj_tb_encode(
+    input int id,
+    input int mode,
+    input int cap_bytes,
+    input int quality_plane,
+    input int slot_bytes,
+    input int load_error
+  );
+  import "DPI-C" function int lmj_tb_leaf(
+    input int id,
+    input int word,
+    input int part
+  );
+  import "DPI-C" function int lmj_tb_octree(
+    input int id,
+    input int word,
+    input int part
+  );
+  import "DPI-C" function int lmj_tb_root(
+    input int id,
+    input int subband
+  );
+  import "DPI-C" function int lmj_tb_top(input int id);
+  import "DPI-C" function int lmj_tb_result(
+    input int id,
+    input int field
+  );
+  import "DPI-C" function int lmj_tb_stream_byte(
+    input int id,
+    input int index
+  );
+  import "DPI-C" function int lmj_tb_record_byte(
+    input int id,
+    input int index
+  );
+  import "DPI-C" function void lmj_tb_capture(
+    input int id,
+    input int index,
+    input int value
+  );
+  import "DPI-C" function int lmj_tb_decode_captured(
+    input int id,
+    input int length,
+    input int top_planes,
+    input int passes
+  );
+
+  localparam cfg_t Cfg = DefaultCfg;
+  localparam int unsigned HullBytes = Cfg.hull_record_bytes;
+  localparam longint unsigned TimeoutCycles = 64'd20_000_000;
+  localparam int unsigned SlotBase = 32'h1000_0000;
+  localparam int unsigned SlotStride = 32'h0010_0000;
+  localparam int unsigned LosslessSlot = 409_600;
+  localparam logic [31:0] NoCap = 32'hffff_ffff;
+
+  // result fields of the model
+  localparam int FieldStream = 0;
+  localparam int FieldPasses = 1;
+  localparam int FieldTop = 2;
+  localparam int FieldFlags = 3;
+  localparam int FieldRecord = 4;
+  localparam int FieldDecisions = 5;
+  localparam int FieldOverflow = 7;
+
+  // cube kinds of the model
+  localparam int KindRandom = 0;
+  localparam int KindScene = 1;
+  localparam int KindZero = 2;
+  localparam int KindHot = 3;
+  localparam int KindSparse = 4;
+
+  typedef struct {
+    string name;
+    int kind;
+    int seed;
+    int param;
+    mode_e mode;
+    logic [31:0] cap_bytes;
+    int quality_plane;
+    int slot_bytes;
+    bit load_error;
+    bit measure;
+  } case_t;
+
+  typedef struct {
+    int index;
+    int id;
+    logic [31:0] slot_addr;
+    longint unsigned load_cycle;
+  } active_t;
+
+  typedef struct {
+    logic [AxiIdWidth-1:0] id;
+    logic [AxiAddrWidth-1:0] addr;
+    int beats_left;
+    int beat;
+  } burst_t;
+
+  typedef struct {
+    logic [AxiIdWidth-1:0] id;
+    longint unsigned due;
+  } response_t;
+
+  logic clk;
+  logic rst_n;
+  fill_req_t fill;
+  fill_rsp_t fill_rsp;
+  logic loaded_valid;
+  loaded_cube_t loaded;
+  axi_req_t axi_req;
+  axi_rsp_t axi_rsp;
+  logic done_valid;
+  logic done_ready;
+  cube_done_t done;
+  logic busy;
+
+`ifdef LMJ_TB_CODER
+  // the coder alone, with the model's decisions in place of the sequencer
+  logic start;
+  cube_job_t start_job;
+  logic [PlaneWidth-1:0] start_top;
+  logic start_error;
+  logic dec_valid;
+  logic dec_ready;
+  decision_t dec;
+  logic stop;
+
+  lmj_lane_coder #(
+      .Cfg(Cfg),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .start_i(start),
+      .job_i(start_job),
+      .top_planes_i(start_top),
+      .load_error_i(start_error),
+      .dec_valid_i(dec_valid),
+      .dec_ready_o(dec_ready),
+      .dec_i(dec),
+      .stop_o(stop),
+      .axi_req_o(axi_req),
+      .axi_rsp_i(axi_rsp),
+      .done_valid_o(done_valid),
+      .done_ready_i(done_ready),
+      .done_o(done),
+      .busy_o(busy)
+  );
+`else
+  lmj_lane #(
+      .Cfg(Cfg),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) dut (
+      .clk_i(clk),
+      .rst_ni(rst_n),
+      .fill_i(fill),
+      .fill_rsp_o(fill_rsp),
+      .loaded_valid_i(loaded_valid),
+      .loaded_i(loaded),
+      .axi_req_o(axi_req),
+      .axi_rsp_i(axi_rsp),
+      .done_valid_o(done_valid),
+      .done_ready_i(done_ready),
+      .done_o(done),
+      .busy_o(busy)
+  );
+`endif
+
+  // two time units a clock, so no time scale is needed
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  int passed = 0;
+  int failed = 0;
+  int protocol_errors = 0;
+
+  function automatic void check(input bit ok, input string what);
+    if (ok) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL %s", what);
+    end
+  endfunction
+
+  // bus rule checks count once per cube, a violation is reported where it happens
+  function automatic void rule(input bit ok, input string what);
+    if (!ok) begin
+      protocol_errors++;
+      if (protocol_errors <= 20) $display("FAIL %s", what);
+    end
+  endfunction
+
+  // seeded generators, one per process so that every simulator draws the same values
+  logic [31:0] aw_random = 32'h1234_5678;
+  logic [31:0] w_random = 32'h9abc_def1;
+  logic [31:0] b_random = 32'h2468_ace1;
+  logic [31:0] done_random = 32'h1357_9bdf;
+  logic [31:0] load_random = 32'h0f1e_2d3c;
+  logic [31:0] case_random = 32'h5eed_0001;
+
+  function automatic int unsigned draw(ref logic [31:0] state, input int unsigned limit);
+    state ^= state << 13;
+    state ^= state >> 17;
+    state ^= state << 5;
+    return state % limit;
+  endfunction
+
+  longint unsigned cycle = 0;
+  always @(posedge clk) cycle <= cycle + 1;
+
+  // test cases
+  case_t cases[$];
+  active_t active[$];
+  int done_count = 0;
+  int loaded_count = 0;
+  bit fast_slave = 1'b1;
+
+  task automatic add_case(input string name, input int kind, input int seed, input int param,
+                          input mode_e mode, input logic [31:0] cap_bytes, input int quality_plane,
+                          input int slot_bytes, input bit load_error, input bit measure);
+    case_t c;
+    c.name = name;
+    c.kind = kind;
+    c.seed = seed;
+    c.param = param;
+    c.mode = mode;
+    c.cap_bytes = cap_bytes;
+    c.quality_plane = quality_plane;
+    c.slot_bytes = slot_bytes;
+    c.load_error = load_error;
+    c.measure = measure;
+    cases.push_back(c);
+  endtask
+
+  // lpddr write slave
+  burst_t bursts[$];
+  response_t responses[$];
+  logic [7:0] memory[longint];
+  int outstanding = 0;
+  logic done_seen = 1'b0;
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      axi_rsp <= '0;
+      bursts.delete();
+      responses.delete();
+      outstanding = 0;
+    end else begin
+      // done must wait for every write response
+      if (done_valid && !done_seen) begin
+        rule(outstanding == 0 && bursts.size() == 0 && responses.size() == 0, $sformatf(
+             "done after the last write response (%0d open)", outstanding));
+      end
+      done_seen <= done_valid;
+
+      // address
+      if (axi_req.aw_valid && axi_rsp.aw_ready) begin
+        burst_t b;
+        b.id = axi_req.aw.id;
+        b.addr = axi_req.aw.addr;
+        b.beats_left = int'(axi_req.aw.len) + 1;
+        b.beat = 0;
+        rule(axi_req.aw.burst == AxiBurstIncr && axi_req.aw.size == AxiSize16, $sformatf(
+             "burst type and size at %h", axi_req.aw.addr));
+        rule(
+            (axi_req.aw.addr & 32'hf) == 0 && ((axi_req.aw.addr & 32'hfff) + (int'(axi_req.aw.len) + 1) * 16) <= 4096,
+            $sformatf(
+            "burst at %h len %0d stays aligned inside its 4 KB page",
+            axi_req.aw.addr,
+            axi_req.aw.len
+            ));
+        rule(axi_req.aw.id < 4, "write ID fits in 2 bits");
+        bursts.push_back(b);
+        outstanding++;
+      end
+
+      // data, taken only for a burst whose address has arrived
+      if (axi_req.w_valid && axi_rsp.w_ready) begin
+        int open;
+        open = -1;
+        foreach (bursts[i]) if (open < 0 && bursts[i].beats_left > 0) open = i;
+        if (open < 0) begin
+          rule(1'b0, "write beat without an open burst");
+        end else begin
+          logic [31:0] base;
+          base = bursts[open].addr + 32'(bursts[open].beat * 16);
+          for (int i = 0; i < AxiStrbWidth; i++) begin
+            if (axi_req.w.strb[i]) begin
+              longint address;
+              address = longint'(base) + longint'(i);
+              if (active.size() == 0 || address < longint'(active[0].slot_addr) ||
+                  address >= longint'(active[0].slot_addr) + longint'(cases[active[0].index].slot_bytes)) begin
+                rule(1'b0, $sformatf("write to %h outside the slot", address));
+              end
+              memory[address] = axi_req.w.data[8*i+:8];
+            end
+          end
+          bursts[open].beat++;
+          bursts[open].beats_left--;
+          rule(axi_req.w.last == (bursts[open].beats_left == 0), "wlast on the last beat only");
+          if (bursts[open].beats_left == 0) begin
+            response_t r;
+            r.id  = bursts[open].id;
+            r.due = cycle + 64'(fast_slave ? 2 : 40 + draw(b_random, 400));
+            responses.push_back(r);
+            bursts.delete(open);
+          end
+        end
+      end
+
+      // response, in order
+      if (axi_rsp.b_valid && axi_req.b_ready) begin
+        responses.pop_front();
+        outstanding--;
+      end
+      if (responses.size() > 0 && responses[0].due <= cycle && !(axi_rsp.b_valid && !axi_req.b_ready)) begin
+        axi_rsp.b_valid <= 1'b1;
+        axi_rsp.b.id <= responses[0].id;
+        axi_rsp.b.resp <= AxiRespOkay;
+      end else if (!(axi_rsp.b_valid && !axi_req.b_ready)) begin
+        axi_rsp.b_valid <= 1'b0;
+      end
+
+      // 25% back-pressure outside the measurements
+      axi_rsp.aw_ready <= fast_slave || draw(aw_random, 4) != 0;
+      axi_rsp.w_ready  <= (fast_slave || draw(w_random, 4) != 0) && bursts.size() > 0;
+      axi_rsp.ar_ready <= 1'b0;
+      axi_rsp.r_valid  <= 1'b0;
+
+      rule(!axi_req.ar_valid, "read request from the lane");
+    end
+  end
+
+  // loader
+  task automatic load_cube(input int index);
+    case_t c;
+    int id;
+    int read_words[8];
+    logic [LeafWordWidth-1:0] want;
+    int top_of_roots;
+    logic [InitialSets*PlaneWidth-1:0] roots;
+    active_t a;
+    c  = cases[index];
+
+    id = lmj_tb_make_cube(c.kind, c.seed, c.param);
+    void'(lmj_tb_encode(
+        id, int'(c.mode), int'(c.cap_bytes), c.quality_plane, c.slot_bytes, int'(c.load_error)
+    ));
+
+    if (c.measure) begin
+      while (done_count != loaded_count || busy) @(posedge clk);
+      fast_slave = 1'b1;
+    end else begin
+      fast_slave = 1'b0;
+    end
+
+    while (!fill_rsp.buffer_free) @(posedge clk);
+
+    // leaf words, with idle clocks now and then
+    for (int w = 0; w < LeafWords; w++) begin
+      while (!c.measure && draw(
+          load_random, 10
+      ) == 0) begin
+        fill <= '0;
+        @(posedge clk);
+      end
+      fill.valid <= 1'b1;
+      fill.kind <= FillLeaf;
+      fill.we <= 1'b1;
+      fill.addr <= LeafAddrWidth'(w);
+      fill.data <= {
+        16'(lmj_tb_leaf(id, w, 2)), 32'(lmj_tb_leaf(id, w, 1)), 32'(lmj_tb_leaf(id, w, 0))
+      };
+      @(posedge clk);
+    end
+
+    for (int w = 0; w < OctreeWords; w++) begin
+      fill.valid <= 1'b1;
+      fill.kind <= FillOctree;
+      fill.we <= 1'b1;
+      fill.addr <= LeafAddrWidth'(w);
+      fill.data <= LeafWordWidth'({8'(lmj_tb_octree(id, w, 1)), 32'(lmj_tb_octree(id, w, 0))});
+      @(posedge clk);
+    end
+
+    // read a few leaf words back, data one clock after the read
+    for (int i = 0; i < 8; i++) read_words[i] = int'(draw(load_random, LeafWords));
+    for (int i = 0; i <= 8; i++) begin
+      if (i < 8) begin
+        fill.valid <= 1'b1;
+        fill.kind <= FillLeaf;
+        fill.we <= 1'b0;
+        fill.addr <= LeafAddrWidth'(read_words[i]);
+        fill.data <= '0;
+      end else begin
+        fill <= '0;
+      end
+      @(posedge clk);
+      if (i > 0) begin
+        // sampled before this edge's updates: the data of the previous read
+        want = {
+          16'(lmj_tb_leaf(id, read_words[i-1], 2)),
+          32'(lmj_tb_leaf(id, read_words[i-1], 1)),
+          32'(lmj_tb_leaf(id, read_words[i-1], 0))
+        };
+        check(fill_rsp.rdata == want, $sformatf(
+              "%s: leaf word %0d reads back", c.name, read_words[i-1]));
+      end
+    end
+
+    fill.valid <= 1'b1;
+    fill.kind <= FillDone;
+    fill.we <= 1'b0;
+    fill.addr <= '0;
+    fill.data <= '0;
+    @(posedge clk);
+    fill <= '0;
+
+    loaded.job.tag <= tag_t'(index);
+    loaded.job.cube <= CubeWidth'(index * 7);
+    loaded.job.lane <= '0;
+    loaded.job.coef_addr <= 32'h0800_0000 + 32'(index) * CubeBytes;
+    loaded.job.slot_addr <= SlotBase + 32'(index) * SlotStride;
+    loaded.job.slot_bytes <= 32'(c.slot_bytes);
+    loaded.job.mode <= c.mode;
+    loaded.job.cap_bytes <= c.cap_bytes;
+    loaded.job.quality_plane <= PlaneWidth'(c.quality_plane);
+    // the roots are gathered first, a loop of nonblocking part-selects keeps only the last one
+    for (int t = 0; t < Subbands; t++)
+      roots[PlaneWidth*t+:PlaneWidth] = PlaneWidth'(lmj_tb_root(id, t));
+    loaded.roots <= roots;
+    loaded.top_planes <= PlaneWidth'(lmj_tb_top(id));
+    top_of_roots = 0;
+    for (int t = 0; t < Subbands; t++)
+      if (lmj_tb_root(id, t) > top_of_roots) top_of_roots = lmj_tb_root(id, t);
+    check(top_of_roots == lmj_tb_top(id), $sformatf(
+          "%s: model top plane count is the largest root", c.name));
+    loaded.lpddr_error <= c.load_error;
+    loaded_valid <= 1'b1;
+    @(posedge clk);
+    loaded_valid <= 1'b0;
+    a.index = index;
+    a.id = id;
+    a.slot_addr = SlotBase + 32'(index) * SlotStride;
+    a.load_cycle = cycle;
+    active.push_back(a);
+    loaded_count++;
+
+    // buffer_free of this clock still shows the buffer before the load
+    @(posedge clk);
+  endtask
+
+`ifdef LMJ_TB_CODER
+  import "DPI-C" function int lmj_tb_full_decisions(
+    input int id,
+    input int mode,
+    input int quality_plane
+  );
+  import "DPI-C" function int lmj_tb_decision(
+    input int id,
+    input int index
+  );
+
+  // start a cube and offer the model's decisions until the coder stops it
+  task automatic feed_cube(input int index);
+    case_t c;
+    int id;
+    int count;
+    int taken;
+    active_t a;
+    c  = cases[index];
+
+    id = lmj_tb_make_cube(c.kind, c.seed, c.param);
+    void'(lmj_tb_encode(
+        id, int'(c.mode), int'(c.cap_bytes), c.quality_plane, c.slot_bytes, int'(c.load_error)
+    ));
+    count = lmj_tb_full_decisions(id, int'(c.mode), c.quality_plane);
+
+    if (c.measure) begin
+      while (done_count != loaded_count || busy) @(posedge clk);
+      fast_slave = 1'b1;
+    end else begin
+      fast_slave = 1'b0;
+    end
+    while (busy) @(posedge clk);
+
+    start <= 1'b1;
+    start_job.tag <= tag_t'(index);
+    start_job.cube <= CubeWidth'(index * 7);
+    start_job.lane <= '0;
+    start_job.coef_addr <= 32'h0800_0000 + 32'(index) * CubeBytes;
+    start_job.slot_addr <= SlotBase + 32'(index) * SlotStride;
+    start_job.slot_bytes <= 32'(c.slot_bytes);
+    start_job.mode <= c.mode;
+    start_job.cap_bytes <= c.cap_bytes;
+    start_job.quality_plane <= PlaneWidth'(c.quality_plane);
+    start_top <= PlaneWidth'(lmj_tb_top(id));
+    start_error <= c.load_error;
+    a.index = index;
+    a.id = id;
+    a.slot_addr = SlotBase + 32'(index) * SlotStride;
+    a.load_cycle = cycle;
+    active.push_back(a);
+    loaded_count++;
+    @(posedge clk);
+    start <= 1'b0;
+
+    // a slow sequencer: nothing offered for a while after start
+    if (!c.measure) repeat (draw(load_random, 64)) @(posedge clk);
+
+    // stop of the previous cube may still be up in the clock that takes start
+    taken = 0;
+    while (taken < count) begin
+      if (!c.measure && draw(load_random, 8) == 0) begin
+        dec_valid <= 1'b0;
+      end else begin
+        dec_valid <= 1'b1;
+        dec <= decision_t'(22'(lmj_tb_decision(id, taken)));
+      end
+      @(posedge clk);
+      if (dec_valid && dec_ready) taken++;
+      if (stop) break;
+    end
+    dec_valid <= 1'b0;
+    dec <= '0;
+  endtask
+`endif
+
+`ifdef LMJ_TB_CODER
+  // busy from start until done is taken
+  logic coding = 1'b0;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (coding) rule(busy, "busy while a cube is open");
+      if (start && !busy) coding <= 1'b1;
+      else if (done_valid && done_ready) coding <= 1'b0;
+      if (start) rule(!busy, "start only while not busy");
+    end
+  end
+`endif
+
+  // completion checks
+  task automatic finish_cube(input active_t a, input cube_done_t seen,
+                             input longint unsigned clocks);
+    case_t c;
+    int stream_bytes;
+    int record_bytes;
+    int wrong;
+    int missing;
+    c = cases[a.index];
+    stream_bytes = lmj_tb_result(a.id, FieldStream);
+    record_bytes = lmj_tb_result(a.id, FieldRecord);
+
+    check(protocol_errors == 0, $sformatf(
+          "%s: bus and handshake rules (%0d violations)", c.name, protocol_errors));
+    protocol_errors = 0;
+    check(seen.tag == tag_t'(a.index) && seen.cube == CubeWidth'(a.index * 7), $sformatf(
+          "%s: done tag and cube", c.name));
+    check(int'(seen.stream_bytes) == stream_bytes, $sformatf(
+          "%s: stream length %0d, model %0d", c.name, seen.stream_bytes, stream_bytes));
+    check(int'(seen.top_planes) == lmj_tb_result(a.id, FieldTop), $sformatf(
+          "%s: top planes %0d, model %0d", c.name, seen.top_planes, lmj_tb_result(a.id, FieldTop)));
+    check(seen.slot_overflow == (lmj_tb_result(a.id, FieldOverflow) != 0), $sformatf(
+          "%s: slot overflow %0b, model %0d",
+          c.name,
+          seen.slot_overflow,
+          lmj_tb_result(
+              a.id, FieldOverflow
+          )
+          ));
+    check(seen.lpddr_error == c.load_error, $sformatf("%s: load error", c.name));
+
+    // stream bytes up to the stream length
+    wrong   = 0;
+    missing = 0;
+    for (int i = 0; i < stream_bytes; i++) begin
+      longint address;
+      address = longint'(a.slot_addr) + longint'(HullBytes) + longint'(i);
+      if (!memory.exists(address)) begin
+        missing++;
+      end else begin
+        if (memory[address] != 8'(lmj_tb_stream_byte(a.id, i))) begin
+          if (wrong == 0)
+            $display(
+                "  %s: first stream difference at byte %0d: %h, model %h",
+                c.name,
+                i,
+                memory[address],
+                8'(lmj_tb_stream_byte(
+                    a.id, i
+                ))
+            );
+          wrong++;
+        end
+        lmj_tb_capture(a.id, i, int'(memory[address]));
+      end
+    end
+    check(missing == 0 && wrong == 0, $sformatf(
+          "%s: stream bytes (%0d bytes, %0d missing, %0d differ)",
+          c.name,
+          stream_bytes,
+          missing,
+          wrong
+          ));
+
+    // hull record
+    wrong   = 0;
+    missing = 0;
+    for (int i = 0; i < record_bytes; i++) begin
+      longint address;
+      address = longint'(a.slot_addr) + longint'(i);
+      if (!memory.exists(address)) missing++;
+      else if (memory[address] != 8'(lmj_tb_record_byte(a.id, i))) begin
+        if (wrong == 0)
+          $display(
+              "  %s: first record difference at byte %0d: %h, model %h",
+              c.name,
+              i,
+              memory[address],
+              8'(lmj_tb_record_byte(
+                  a.id, i
+              ))
+          );
+        wrong++;
+      end
+    end
+    check(
+        missing == 0 && wrong == 0, $sformatf(
+        "%s: hull record (%0d bytes, %0d missing, %0d differ)", c.name, record_bytes, missing, wrong
+        ));
+
+    // the written stream through the model decoder, with the lane's own header fields
+    wrong = lmj_tb_decode_captured(
+        a.id,
+        int'(seen.stream_bytes),
+        int'(seen.top_planes),
+        memory.exists(
+            longint'(a.slot_addr) + 6) ? int'(memory[longint'(a.slot_addr)+6]) : 0
+    );
+    check(wrong == 0, $sformatf(
+          "%s: written stream decodes to the model's reconstruction (%0d differ)", c.name, wrong));
+
+    if (c.measure) begin
+      $display("%s: %0d decisions in %0d clocks, %0.3f decisions per clock", c.name, lmj_tb_result(
+               a.id, FieldDecisions), clocks, real'(lmj_tb_result(a.id, FieldDecisions
+               )) / real'(clocks));
+    end
+    $display("%s: stream %0d bytes, %0d passes, top %0d, flags %0d, %0d clocks", c.name,
+             stream_bytes, lmj_tb_result(a.id, FieldPasses), lmj_tb_result(a.id, FieldTop),
+             lmj_tb_result(a.id, FieldFlags), clocks);
+    memory.delete();
+  endtask
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (done_valid && done_ready) begin
+        active_t a;
+        if (active.size() == 0) begin
+          check(1'b0, "done without a loaded cube");
+        end else begin
+          a = active.pop_front();
+          finish_cube(a, done, cycle - a.load_cycle);
+        end
+        done_count++;
+      end
+      done_ready <= fast_slave || draw(done_random, 4) != 0;
+    end else begin
+      done_ready <= 1'b0;
+    end
+  end
+
+  // done stays up with stable contents until taken
+  cube_done_t held_done;
+  logic held_valid = 1'b0;
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (held_valid) rule(done_valid && done == held_done, "done held until taken");
+      held_valid <= done_valid && !done_ready;
+      held_done  <= done;
+    end
+  end
+
+  string only;
+  int random_cases;
+  int first_case;
+  int case_count;
+
+  initial begin
+    fill = '0;
+    loaded = '0;
+    loaded_valid = 1'b0;
+`ifdef LMJ_TB_CODER
+    start = 1'b0;
+    start_job = '0;
+    start_top = '0;
+    start_error = 1'b0;
+    dec_valid = 1'b0;
+    dec = '0;
+`endif
+    rst_n = 1'b0;
+
+    // decision rate, one cube at a time without back-pressure
+    add_case("dense", KindRandom, 1, 12, ModeLossless, NoCap, 0, LosslessSlot, 0, 1);
+    add_case("sparse", KindSparse, 2, 150, ModeLossless, NoCap, 0, LosslessSlot, 0, 1);
+
+    // back-pressure, long responses, next cube loaded while one codes
+    add_case("scene_a", KindScene, 4, 5, ModeLossless, NoCap, 0, LosslessSlot, 0, 0);
+    add_case("scene_lll", KindScene, 9, 0, ModeLossless, NoCap, 0, LosslessSlot, 0, 0);
+    add_case("zero", KindZero, 3, 0, ModeLossless, NoCap, 0, LosslessSlot, 0, 0);
+    add_case("hot_pixel", KindHot, 5, -1000, ModeLossless, NoCap, 0, LosslessSlot, 0, 0);
+    add_case("fixed_rate", KindScene, 6, 3, ModeFixedRate, 32'd900, 0, 65536, 0, 0);
+    add_case("small_slot", KindRandom, 31, 14, ModeLossless, NoCap, 0, 4096, 0, 0);
+    add_case("cap_zero", KindScene, 7, 9, ModeFixedRate, 32'd0, 0, 65536, 0, 0);
+    add_case("fixed_quality", KindRandom, 41, 10, ModeFixedQuality, NoCap, 5, 65536, 0, 0);
+    add_case("load_error", KindScene, 8, 2, ModeLossless, NoCap, 0, LosslessSlot, 1, 0);
+    add_case("quality_above_top", KindRandom, 51, 6, ModeFixedQuality, NoCap, 9, 65536, 0, 0);
+    add_case("cap_one", KindRandom, 61, 8, ModeFixedRate, 32'd1, 0, 65536, 0, 0);
+    add_case("deep", KindRandom, 71, 18, ModeLossless, NoCap, 0, LosslessSlot, 0, 0);
+    add_case("scene_b", KindScene, 10, 14, ModeFixedRate, 32'd3000, 0, 65536, 0, 0);
+
+    // seeded mix of cube kinds, modes, caps and slot sizes
+    if (!$value$plusargs("random=%d", random_cases)) random_cases = 16;
+    for (int i = 0; i < random_cases; i++) begin
+      int kind;
+      int param;
+      mode_e mode;
+      logic [31:0] cap_bytes;
+      int quality_plane;
+      int slot_bytes;
+      kind = int'(draw(case_random, 3));
+      case (kind)
+        0: param = 1 + int'(draw(case_random, 19));
+        1: param = int'(draw(case_random, 16));
+        default: param = 1 + int'(draw(case_random, 2000));
+      endcase
+      if (kind == 2) kind = KindSparse;
+      cap_bytes = NoCap;
+      quality_plane = 0;
+      slot_bytes = LosslessSlot;
+      case (draw(
+          case_random, 4
+      ))
+        0: begin
+          mode = ModeFixedRate;
+          cap_bytes = draw(case_random, 20000);
+          slot_bytes = 4096 * (1 + int'(draw(case_random, 32)));
+        end
+        1: begin
+          mode = ModeFixedQuality;
+          quality_plane = int'(draw(case_random, 13));
+          slot_bytes = 4096 * (1 + int'(draw(case_random, 32)));
+        end
+        default: begin
+          mode = ModeLossless;
+          if (draw(case_random, 4) == 0) slot_bytes = 4096 * (1 + int'(draw(case_random, 8)));
+        end
+      endcase
+      add_case($sformatf("random_%0d", i), kind, 1000 + i, param, mode, cap_bytes, quality_plane,
+               slot_bytes, draw(case_random, 10) == 0, 0);
+    end
+
+    // +only=NAME keeps one case, for short failure reports
+    if ($value$plusargs("only=%s", only)) begin
+      case_t kept[$];
+      foreach (cases[i]) if (cases[i].name == only) kept.push_back(cases[i]);
+      cases = kept;
+      check(cases.size() == 1, $sformatf("case %s exists", only));
+    end
+
+    // +first=N +count=M keep a run of cases in order
+    if ($value$plusargs("first=%d", first_case)) begin
+      if (!$value$plusargs("count=%d", case_count)) case_count = cases.size();
+      for (int i = 0; i < first_case && cases.size() > 0; i++) void'(cases.pop_front());
+      while (cases.size() > case_count) void'(cases.pop_back());
+    end
+
+    repeat (5) @(posedge clk);
+    rst_n <= 1'b1;
+    repeat (3) @(posedge clk);
+`ifdef LMJ_TB_CODER
+    check(!busy && !stop, "idle after reset");
+`else
+    check(!busy && fill_rsp.buffer_free, "idle after reset");
+`endif
+
+    fork
+      begin
+`ifdef LMJ_TB_CODER
+        for (int i = 0; i < cases.size(); i++) feed_cube(i);
+`else
+        for (int i = 0; i < cases.size(); i++) load_cube(i);
+`endif
+        while (done_count != cases.size()) @(posedge clk);
+      end
+      begin
+        while (cycle < TimeoutCycles) @(posedge clk);
+        check(1'b0, $sformatf("timeout with %0d of %0d cubes done", done_count, cases.size()));
+      end
+    join_any
+    disable fork;
+
+    repeat (20) @(posedge clk);
+    check(!busy && outstanding == 0, "idle at the end");
+    check(done_count == cases.size(), $sformatf("%0d of %0d cubes done", done_count, cases.size()));
+    $display("%0d passed, %0d failed", passed, failed);
+    $finish;
+  end
+
+endmodule

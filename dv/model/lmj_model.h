@@ -1,0 +1,120 @@
+#ifndef LMJ_MODEL_H
+#define LMJ_MODEL_H
+
+/*
+ * C interface of the reference model, for DPI-C and C harnesses.
+ *
+ * Cube order: a cube's 16,384 coefficients indexed as in the LPDDR cube
+ * layout, i = base(t) + (s' * dy + y') * dx + x' for subband t in list order.
+ * Leaf words are 10 bytes each, little endian, child c in bits 20c+19:20c.
+ * Octree words are 40-bit values in the low bits of a uint64_t.
+ * Every function returns 0 on success and a negative value on bad arguments.
+ */
+
+#include <stdint.h>
+
+#ifdef __cplusplus
+extern "C" {
+#endif
+
+#define LMJ_CUBE_COEFS 16384
+#define LMJ_CUBE_BYTES 40960
+#define LMJ_LEAF_WORDS 4096
+#define LMJ_LEAF_WORD_BYTES 10
+#define LMJ_OCTREE_WORDS 582
+#define LMJ_SUBBANDS 22
+#define LMJ_HULL_RECORD_BYTES 1024
+
+/* modes, as in JOB_MODE bits 1:0 */
+#define LMJ_MODE_LOSSLESS 0u
+#define LMJ_MODE_FIXED_RATE 1u
+#define LMJ_MODE_FIXED_QUALITY 2u
+
+typedef struct {
+  uint32_t mode;
+  uint32_t cap_bytes;     /* used in fixed-rate mode only */
+  uint32_t quality_plane; /* used in fixed-quality mode only */
+  uint32_t slot_bytes;    /* hull record plus stream capacity */
+  uint32_t load_error;    /* hull record flag bit 1 */
+  uint32_t saturated;     /* hull record flag bit 2 */
+} lmj_cube_params_t;
+
+typedef struct {
+  uint32_t stream_bytes;  /* recorded length of the last recorded pass end */
+  uint32_t emitted_bytes; /* bytes produced including the flush */
+  uint32_t passes;
+  uint32_t top_planes;
+  uint32_t flags;        /* hull record flags: 1 slot overflow, 2 load error, 4 saturation */
+  uint32_t hull_points;  /* including the start point */
+  uint32_t record_bytes; /* 16 + 16 * hull_points */
+  uint32_t decisions;    /* beats the coder takes, pass and cube ends included */
+  uint32_t finished;     /* 1 when the cube ended by the algorithm, 0 when stopped */
+} lmj_cube_result_t;
+
+/*
+ * Encodes one cube. stream receives up to stream_capacity of the emitted
+ * bytes, hull_record receives record_bytes bytes (at most 1,024).
+ */
+int lmj_encode_cube(const int32_t *coefs, const lmj_cube_params_t *params, uint8_t *stream,
+                    uint32_t stream_capacity, uint8_t *hull_record, lmj_cube_result_t *result);
+
+/* The same from the 40,960 bytes of the LPDDR cube layout. */
+int lmj_encode_cube_layout(const uint8_t *layout, const lmj_cube_params_t *params, uint8_t *stream,
+                           uint32_t stream_capacity, uint8_t *hull_record,
+                           lmj_cube_result_t *result);
+
+/* Cube order to and from the LPDDR layout bytes; saturated is set when clipped. */
+int lmj_cube_to_layout(const int32_t *coefs, uint8_t *layout, uint32_t *saturated);
+int lmj_layout_to_cube(const uint8_t *layout, int32_t *coefs);
+
+/* Leaf words (4,096 x 10 bytes), octree words (582), root plane counts (22) and P_top. */
+int lmj_cube_words(const int32_t *coefs, uint8_t *leaf, uint64_t *octree, uint8_t *roots,
+                   uint32_t *top_planes);
+
+/*
+ * Decodes a prefix of a stream with the header's top plane count and pass
+ * count. coefs receives the reconstruction in cube order, decisions and
+ * passes_done how far the decoder got.
+ */
+int lmj_decode_prefix(const uint8_t *bytes, uint32_t length, uint32_t top_planes, uint32_t passes,
+                      int32_t *coefs, uint32_t *decisions, uint32_t *passes_done);
+
+/* Transform of one stripe, [32][bands][512] in, full Mallat array of the same shape out. */
+int lmj_transform_stripe(const int32_t *samples, uint32_t bands, int32_t *mallat);
+
+/* Cube c of a transformed stripe, in cube order. */
+int lmj_extract_cube(const int32_t *mallat, uint32_t bands, uint32_t cube, int32_t *coefs,
+                     uint32_t *saturated);
+
+/* Synthetic scene, [lines][bands][512] 14-bit samples. */
+int lmj_scene(uint32_t seed, uint32_t bands, uint32_t lines, uint16_t *samples);
+
+typedef struct {
+  uint32_t bands;
+  uint32_t mode;
+  uint32_t filter;
+  uint32_t quality_plane;
+  uint32_t cube_cap; /* quarter shares */
+  uint32_t budget;   /* fixed-rate stripe budget in bytes */
+  uint32_t job_id;
+  uint32_t slot_bytes;
+  uint32_t engine_id;
+} lmj_job_params_t;
+
+/*
+ * Whole job: samples [stripes][32][bands][512] in, the data ring's packets
+ * back to back and the 16-byte descriptors out. Returns -2 when a buffer is
+ * too small; the needed sizes are still written.
+ */
+int lmj_run_job(const uint16_t *samples, uint32_t stripes, const lmj_job_params_t *job,
+                uint8_t *ring, uint32_t ring_capacity, uint32_t *ring_bytes, uint8_t *descriptors,
+                uint32_t descriptor_capacity, uint32_t *descriptor_count);
+
+/* IEEE 802.3 CRC-32. */
+uint32_t lmj_crc32(const uint8_t *bytes, uint32_t length);
+
+#ifdef __cplusplus
+}
+#endif
+
+#endif

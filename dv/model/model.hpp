@@ -1,0 +1,218 @@
+#pragma once
+#include <array>
+#include <cstdint>
+#include <string>
+#include <vector>
+
+namespace lmj {
+
+// geometry
+constexpr int kStripeLines = 32;
+constexpr int kStripPixels = 512;
+constexpr int kSegmentBands = 16;
+constexpr int kLevels = 3;
+constexpr int kCubeCoefs = 16384;
+constexpr int kCubeBytes = 40960;
+constexpr int kLeafWords = 4096;
+constexpr int kOctreeWords = 582;
+constexpr int kSubbands = 22;
+constexpr int kContexts = 73;
+constexpr int kHullRecordBytes = 1024;
+constexpr int kMaxHullPoints = 48;
+constexpr uint32_t kMagnitudeMax = 524287;
+constexpr uint32_t kHullMagic = 0x4C4D4855;
+constexpr uint32_t kPacketMagic = 0x4C4D4A50;
+constexpr uint32_t kEngineId = 0x4C4D0001;
+constexpr int kSampleOffset = 8192;
+
+enum Mode : uint32_t { kLossless = 0, kFixedRate = 1, kFixedQuality = 2 };
+
+struct SubbandShape {
+  int level;
+  int type;
+  int bands;
+  int pixels;
+  int lines;
+  int base;   // first layout index
+  int wbase;  // first leaf word
+};
+
+SubbandShape subband_shape(int t);
+int plane_count(uint32_t magnitude);
+
+// transform, arrays indexed [line][band][pixel]
+struct Volume {
+  int lines = 0;
+  int bands = 0;
+  int pixels = 0;
+  std::vector<int64_t> data;
+  Volume() = default;
+  Volume(int y, int b, int w) : lines(y), bands(b), pixels(w), data(size_t(y) * b * w, 0) {}
+  int64_t &at(int y, int b, int x) { return data[(size_t(y) * bands + b) * pixels + x]; }
+  int64_t at(int y, int b, int x) const { return data[(size_t(y) * bands + b) * pixels + x]; }
+};
+
+void lift53(std::vector<int64_t> &seq);
+void transform_level(Volume &v, int level);
+void transform_all(Volume &v, int first_level = 1);
+int64_t mallat_coef(const Volume &stripe, int level, int band, int pixel, int line);
+
+// cube
+struct CubeWords {
+  std::vector<std::array<uint32_t, 4>> leaf;  // leaf[w][c] is a 20-bit stored word
+  std::vector<uint64_t> octree;               // 40-bit words
+  std::array<int, kSubbands> roots{};
+  int top = 0;
+};
+
+uint32_t to_store(int64_t value, bool &saturated);
+int64_t from_store(uint32_t word);
+std::vector<int32_t> extract_cube(const Volume &stripe, int cube, bool &saturated);
+std::vector<uint8_t> cube_to_layout(const std::vector<int32_t> &coefs, bool &saturated);
+std::vector<int32_t> layout_to_cube(const uint8_t *bytes);
+CubeWords cube_words(const std::vector<int32_t> &coefs);
+
+// partition tree of a cube
+enum SetClass { kPixel = 0, kSet4 = 1, kSet32 = 2, kSet256 = 3, kSet2048 = 4 };
+
+struct Node {
+  uint8_t size_class;
+  uint8_t subband;
+  uint16_t id;  // coefficient address, leaf word or octree word
+};
+
+struct Tree {
+  std::vector<int> pixel_layout;                  // coefficient address -> layout index
+  std::vector<int> layout_pixel;                  // layout index -> coefficient address
+  std::vector<std::array<Node, 8>> octree_child;  // children of an octree word
+  std::vector<uint8_t> octree_subband;
+  std::vector<uint8_t> octree_class;
+  std::vector<uint8_t> leaf_subband;
+  std::array<Node, kSubbands> roots;
+};
+
+const Tree &tree();
+
+// decisions
+enum DecKind : uint8_t { kDecContext = 0, kDecBypass = 1, kDecPassEnd = 2, kDecCubeEnd = 3 };
+
+struct Decision {
+  uint8_t kind;
+  uint8_t bit;
+  uint8_t context;
+  uint8_t new_significant;
+  uint8_t refine_one;
+  uint8_t subband;
+  uint8_t plane;
+  bool operator==(const Decision &o) const {
+    return kind == o.kind && bit == o.bit && context == o.context &&
+           new_significant == o.new_significant && refine_one == o.refine_one &&
+           subband == o.subband && plane == o.plane;
+  }
+};
+
+struct HullPoint {
+  uint32_t length;
+  uint32_t passes;
+  uint64_t distortion;
+};
+
+struct CubeParams {
+  uint32_t mode = kLossless;
+  uint32_t cap_bytes = 0xFFFFFFFFu;
+  uint32_t quality_plane = 0;
+  uint32_t slot_bytes = 409600;
+  bool load_error = false;
+  bool saturated = false;
+};
+
+struct CubeResult {
+  std::vector<uint8_t> emitted;  // every byte the coder produced, flush included
+  uint32_t stream_bytes = 0;
+  uint32_t passes = 0;
+  int top = 0;
+  bool slot_overflow = false;
+  uint32_t flags = 0;  // hull record flags
+  std::vector<HullPoint> points;  // every recorded pass end, start point first
+  std::vector<HullPoint> hull;
+  std::vector<uint8_t> hull_record;  // 16 + 16 * points bytes
+  std::vector<Decision> decisions;   // beats taken by the coder
+  std::vector<uint32_t> lsp;         // coefficient addresses in order of entry
+  bool finished = false;             // ended by DecCubeEnd
+};
+
+CubeResult encode_cube(const std::vector<int32_t> &coefs, const CubeParams &params);
+std::vector<HullPoint> convex_hull(const std::vector<HullPoint> &points);
+std::vector<uint8_t> hull_record(const CubeResult &r);
+
+struct DecodeResult {
+  std::vector<int32_t> coefs;  // cube order
+  std::vector<Decision> decisions;
+  uint32_t passes = 0;
+  std::vector<uint32_t> lsp;
+};
+
+DecodeResult decode_prefix(const uint8_t *bytes, size_t length, int top, uint32_t passes);
+uint64_t distortion_of(const std::vector<int32_t> &original, const std::vector<int32_t> &decoded);
+
+// packets and jobs
+uint32_t crc32(const uint8_t *bytes, size_t length, uint32_t crc = 0);
+
+struct JobParams {
+  uint32_t bands = 16;
+  uint32_t mode = kLossless;
+  uint32_t filter = 0;
+  uint32_t quality_plane = 0;
+  uint32_t cube_cap = 8;  // quarter shares
+  uint32_t budget = 0;
+  uint32_t job_id = 0;
+  uint32_t slot_bytes = 409600;
+  uint32_t engine_id = kEngineId;
+};
+
+struct Allocation {
+  uint32_t share;
+  uint32_t limit;
+  uint32_t cap_bytes;
+  bool over_budget;
+};
+
+Allocation allocate(const JobParams &job);
+
+struct PacketInfo {
+  std::vector<uint8_t> header;
+  std::vector<uint8_t> payload;  // padded
+  std::vector<uint8_t> trailer;
+};
+
+std::vector<uint8_t> make_packet(const JobParams &job, uint32_t stripe, uint32_t cube,
+                                 const CubeResult &r, uint32_t payload_length, uint32_t header_flags,
+                                 uint32_t trailer_flags);
+
+struct JobOutput {
+  std::vector<uint8_t> ring;         // packets back to back
+  std::vector<uint8_t> descriptors;  // 16 bytes each
+};
+
+// samples are [stripe][line][band][pixel], 14-bit
+JobOutput run_job(const std::vector<uint16_t> &samples, uint32_t stripes, const JobParams &job);
+
+// scenes
+std::vector<uint16_t> scene(uint32_t seed, uint32_t bands, uint32_t lines);
+
+// deterministic generator
+struct Rng {
+  uint64_t state;
+  explicit Rng(uint64_t seed) : state(seed * 0x9E3779B97F4A7C15ull + 0x243F6A8885A308D3ull) {}
+  uint64_t next() {
+    uint64_t z = (state += 0x9E3779B97F4A7C15ull);
+    z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
+    z = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
+    return z ^ (z >> 31);
+  }
+  double uniform() { return double(next() >> 11) * (1.0 / 9007199254740992.0); }
+  int64_t range(int64_t lo, int64_t hi) { return lo + int64_t(next() % uint64_t(hi - lo + 1)); }
+  double gauss();
+};
+
+}  // namespace lmj

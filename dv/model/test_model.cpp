@@ -1,0 +1,535 @@
+#include <algorithm>
+#include <cstdio>
+#include <cstdlib>
+#include <fstream>
+#include <set>
+#include <sstream>
+#include <string>
+
+#include "lmj_model.h"
+#include "lmj_tables.h"
+#include "model.hpp"
+
+using namespace lmj;
+
+namespace {
+
+int passed = 0;
+int failed = 0;
+
+void check(bool ok, const std::string &name, const std::string &detail = "") {
+  if (ok) {
+    passed++;
+  } else {
+    failed++;
+    std::printf("FAIL %s %s\n", name.c_str(), detail.c_str());
+  }
+}
+
+std::string model_dir() {
+  const char *dir = std::getenv("LMJ_MODEL_DIR");
+  return dir ? dir : "dv/model";
+}
+
+std::string work_dir() {
+  const char *dir = std::getenv("LMJ_WORK_DIR");
+  return dir ? dir : "/tmp";
+}
+
+// cubes
+
+std::vector<int32_t> random_cube(uint64_t seed, int planes) {
+  Rng rng(seed);
+  std::vector<int32_t> c(kCubeCoefs);
+  for (auto &v : c) {
+    const int p = int(rng.range(0, planes));
+    const int64_t m = p ? rng.range(int64_t(1) << (p - 1), (int64_t(1) << p) - 1) : 0;
+    v = int32_t(rng.next() & 1 ? -m : m);
+  }
+  return c;
+}
+
+std::vector<int32_t> sparse_cube(uint64_t seed) {
+  Rng rng(seed);
+  std::vector<int32_t> c(kCubeCoefs, 0);
+  for (int i = 0; i < 200; i++) c[rng.range(0, kCubeCoefs - 1)] = int32_t(rng.range(-3000, 3000));
+  return c;
+}
+
+std::vector<int32_t> scene_cube(uint32_t seed, int cube) {
+  const int bands = 16;
+  const std::vector<uint16_t> s = scene(seed, bands, kStripeLines);
+  Volume v(kStripeLines, bands, kStripPixels);
+  for (size_t i = 0; i < s.size(); i++) v.data[i] = int64_t(s[i]) - kSampleOffset;
+  transform_all(v);
+  bool saturated = false;
+  return extract_cube(v, cube, saturated);
+}
+
+// geometry
+
+void test_geometry() {
+  const Tree &tr = tree();
+  // subband 15, pixel (s'=0, x'=0, y'=0) is leaf word 512 child 0
+  check(tr.layout_pixel[2048] == 4 * 512, "first_pixel_of_subband_15");
+  // subband 15, s'=7 y'=15 x'=15 takes child 7 at every step
+  check(tr.layout_pixel[2048 + (7 * 16 + 15) * 16 + 15] == 4 * (512 + 511) + 3, "last_pixel_of_subband_15");
+  // subband 0 (2x4x4), s'=1 y'=2 x'=1: c1 = 4+2+0 = 6, inside the set y=0 x=1 so c = 1
+  check(tr.layout_pixel[(1 * 4 + 2) * 4 + 1] == 4 * 6 + 1, "pixel_of_subband_0");
+  // subband 9 (4x8x8), s'=2 y'=5 x'=3: c1 = 4+2+0, c2 = 0+2+1, pixel y=1 x=1
+  check(tr.layout_pixel[512 + (2 * 8 + 5) * 8 + 3] == 4 * (128 + 6 * 8 + 1) + 3, "pixel_of_subband_9");
+  check(tr.octree_child[71][0].id == 72 && tr.octree_child[72][7].id == 71 + 9 + 7, "octree_numbering");
+  check(tr.octree_child[581][7].id == 4095 && tr.octree_child[581][7].size_class == kSet4, "last_octree_word");
+
+  // octree fields against boxes taken straight from the layout
+  const std::vector<int32_t> c = random_cube(11, 12);
+  const CubeWords words = cube_words(c);
+  bool fields_ok = true;
+  for (int t = 15; t < 22; t++)
+    for (int c1 = 0; c1 < 8; c1++)
+      for (int c2 = 0; c2 < 8; c2++)
+        for (int c3 = 0; c3 < 8; c3++) {
+          const int s0 = 4 * (c1 >> 2) + 2 * (c2 >> 2) + (c3 >> 2);
+          const int y0 = 8 * ((c1 >> 1) & 1) + 4 * ((c2 >> 1) & 1) + 2 * ((c3 >> 1) & 1);
+          const int x0 = 8 * (c1 & 1) + 4 * (c2 & 1) + 2 * (c3 & 1);
+          int best = 0;
+          for (int y = 0; y < 2; y++)
+            for (int x = 0; x < 2; x++)
+              best = std::max(best, plane_count(uint32_t(std::abs(
+                                        c[2048 * (t - 14) + (s0 * 16 + y0 + y) * 16 + x0 + x]))));
+          const uint64_t word = words.octree[71 + 73 * (t - 15) + 9 + 8 * c1 + c2];
+          if (int((word >> (5 * c3)) & 31) != best) fields_ok = false;
+        }
+  check(fields_ok, "octree_fields_level_1");
+  int top = 0;
+  bool roots_ok = true;
+  for (int t = 0; t < kSubbands; t++) {
+    const SubbandShape sh = subband_shape(t);
+    int best = 0;
+    for (int i = 0; i < sh.bands * sh.pixels * sh.lines; i++)
+      best = std::max(best, plane_count(uint32_t(std::abs(c[sh.base + i]))));
+    roots_ok = roots_ok && best == words.roots[t];
+    top = std::max(top, best);
+  }
+  check(roots_ok && top == words.top, "roots_and_top");
+
+  // layout bytes
+  std::vector<int32_t> one(kCubeCoefs, 0);
+  one[9] = -5;
+  bool saturated = false;
+  const std::vector<uint8_t> bytes = cube_to_layout(one, saturated);
+  // group 1 at byte 20, p = 1: word 0x80005 in bits 39:20 of the group
+  check(bytes[20 + 2] == 0x50 && bytes[20 + 3] == 0x00 && bytes[20 + 4] == 0x80, "layout_bits");
+  check(layout_to_cube(cube_to_layout(c, saturated).data()) == c && !saturated, "layout_round_trip");
+  std::vector<int32_t> big(kCubeCoefs, 0);
+  big[0] = 600000;
+  cube_to_layout(big, saturated);
+  check(saturated, "layout_saturation");
+}
+
+// transform against the NumPy reference
+
+void write_volume(const std::string &path, const Volume &v) {
+  std::ofstream out(path);
+  out << v.lines << " " << v.bands << " " << v.pixels << "\n";
+  for (int y = 0; y < v.lines; y++)
+    for (int b = 0; b < v.bands; b++) {
+      for (int x = 0; x < v.pixels; x++) out << v.at(y, b, x) << (x + 1 < v.pixels ? " " : "\n");
+    }
+}
+
+bool read_volume(const std::string &path, Volume &v) {
+  std::ifstream in(path);
+  int y, b, w;
+  if (!(in >> y >> b >> w)) return false;
+  v = Volume(y, b, w);
+  for (auto &value : v.data)
+    if (!(in >> value)) return false;
+  return true;
+}
+
+void test_transform() {
+  for (int level = 1; level <= 3; level++) {
+    const int bands = 32;
+    Rng rng(500 + level);
+    Volume v(kStripeLines >> (level - 1), bands >> (level - 1), kStripPixels >> (level - 1));
+    for (auto &value : v.data) value = rng.range(-(8192 << (level - 1)), (8191 << (level - 1)));
+    const std::string in = work_dir() + "/dwt_in.txt";
+    const std::string out = work_dir() + "/dwt_out.txt";
+    write_volume(in, v);
+    for (const char *stage : {"level", "all"}) {
+      const std::string cmd = "python3 " + model_dir() + "/dwt_ref.py --bands " + std::to_string(bands) +
+                              " --level " + std::to_string(level) + " --stage " + stage + " --in " + in +
+                              " --out " + out;
+      Volume expected;
+      const bool ran = std::system(cmd.c_str()) == 0 && read_volume(out, expected);
+      Volume got = v;
+      if (std::string(stage) == "level")
+        transform_level(got, level);
+      else
+        transform_all(got, level);
+      check(ran && expected.data == got.data, std::string("transform_vs_dwt_ref_") + stage + "_" + std::to_string(level));
+    }
+  }
+}
+
+// coder invariants
+
+bool is_prefix(const std::vector<Decision> &part, const std::vector<Decision> &whole) {
+  if (part.size() > whole.size()) return false;
+  return std::equal(part.begin(), part.end(), whole.begin());
+}
+
+uint64_t closed_form_distortion(const std::vector<int32_t> &c) {
+  const Tree &tr = tree();
+  uint64_t sum = 0;
+  for (int i = 0; i < kCubeCoefs; i++) {
+    const uint32_t m = uint32_t(std::abs(c[i]));
+    const int t = tr.leaf_subband[tr.layout_pixel[i] / 4];
+    for (int n = 0; n < 19; n++)
+      if ((m >> n) & 1) sum += uint64_t(lmj_tables::kSubbandWeight[t]) * 2 * (uint64_t(1) << (2 * n));
+  }
+  return sum;
+}
+
+void check_hull(const CubeResult &r, const std::string &name) {
+  const auto &h = r.hull;
+  bool ok = !h.empty() && h[0].length == 0 && h[0].distortion == 0 && h[0].passes == 0;
+  for (size_t i = 1; i < h.size(); i++) {
+    ok = ok && h[i].length > h[i - 1].length && h[i].distortion > h[i - 1].distortion;
+    if (i + 1 < h.size()) {
+      // slopes strictly fall along the hull
+      const long double s1 = (long double)(h[i].distortion - h[i - 1].distortion) / (h[i].length - h[i - 1].length);
+      const long double s2 = (long double)(h[i + 1].distortion - h[i].distortion) / (h[i + 1].length - h[i].length);
+      ok = ok && s2 < s1;
+    }
+  }
+  // no recorded point lies above the hull
+  for (const HullPoint &p : r.points) {
+    for (size_t i = 1; i < h.size(); i++)
+      if (p.length >= h[i - 1].length && p.length <= h[i].length) {
+        const long double y = h[i - 1].distortion + (long double)(h[i].distortion - h[i - 1].distortion) *
+                                                        (p.length - h[i - 1].length) / (h[i].length - h[i - 1].length);
+        ok = ok && (long double)p.distortion <= y * (1 + 1e-12L) + 1;
+      }
+  }
+  check(ok && h.size() <= size_t(kMaxHullPoints), name + "_hull");
+  check(r.hull_record.size() == 16 + 16 * h.size() && r.hull_record[0] == 0x55 && r.hull_record[3] == 0x4C &&
+            r.hull_record[4] == h.size() && r.hull_record[6] == r.passes,
+        name + "_hull_record");
+}
+
+void check_lossless(const std::vector<int32_t> &c, const std::string &name, bool prefixes) {
+  CubeParams p;
+  const CubeResult r = encode_cube(c, p);
+  check(r.finished && !r.slot_overflow, name + "_finished");
+  check(r.passes == uint32_t(2 * r.top), name + "_pass_count");
+  check(r.stream_bytes <= 407509, name + "_lossless_bound", std::to_string(r.stream_bytes));
+  check(r.emitted.size() == r.stream_bytes, name + "_flush_is_recorded_length");
+
+  // lsp: every nonzero pixel exactly once
+  std::set<uint32_t> seen(r.lsp.begin(), r.lsp.end());
+  size_t nonzero = 0;
+  for (int32_t v : c) nonzero += v != 0;
+  bool lsp_ok = seen.size() == r.lsp.size() && r.lsp.size() == nonzero;
+  for (uint32_t a : r.lsp) lsp_ok = lsp_ok && c[tree().pixel_layout[a]] != 0;
+  check(lsp_ok, name + "_lsp");
+
+  const DecodeResult d = decode_prefix(r.emitted.data(), r.stream_bytes, r.top, r.passes);
+  check(d.coefs == c, name + "_lossless_decode");
+  check(is_prefix(d.decisions, r.decisions) && d.decisions.size() + 1 >= r.decisions.size(), name + "_decisions");
+  check(r.points.back().distortion == closed_form_distortion(c), name + "_distortion_total");
+  check_hull(r, name);
+
+  if (!prefixes) return;
+  bool prefix_ok = true;
+  bool monotone = true;
+  uint64_t last = UINT64_MAX;
+  const size_t step = std::max<size_t>(1, r.stream_bytes / 150);
+  for (size_t length = 0; length <= r.stream_bytes; length += (length < 40 ? 1 : step)) {
+    const DecodeResult part = decode_prefix(r.emitted.data(), length, r.top, r.passes);
+    prefix_ok = prefix_ok && is_prefix(part.decisions, r.decisions);
+    const uint64_t e = distortion_of(c, part.coefs);
+    monotone = monotone && e <= last;
+    last = e;
+  }
+  check(prefix_ok, name + "_prefixes_decode_to_prefixes");
+  check(monotone, name + "_error_never_rises");
+
+  // a recorded length settles every decision of its passes
+  bool points_ok = true;
+  for (const HullPoint &pt : r.points) {
+    if (!pt.passes) continue;
+    const DecodeResult part = decode_prefix(r.emitted.data(), pt.length, r.top, pt.passes);
+    points_ok = points_ok && part.passes == pt.passes;
+  }
+  check(points_ok, name + "_recorded_lengths_settle");
+}
+
+void test_coder() {
+  check_lossless(random_cube(1, 14), "random14", true);
+  check_lossless(random_cube(2, 4), "random4", true);
+  check_lossless(sparse_cube(3), "sparse", true);
+  check_lossless(scene_cube(4, 5), "scene", true);
+  check_lossless(scene_cube(9, 0), "scene_lll", false);
+  check_lossless(random_cube(5, 19), "random19", false);
+
+  // all-zero cube
+  {
+    const CubeResult r = encode_cube(std::vector<int32_t>(kCubeCoefs, 0), CubeParams{});
+    check(r.top == 0 && r.stream_bytes == 0 && r.passes == 0 && r.hull.size() == 1 &&
+              r.hull_record.size() == 32 && r.finished,
+          "zero_cube");
+  }
+
+  // one hot pixel in the finest subband
+  {
+    std::vector<int32_t> c(kCubeCoefs, 0);
+    c[kCubeCoefs - 1] = -1000;
+    check_lossless(c, "hot_pixel", true);
+    const CubeResult r = encode_cube(c, CubeParams{});
+    check(r.top == 10, "hot_pixel_top");
+  }
+
+  // noisy cube: bound on the lossless stream
+  {
+    std::vector<int32_t> c(kCubeCoefs);
+    Rng rng(77);
+    for (auto &v : c) v = int32_t(rng.range(-int64_t(kMagnitudeMax), kMagnitudeMax));
+    const CubeResult r = encode_cube(c, CubeParams{});
+    check(r.stream_bytes <= 407509 && r.stream_bytes > 16384 * 18 / 8, "noisy_lossless_bound",
+          std::to_string(r.stream_bytes));
+    const DecodeResult d = decode_prefix(r.emitted.data(), r.stream_bytes, r.top, r.passes);
+    check(d.coefs == c, "noisy_lossless_decode");
+  }
+
+  // truncation inside the flush of the last pass
+  {
+    const std::vector<int32_t> c = random_cube(21, 9);
+    const CubeResult r = encode_cube(c, CubeParams{});
+    bool ok = true;
+    for (size_t cut = r.stream_bytes >= 3 ? r.stream_bytes - 3 : 0; cut <= r.stream_bytes; cut++) {
+      const DecodeResult d = decode_prefix(r.emitted.data(), cut, r.top, r.passes);
+      ok = ok && is_prefix(d.decisions, r.decisions);
+    }
+    check(ok, "truncation_in_flush");
+  }
+
+  // slot too small for the cube
+  {
+    const std::vector<int32_t> c = random_cube(31, 14);
+    CubeParams p;
+    p.slot_bytes = 4096;
+    const CubeResult r = encode_cube(c, p);
+    const uint32_t capacity = 4096 - 1024;
+    check(r.slot_overflow && (r.flags & 1) && !r.finished, "small_slot_flagged");
+    check(r.stream_bytes <= capacity && r.stream_bytes > 0, "small_slot_length", std::to_string(r.stream_bytes));
+    const DecodeResult d = decode_prefix(r.emitted.data(), r.stream_bytes, r.top, r.passes);
+    check(d.passes == r.passes && is_prefix(d.decisions, r.decisions), "small_slot_decode");
+    const CubeResult full = encode_cube(c, CubeParams{});
+    check(std::equal(r.emitted.begin(), r.emitted.begin() + r.stream_bytes, full.emitted.begin()),
+          "small_slot_prefix_of_full");
+    check_hull(r, "small_slot");
+  }
+
+  // fixed rate stops at the first pass end at or past the cap
+  {
+    const std::vector<int32_t> c = scene_cube(6, 3);
+    CubeParams p;
+    p.mode = kFixedRate;
+    p.cap_bytes = 900;
+    const CubeResult r = encode_cube(c, p);
+    const auto &pts = r.points;
+    check(pts.back().length >= 900 && pts[pts.size() - 2].length < 900 && !r.finished, "fixed_rate_cap");
+    p.cap_bytes = 0;
+    check(encode_cube(c, p).passes == 1, "fixed_rate_zero_cap");
+  }
+
+  // fixed quality codes planes down to the quality plane
+  {
+    const std::vector<int32_t> c = random_cube(41, 12);
+    CubeParams p;
+    p.mode = kFixedQuality;
+    p.quality_plane = 5;
+    const CubeResult r = encode_cube(c, p);
+    check(r.finished && r.passes == uint32_t(2 * (r.top - 5)), "fixed_quality_passes");
+    const DecodeResult d = decode_prefix(r.emitted.data(), r.stream_bytes, r.top, r.passes);
+    bool ok = true;
+    for (int i = 0; i < kCubeCoefs; i++) {
+      const int32_t m = std::abs(c[i]) & ~31;
+      ok = ok && d.coefs[i] == (c[i] < 0 ? -m : m);
+    }
+    check(ok, "fixed_quality_reconstruction");
+    p.quality_plane = 20;
+    const CubeResult none = encode_cube(c, p);
+    check(none.passes == 0 && none.stream_bytes == 0 && none.finished, "fixed_quality_above_top");
+  }
+
+  // load error and saturation flags reach the record
+  {
+    CubeParams p;
+    p.load_error = true;
+    p.saturated = true;
+    const CubeResult r = encode_cube(sparse_cube(8), p);
+    check(r.hull_record[7] == 6, "record_flags");
+  }
+}
+
+// hull reduction on a hand-made set of points
+void test_hull_rule() {
+  std::vector<HullPoint> pts = {{0, 0, 0}, {10, 1, 100}, {20, 2, 150}, {20, 3, 190}, {30, 4, 190}, {40, 5, 260}};
+  // (20,150) is replaced by (20,190), (30,190) is dropped, then (20,190) stays since 9 > 7
+  const std::vector<HullPoint> h = convex_hull(pts);
+  check(h.size() == 4 && h[1].length == 10 && h[2].length == 20 && h[2].distortion == 190 && h[3].length == 40,
+        "hull_rule_example");
+  std::vector<HullPoint> line = {{0, 0, 0}, {10, 1, 100}, {20, 2, 200}, {30, 3, 300}};
+  const std::vector<HullPoint> h2 = convex_hull(line);
+  check(h2.size() == 2 && h2[1].length == 30, "hull_collinear");
+}
+
+// packets and jobs
+
+uint32_t get32(const uint8_t *p) { return p[0] | p[1] << 8 | p[2] << 16 | uint32_t(p[3]) << 24; }
+
+void test_crc() {
+  const char *text = "123456789";
+  check(crc32(reinterpret_cast<const uint8_t *>(text), 9) == 0xCBF43926u, "crc_check_value");
+}
+
+void test_job(uint32_t mode, uint32_t budget, const std::string &name) {
+  JobParams job;
+  job.bands = 16;
+  job.mode = mode;
+  job.budget = budget;
+  job.cube_cap = 6;
+  job.quality_plane = 3;
+  job.job_id = 5;
+  const uint32_t stripes = 2;
+  std::vector<uint16_t> samples = scene(12, job.bands, kStripeLines * stripes);
+  const JobOutput out = run_job(samples, stripes, job);
+  const Allocation alloc = allocate(job);
+  check(out.descriptors.size() == 16 * job.bands * stripes, name + "_descriptor_count");
+
+  bool ok = true;
+  bool decoded_ok = true;
+  size_t at = 0;
+  for (uint32_t n = 0; n < job.bands * stripes; n++) {
+    const uint8_t *d = &out.descriptors[16 * n];
+    const uint32_t length = get32(d + 4);
+    ok = ok && get32(d) == at && d[8] == 5 && d[11] == n % job.bands && uint32_t(d[9] | d[10] << 8) == n / job.bands;
+    ok = ok && d[12] == ((n % 16 == 15 ? 2 : 0) | (n == job.bands * stripes - 1 ? 4 : 0));
+    const uint8_t *p = &out.ring[at];
+    const uint32_t payload = get32(p + 20);
+    const uint32_t padded = (payload + 15) & ~15u;
+    ok = ok && get32(p) == kPacketMagic && length == 48 + padded && length % 16 == 0;
+    ok = ok && get32(p + 32 + padded + 12) == crc32(p, 32 + padded + 12) && get32(p + 32 + padded + 4) == payload;
+    if (mode == kFixedRate) ok = ok && payload <= alloc.limit && payload <= get32(p + 24);
+    if (mode == kFixedRate && alloc.over_budget) ok = ok && (p[28] & 16) && payload == 0;
+    if (mode != kFixedRate) ok = ok && payload == get32(p + 24);
+
+    // the payload decodes to the cube, exactly when lossless
+    Volume v(kStripeLines, 16, kStripPixels);
+    const size_t base = size_t(n / 16) * kStripeLines * 16 * kStripPixels;
+    for (size_t i = 0; i < v.data.size(); i++) v.data[i] = int64_t(samples[base + i]) - kSampleOffset;
+    transform_all(v);
+    bool saturated = false;
+    const std::vector<int32_t> cube = extract_cube(v, int(n % 16), saturated);
+    const DecodeResult r = decode_prefix(p + 32, payload, p[13], p[14]);
+    if (mode == kLossless) decoded_ok = decoded_ok && r.coefs == cube;
+    if (mode != kLossless) decoded_ok = decoded_ok && distortion_of(cube, r.coefs) <= distortion_of(cube, std::vector<int32_t>(kCubeCoefs, 0));
+    at += length;
+  }
+  check(ok && at == out.ring.size(), name + "_packets");
+  check(decoded_ok, name + "_payload_decodes");
+}
+
+void test_api() {
+  const std::vector<int32_t> c = scene_cube(3, 7);
+  lmj_cube_params_t p{LMJ_MODE_LOSSLESS, 0xFFFFFFFFu, 0, 409600, 0, 0};
+  std::vector<uint8_t> stream(409600), record(1024);
+  lmj_cube_result_t r{};
+  check(lmj_encode_cube(c.data(), &p, stream.data(), uint32_t(stream.size()), record.data(), &r) == 0, "api_encode");
+  std::vector<uint8_t> layout(kCubeBytes);
+  uint32_t saturated = 0;
+  lmj_cube_to_layout(c.data(), layout.data(), &saturated);
+  std::vector<uint8_t> stream2(409600), record2(1024);
+  lmj_cube_result_t r2{};
+  lmj_encode_cube_layout(layout.data(), &p, stream2.data(), uint32_t(stream2.size()), record2.data(), &r2);
+  check(r.stream_bytes == r2.stream_bytes && stream == stream2 && record == record2, "api_layout_encode");
+  std::vector<int32_t> back(kCubeCoefs);
+  uint32_t decisions = 0, passes = 0;
+  lmj_decode_prefix(stream.data(), r.stream_bytes, r.top_planes, r.passes, back.data(), &decisions, &passes);
+  check(back == c && passes == r.passes, "api_decode");
+  std::vector<uint8_t> leaf(kLeafWords * 10);
+  std::vector<uint64_t> octree(kOctreeWords);
+  uint8_t roots[22];
+  uint32_t top = 0;
+  lmj_cube_words(c.data(), leaf.data(), octree.data(), roots, &top);
+  // leaf word of subband 15's first set: children are layout 2048, 2049, 2064, 2065
+  const Tree &tr = tree();
+  bool ok = top == r.top_planes;
+  for (int w = 0; w < kLeafWords; w++)
+    for (int k = 0; k < 4; k++) {
+      uint32_t word = 0;
+      for (int b = 0; b < 20; b++) {
+        const int bit = 20 * k + b;
+        word |= uint32_t((leaf[w * 10 + bit / 8] >> (bit % 8)) & 1) << b;
+      }
+      bool sat = false;
+      ok = ok && word == to_store(c[tr.pixel_layout[4 * w + k]], sat);
+    }
+  check(ok && tr.pixel_layout[4 * 512 + 2] == 2048 + 16, "api_leaf_words");
+
+  // whole job through the C interface against the C++ entry points
+  const uint32_t bands = 16;
+  std::vector<uint16_t> samples(size_t(kStripeLines) * bands * kStripPixels);
+  check(lmj_scene(21, bands, kStripeLines, samples.data()) == 0 && samples == scene(21, bands, kStripeLines),
+        "api_scene");
+  std::vector<int32_t> shifted(samples.size()), mallat(samples.size()), cube(kCubeCoefs);
+  for (size_t i = 0; i < samples.size(); i++) shifted[i] = int32_t(samples[i]) - kSampleOffset;
+  lmj_transform_stripe(shifted.data(), bands, mallat.data());
+  uint32_t clipped = 1;
+  lmj_extract_cube(mallat.data(), bands, 3, cube.data(), &clipped);
+  Volume v(kStripeLines, int(bands), kStripPixels);
+  for (size_t i = 0; i < samples.size(); i++) v.data[i] = shifted[i];
+  transform_all(v);
+  bool saturated_cube = false;
+  check(cube == extract_cube(v, 3, saturated_cube) && clipped == 0, "api_transform_and_extract");
+  lmj_job_params_t job{bands, LMJ_MODE_FIXED_RATE, 0, 0, 4, bands * 3000, 9, 65536, 0x4C4D0001u};
+  std::vector<uint8_t> ring(1 << 20), descriptors(16 * 64);
+  uint32_t ring_bytes = 0, descriptor_count = 0;
+  const int status = lmj_run_job(samples.data(), 1, &job, ring.data(), uint32_t(ring.size()), &ring_bytes,
+                                 descriptors.data(), 64, &descriptor_count);
+  JobParams cpp;
+  cpp.bands = bands;
+  cpp.mode = kFixedRate;
+  cpp.cube_cap = 4;
+  cpp.budget = bands * 3000;
+  cpp.job_id = 9;
+  cpp.slot_bytes = 65536;
+  const JobOutput out = run_job(samples, 1, cpp);
+  check(status == 0 && descriptor_count == bands && ring_bytes == out.ring.size() &&
+            std::equal(out.ring.begin(), out.ring.end(), ring.begin()) &&
+            std::equal(out.descriptors.begin(), out.descriptors.end(), descriptors.begin()),
+        "api_run_job");
+  check(lmj_run_job(samples.data(), 1, &job, ring.data(), 16, &ring_bytes, descriptors.data(), 64,
+                    &descriptor_count) == -2,
+        "api_run_job_small_ring");
+}
+
+}  // namespace
+
+int main() {
+  test_geometry();
+  test_transform();
+  test_hull_rule();
+  test_crc();
+  test_coder();
+  test_job(kLossless, 0, "job_lossless");
+  test_job(kFixedRate, 16 * 4000, "job_fixed_rate");
+  test_job(kFixedRate, 16 * 40, "job_under_headers");
+  test_job(kFixedQuality, 0, "job_fixed_quality");
+  test_api();
+  std::printf("%d passed, %d failed\n", passed, failed);
+  return failed ? 1 : 0;
+}
