@@ -4,8 +4,9 @@ Cube path
 The cube writer stores the transform output in LPDDR in the cube layout of
 the algorithm chapter, and the cube loader reads one cube back into a lane's
 idle buffer in partition order with its octree words. Both are AXI4 clients
-of the LPDDR port with 128-bit data, a single ID (0 in the two low bits) and
-INCR bursts of 16-byte beats that never cross a 4 KB page.
+of the LPDDR port with 128-bit data and INCR bursts of 16-byte beats that
+never cross a 4 KB page. The writer uses all four IDs of its two low ID bits,
+and the loader uses ID 0.
 
 Cube writer
 -----------
@@ -18,16 +19,21 @@ subband row runs of one band-line (one band, one Mallat line) in a
 double-buffered row store and counts the coefficients of each of its 32
 runs (cross-track half and cube column j). A run is complete when its count
 reaches 16, 8 or 4 (levels 1, 2 and 3), whatever order its pixels arrived
-in. Complete runs are read back two coefficients a clock (even and odd
-pixels are in separate banks), placed in a three-beat window at their byte
-offset with byte strobes, and queued with their address.
+in. The run's number then waits in a 32-entry queue, deep enough for every run of
+the previous band-line, so the bus stays busy while the runs of a band-line
+whose pixels arrive out of order are still incomplete. Complete runs are read
+back two coefficients a clock (even and odd pixels are in separate banks),
+placed in a three-beat window at their byte offset with byte strobes, and
+queued with their address.
 
 A round-robin arbiter takes one run a clock from the six collectors. The
 address stage raises AW only for a run whose data is held whole, and issues
 a second burst where the run crosses a 4 KB page. The data then waits in a
 two-entry queue for the W channel. At most ``Cfg.lpddr_max_writes`` bursts
-are outstanding, and the stripe tag of each is kept in issue order so that
-the in-order B responses can be counted per tag.
+are outstanding. Bursts take IDs 0 to 3 in turn. The stripe tag of each
+burst is kept in a queue of its ID, and a B response takes the tag from the
+queue of its own ID, because responses keep their order within an ID only.
+Each tag counts its bursts from AW to B.
 
 .. list-table:: Writer ports
    :header-rows: 1
@@ -86,23 +92,64 @@ reach the address stage afterwards are dropped, and the stripe completes on
 Measured rate
 ~~~~~~~~~~~~~
 
-The testbench drives level 1 with a pair on every clock, levels 2 and 3 at
-60 % and 40 %, W ready 75 % of clocks and AW ready 80 %. Write responses
-return in order.
+The writer does not meet the rate of the specification at write response
+latencies of 40 to 300 clocks. Every stage must take one sample per clock,
+so the along-track stage of level 1 emits one pair (two coefficients) per
+clock for the duration of every other line, and a stalled pair stalls the
+transform input. The writer takes about 700 such pairs per 1,000 clocks
+alone and 544 with levels 2 and 3 mixed in, which holds the transform input
+to 705 samples per 1,000 clocks.
 
-.. list-table::
+The testbench model of LPDDR asserts AW and W ready in 75 % of clocks and
+returns each write response 40 to 300 clocks after its last beat, uniformly
+drawn. Responses of different IDs return in the order they fall due, and
+responses of one ID in issue order. Level 1 alone is driven with a pair on
+every clock. In the mixed case each level takes one input sample per clock,
+emits pair m with every sample of line 2m + 2 and the last pair with line
+Y - 1, and passes its LLL samples to the next level. The rate counts the
+clocks on which a level-1 pair was offered. The testbench parameter
+``MaxWrites`` sets the write limit, and the plusargs ``latency_min`` and
+``latency_max`` set the latency range.
+
+.. list-table:: Level-1 pairs per 1,000 clocks, seed 1
    :header-rows: 1
 
-   * - Write response latency (clocks)
-     - Level-1 pairs per 1,000 clocks
+   * - Response latency (clocks)
+     - ``lpddr_max_writes``
+     - Level 1 alone
+     - Levels mixed
+     - Transform input samples per 1,000 clocks
    * - 40
-     - 760
+     - 16
+     - 1,000
+     - 1,000
+     - 1,000
    * - 40 to 300
-     - 383
+     - 16
+     - 696
+     - 544
+     - 705
+   * - 40 to 300
+     - 32
+     - 1,000
+     - 867
+     - 928
 
-With responses in order, one run a burst and 16 bursts outstanding, the rate
-is bound by the response latency, so full level-1 rate is reached only at
-short latencies.
+The limit is the number of writes in flight. A level-1 run is one burst of
+three beats, so one pair per clock needs 0.125 bursts per clock from level 1
+alone and about 0.22 while levels 2 and 3 emit at the same time. Sixteen
+writes at a mean occupancy of 180 to 200 clocks carry about 0.085 bursts per
+clock. Responses of one ID return in order, which adds to the occupancy, and
+four IDs are all a client has.
+
+Runs cannot be merged into longer bursts. The low and high rows of a pair
+fall in different subbands (4,096, 512 or 64 coefficients apart at levels 1,
+2 and 3). The runs that are contiguous in LPDDR are lines 2k and 2k + 1 of
+one band in one subband, and they come from pairs 2k and 2k + 1, which are
+emitted a line pair apart. Merging them would need a store of one line in
+every row collector, up to 2.6 Mbit in each level-1 collector with 256
+bands. Holding the rate therefore needs more writes in flight (32 is enough
+for level 1 alone, not for the mixed case) or such a line store.
 
 Cube loader
 -----------
@@ -155,7 +202,15 @@ while the current one is swept.
    * - cube_read_done_o, cube_read_tag_o, cube_read_cube_o
      - out
      - last read of a cube has returned
+   * - idle_o
+     - out
+     - no job held, no read outstanding, no beat staged, nothing being
+       unpacked, swept or reported
+
+A job that names a lane whose ``buffer_free`` is low waits at the head of
+the unpacker, and the jobs behind it wait too, because cubes are unpacked in
+job order. Reads of the waiting cube go on until the staging ring is full.
 
 With read latencies of 40 to 300 clocks in order and 30 % of R slots taken
-by another reader, the testbench measures 8,958 clocks for the first cube
-and 4,682 clocks per cube after it.
+by another reader, the testbench measures 8,949 clocks from the first job to
+the first loaded cube and 4,682 clocks per cube after it.

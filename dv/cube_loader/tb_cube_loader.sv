@@ -26,6 +26,7 @@ module tb;
   logic read_done;
   tag_t read_tag;
   logic [CubeWidth-1:0] read_cube;
+  logic idle;
 
   lmj_cube_loader #(
       .Cfg      (Cfg),
@@ -47,7 +48,8 @@ module tb;
       .buffer_release_o(release_event),
       .cube_read_done_o(read_done),
       .cube_read_tag_o (read_tag),
-      .cube_read_cube_o(read_cube)
+      .cube_read_cube_o(read_cube),
+      .idle_o          (idle)
   );
 
   int unsigned passed = 0;
@@ -244,10 +246,12 @@ module tb;
     end
   end
 
+  bit buffer_free[Lanes];
+
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
       fill_rsp[lane].rdata = read_data[lane];
-      fill_rsp[lane].buffer_free = 1'b1;
+      fill_rsp[lane].buffer_free = buffer_free[lane];
     end
   end
 
@@ -320,10 +324,26 @@ module tb;
   end
 
   // loaded cubes
+  typedef struct {
+    int unsigned index;
+    int unsigned lane;
+    bit error;
+  } expect_t;
+
+  expect_t expected_jobs[$];
   int unsigned loaded_count = 0;
-  longint unsigned loaded_cycle[Jobs];
+  longint unsigned loaded_cycle[$];
   int unsigned read_done_count = 0;
   int unsigned release_count = 0;
+  int unsigned accepted_count = 0;
+
+  // a job taken but not loaded yet is queued on its lane
+  function automatic bit lane_queued(input int unsigned lane);
+    for (int unsigned position = 0; position < expected_jobs.size(); position++) begin
+      if (expected_jobs[position].lane == lane) return 1'b1;
+    end
+    return 1'b0;
+  endfunction
 
   always @(posedge clk) begin
     if (rst_n && read_done) read_done_count++;
@@ -334,12 +354,71 @@ module tb;
     end
   end
 
+  // a loaded buffer stays taken until the lane swaps
+  longint unsigned free_at[Lanes];
+  int unsigned hold_min = 0;
+  int unsigned hold_span = 0;
+  int unsigned filled_while_taken = 0;
+  int unsigned wait_clocks = 0;
+
+  always @(posedge clk) begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      if (rst_n && fill[lane].valid && !buffer_free[lane]) filled_while_taken++;
+      if (rst_n && !buffer_free[lane] && lane_queued(lane)) wait_clocks++;
+      if (!buffer_free[lane] && cycle >= free_at[lane]) buffer_free[lane] <= 1'b1;
+      if (rst_n && fill[lane].valid && fill[lane].kind == FillDone && hold_min > 0) begin
+        buffer_free[lane] <= 1'b0;
+        free_at[lane] = cycle + hold_min + rng.below(hold_span + 1);
+      end
+    end
+  end
+
+  // idle monitor, with the counts as they were before this edge
+  int unsigned idle_busy = 0;
+  int unsigned busy_clocks = 0;
+  int unsigned idle_clocks = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      bit busy, filling;
+      filling = 1'b0;
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        filling = filling || fill[lane].valid || loaded_valid[lane];
+      end
+      busy = (accepted_count != loaded_count) || (ar_queue.size() != 0) || filling || read_done
+          || release_event.valid;
+      if (idle && busy) begin
+        if (idle_busy < 4) begin
+          $display("  idle at cycle %0d with %0d jobs taken, %0d loaded, %0d reads", cycle,
+                   accepted_count, loaded_count, ar_queue.size());
+        end
+        idle_busy++;
+      end
+      if (busy) busy_clocks++;
+      if (idle) idle_clocks++;
+      if (job_valid && job_ready) accepted_count++;
+    end
+  end
+
   task automatic check_lane(input int unsigned lane);
     int unsigned index, leaf_bad, octree_bad, root_bad;
+    expect_t expected;
     index = loaded.job.cube - 10;
-    leaf_bad = 0;
+    if (expected_jobs.size() == 0) begin
+      check(1'b0, "loaded without a job");
+      return;
+    end
+    expected = expected_jobs.pop_front();
+    check(index == expected.index && lane == expected.lane, $sformatf(
+          "loaded cube %0d on lane %0d, expected cube %0d on lane %0d",
+          index,
+          lane,
+          expected.index,
+          expected.lane
+          ));
+    leaf_bad   = 0;
     octree_bad = 0;
-    root_bad = 0;
+    root_bad   = 0;
     for (int unsigned w = 0; w < LeafWords; w++)
       leaf_bad += (lane_leaf[lane][w] !== expected_leaf[index][w]);
     for (int unsigned o = 0; o < OctreeWords; o++) begin
@@ -369,7 +448,7 @@ module tb;
         octree_writes[lane]
         ));
     check(fill_done[lane], $sformatf("cube %0d: FillDone before loaded", index));
-    check(loaded.lpddr_error == (index == 2), $sformatf("cube %0d: lpddr_error flag", index));
+    check(loaded.lpddr_error == expected.error, $sformatf("cube %0d: lpddr_error flag", index));
     leaf_writes[lane] = 0;
     leaf_reads[lane] = 0;
     octree_writes[lane] = 0;
@@ -380,15 +459,42 @@ module tb;
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
       if (rst_n && loaded_valid[lane]) begin
         check(loaded.job.lane == lane, "loaded on the job's lane");
-        loaded_cycle[loaded_count] = cycle;
+        loaded_cycle.push_back(cycle);
         loaded_count++;
         check_lane(lane);
       end
     end
   end
 
+  task automatic send_job(input int unsigned index, input int unsigned lane, input bit error);
+    expect_t expected;
+    bit accepted;
+    expected.index = index;
+    expected.lane  = lane;
+    expected.error = error;
+    expected_jobs.push_back(expected);
+    job = '0;
+    job.tag = 3'd3;
+    job.cube = CubeWidth'(10 + index);
+    job.lane = LaneWidth'(lane);
+    job.coef_addr = CubeBase + 32'h10000 * index;
+    job.slot_addr = 32'h7000_0000 + index;
+    job_valid = 1'b1;
+    do begin
+      accepted = job_ready;
+      @(negedge clk);
+    end while (!accepted);
+    job_valid = 1'b0;
+  endtask
+
+  task automatic wait_loaded(input int unsigned count);
+    while (loaded_count < count && cycle < 600000) @(posedge clk);
+    repeat (20) @(posedge clk);
+  endtask
+
   initial begin
     int unsigned seed;
+    longint unsigned first_cycle;
     if (!$value$plusargs("seed=%d", seed)) seed = 4242;
     rng = new(seed);
     bus_rng = new(seed ^ 32'h0bad_cafe);
@@ -397,42 +503,61 @@ module tb;
     records[3].bands = 9'd16;
     job_valid = 1'b0;
     job = '0;
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      buffer_free[lane] = 1'b1;
+      free_at[lane] = 0;
+    end
     for (int unsigned index = 0; index < Jobs; index++) make_cube(index);
     error_serial = 2 * 160 + 37;
     repeat (5) @(posedge clk);
     rst_n <= 1'b1;
     repeat (5) @(posedge clk);
+    check(idle, "idle after reset");
 
-    // back to back, lanes in turn
+    // back to back, lanes in turn, buffers always free
+    first_cycle = cycle;
     @(negedge clk);
     for (int unsigned index = 0; index < Jobs; index++) begin
-      bit accepted;
-      job = '0;
-      job.tag = 3'd3;
-      job.cube = CubeWidth'(10 + index);
-      job.lane = LaneWidth'(index % Lanes);
-      job.coef_addr = CubeBase + 32'h10000 * index;
-      job.slot_addr = 32'h7000_0000 + index;
-      job_valid = 1'b1;
-      do begin
-        accepted = job_ready;
-        @(negedge clk);
-      end while (!accepted);
-      job_valid = 1'b0;
+      send_job(index, index % Lanes, index == 2);
     end
-    while (loaded_count < Jobs && cycle < 200000) @(posedge clk);
-    repeat (20) @(posedge clk);
+    wait_loaded(Jobs);
     check(loaded_count == Jobs, $sformatf("%0d of %0d cubes loaded", loaded_count, Jobs));
     check(read_done_count == Jobs, $sformatf("%0d cube read completions", read_done_count));
     check(release_count == 1, "one buffer release");
-    check(max_outstanding <= Cfg.lpddr_max_reads, $sformatf(
-          "%0d bursts outstanding at most", max_outstanding));
+    check(idle, "idle once every cube is loaded");
     if (loaded_count == Jobs) begin
-      $display("clocks per cube: first %0d, then %0d on average", loaded_cycle[0],
+      $display("clocks per cube: first %0d, then %0d on average", loaded_cycle[0] - first_cycle,
                (loaded_cycle[Jobs-1] - loaded_cycle[0]) / (Jobs - 1));
       check((loaded_cycle[Jobs-1] - loaded_cycle[0]) / (Jobs - 1) < 50000,
             "a cube every 50,000 clocks");
     end
+
+    // lanes 0 and 1 reused while their loaded buffers are still taken
+    hold_min  = 3000;
+    hold_span = 6000;
+    @(negedge clk);
+    send_job(0, 0, 1'b0);
+    send_job(1, 0, 1'b0);
+    send_job(2, 1, 1'b0);
+    send_job(3, 1, 1'b0);
+    send_job(4, 0, 1'b0);
+    send_job(5, 2, 1'b0);
+    wait_loaded(2 * Jobs);
+    check(loaded_count == 2 * Jobs, $sformatf(
+          "%0d of %0d cubes loaded with taken buffers", loaded_count - Jobs, Jobs));
+    check(read_done_count == 2 * Jobs, $sformatf("%0d cube read completions", read_done_count));
+    check(release_count == 2, "second buffer release");
+    check(wait_clocks > 3000, $sformatf("%0d clocks waited on a taken buffer", wait_clocks));
+    check(filled_while_taken == 0, $sformatf(
+          "%0d fill requests to a lane whose buffer was taken", filled_while_taken));
+    for (int unsigned lane = 0; lane < Lanes; lane++) free_at[lane] = 0;
+    repeat (5) @(posedge clk);
+    check(idle, "idle at the end");
+    check(idle_busy == 0, $sformatf("%0d clocks idle while holding work", idle_busy));
+    check(busy_clocks > 0 && idle_clocks > 0 && busy_clocks + idle_clocks >= cycle - 20, $sformatf(
+          "idle %0d and busy %0d clocks of %0d", idle_clocks, busy_clocks, cycle));
+    check(max_outstanding <= Cfg.lpddr_max_reads, $sformatf(
+          "%0d bursts outstanding at most", max_outstanding));
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -1,9 +1,20 @@
-module tb;
-
+module tb
   import lmj_pkg::*;
   import tb_random::*;
+#(
+    parameter int unsigned MaxWrites = 16
+);
 
-  localparam cfg_t Cfg = DefaultCfg;
+  function automatic cfg_t writer_cfg();
+    cfg_t cfg;
+    cfg = DefaultCfg;
+    cfg.lpddr_max_writes = MaxWrites;
+    return cfg;
+  endfunction
+
+  localparam cfg_t Cfg = writer_cfg();
+  localparam int unsigned Ids = 4;
+  localparam int unsigned Stripes = 7;
   localparam int unsigned Bands = 16;
   localparam int unsigned Cubes = Bands;
   localparam int unsigned StripeBytes = Cubes * CubeBytes;
@@ -60,9 +71,9 @@ module tb;
   generator bus_rng;
 
   // stripe data by level: index ((band * W) + pixel) * Y + line
-  int coef[4][3][$];
-  int unsigned stripe_buffer[4];
-  tag_t stripe_tag[4];
+  int coef[Stripes][3][$];
+  int unsigned stripe_buffer[Stripes];
+  tag_t stripe_tag[Stripes];
 
   function automatic int unsigned level_w(input int unsigned level);
     return 512 >> (level - 1);
@@ -146,33 +157,50 @@ module tb;
     return bits[20*position+:20];
   endfunction
 
-  // slave: address queue, data, responses
+  // slave: address queue, data, responses in order per id
   typedef struct {
     logic [31:0] addr;
     int unsigned beats;
     int unsigned serial;
+    int unsigned id;
   } burst_t;
 
+  typedef struct {
+    longint unsigned due;
+    logic [1:0] resp;
+    int unsigned buffer;
+    int unsigned serial;
+  } response_t;
+
   burst_t aw_queue[$];
-  longint unsigned b_due[$];
-  logic [1:0] b_resp[$];
-  int unsigned b_buffer[$];
+  response_t b_queue[Ids][$];
+  longint unsigned last_due[Ids];
+  int unsigned id_bursts[Ids];
   int unsigned outstanding[3];
+  int unsigned in_flight = 0;
+  int unsigned max_in_flight = 0;
+  int unsigned overtakes = 0;
   int unsigned burst_serial = 0;
   int unsigned error_serial = 32'hFFFF_FFFF;
   int unsigned w_beat = 0;
   int unsigned page_pairs = 0;
   logic [31:0] last_aw_end = '0;
   bit hold_b = 1'b0;
-  int unsigned aw_ready_percent = 80;
+  int unsigned aw_ready_percent = 75;
   int unsigned w_ready_percent = 75;
   longint unsigned cycle = 0;
-  longint unsigned last_b_due = 0;
   int unsigned latency_min = 40;
   int unsigned latency_max = 300;
 
   function automatic int unsigned buffer_of(input logic [31:0] addr);
     return (addr - CoefBase) / BufferStride;
+  endfunction
+
+  function automatic int unsigned responses_waiting();
+    int unsigned count;
+    count = 0;
+    for (int unsigned id = 0; id < Ids; id++) count += b_queue[id].size();
+    return count;
   endfunction
 
   always @(posedge clk) cycle <= cycle + 1;
@@ -185,8 +213,9 @@ module tb;
         burst.addr   = axi_req.aw.addr;
         burst.beats  = int'(axi_req.aw.len) + 1;
         burst.serial = burst_serial++;
+        burst.id     = int'(axi_req.aw.id[1:0]);
         if (axi_req.aw.size != AxiSize16 || axi_req.aw.burst != AxiBurstIncr
-            || axi_req.aw.addr[3:0] != 0 || axi_req.aw.id[1:0] != 0) begin
+            || axi_req.aw.addr[3:0] != 0 || axi_req.aw.id[3:2] != 0) begin
           failed++;
           $display("FAIL: bad aw fields at %h", axi_req.aw.addr);
         end
@@ -197,6 +226,9 @@ module tb;
         if (axi_req.aw.addr[11:0] == 0 && last_aw_end == axi_req.aw.addr) page_pairs++;
         last_aw_end = axi_req.aw.addr + 16 * burst.beats;
         outstanding[buffer_of(burst.addr)]++;
+        id_bursts[burst.id]++;
+        in_flight++;
+        if (in_flight > max_in_flight) max_in_flight = in_flight;
         aw_queue.push_back(burst);
       end
 
@@ -227,13 +259,16 @@ module tb;
             $display("FAIL: wlast misplaced at %h", beat_addr);
           end
           if (w_beat + 1 == aw_queue[0].beats) begin
-            longint unsigned due;
-            due = cycle + latency_min + bus_rng.below(latency_max - latency_min + 1);
-            if (due < last_b_due) due = last_b_due;
-            last_b_due = due;
-            b_due.push_back(due);
-            b_resp.push_back(aw_queue[0].serial == error_serial ? AxiRespSlvErr : AxiRespOkay);
-            b_buffer.push_back(buffer_of(aw_queue[0].addr));
+            response_t   response;
+            int unsigned id;
+            id = aw_queue[0].id;
+            response.due = cycle + latency_min + bus_rng.below(latency_max - latency_min + 1);
+            if (response.due < last_due[id]) response.due = last_due[id];
+            last_due[id] = response.due;
+            response.resp = (aw_queue[0].serial == error_serial) ? AxiRespSlvErr : AxiRespOkay;
+            response.buffer = buffer_of(aw_queue[0].addr);
+            response.serial = aw_queue[0].serial;
+            b_queue[id].push_back(response);
             void'(aw_queue.pop_front());
             w_beat = 0;
           end else begin
@@ -242,35 +277,71 @@ module tb;
         end
       end
 
-      // response channel, in order
+      // response channel, an older burst of another id may still wait
       if (axi_rsp.b_valid) begin
-        outstanding[b_buffer[0]]--;
-        void'(b_due.pop_front());
-        void'(b_resp.pop_front());
-        void'(b_buffer.pop_front());
+        response_t   response;
+        int unsigned id;
+        id = int'(axi_rsp.b.id[1:0]);
+        response = b_queue[id].pop_front();
+        for (int unsigned other = 0; other < Ids; other++) begin
+          if (b_queue[other].size() > 0 && b_queue[other][0].serial < response.serial) begin
+            overtakes++;
+            break;
+          end
+        end
+        outstanding[response.buffer]--;
+        in_flight--;
       end
     end
   end
 
+  // the earliest due head of any id goes first
   always @(negedge clk) begin
+    int pick;
     axi_rsp = '0;
     if (rst_n) begin
       axi_rsp.aw_ready = bus_rng.chance(aw_ready_percent);
-      axi_rsp.w_ready  = bus_rng.chance(w_ready_percent);
-      if (!hold_b && b_due.size() > 0 && b_due[0] <= cycle) begin
+      axi_rsp.w_ready = bus_rng.chance(w_ready_percent);
+      pick = -1;
+      for (int unsigned id = 0; id < Ids; id++) begin
+        if (b_queue[id].size() > 0 && b_queue[id][0].due <= cycle
+            && (pick < 0 || b_queue[id][0].due < b_queue[pick][0].due)) begin
+          pick = id;
+        end
+      end
+      if (!hold_b && pick >= 0) begin
         axi_rsp.b_valid = 1'b1;
-        axi_rsp.b.resp = b_resp[0];
-        axi_rsp.b.id = '0;
+        axi_rsp.b.resp = b_queue[pick][0].resp;
+        axi_rsp.b.id = AxiIdWidth'(pick);
       end
     end
   end
 
   // pair drivers
-  int unsigned fed_levels[4];
+  int unsigned fed_levels[Stripes];
   int unsigned l1_pairs = 0;
   int unsigned l1_stalls = 0;
   int unsigned valid_percent[3] = '{100, 60, 40};
   int unsigned abort_after = 0;
+
+  function automatic dwt_pair_t make_pair(input int unsigned stripe, input int unsigned level,
+                                          input int unsigned band, input int unsigned x,
+                                          input int unsigned m);
+    dwt_pair_t   beat;
+    int unsigned y;
+    y = level_y(level);
+    beat = '0;
+    beat.band = BandWidth'(band);
+    beat.pixel = PixelWidth'(x);
+    beat.tag = stripe_tag[stripe];
+    beat.lo_valid = (level == 3) || !is_lll(level, band, x, m);
+    beat.lo = CoefWidth'(coef[stripe][level-1][coef_index(level, band, x, m)]);
+    beat.lo_line = LineWidth'(m);
+    beat.hi_valid = 1'b1;
+    beat.hi = CoefWidth'(coef[stripe][level-1][coef_index(level, band, x, y/2+m)]);
+    beat.hi_line = LineWidth'(y / 2 + m);
+    return beat;
+  endfunction
 
   task automatic drive_level(input int unsigned stripe, input int unsigned level,
                              input bit abort_stripe);
@@ -297,16 +368,7 @@ module tb;
           if (abort_stripe && sent == total / (3 + level)) break;
           x = order[position];
           while (!rng.chance(valid_percent[level-1])) @(posedge clk);
-          beat = '0;
-          beat.band = BandWidth'(band);
-          beat.pixel = PixelWidth'(x);
-          beat.tag = stripe_tag[stripe];
-          beat.lo_valid = (level == 3) || !is_lll(level, band, x, m);
-          beat.lo = CoefWidth'(coef[stripe][level-1][coef_index(level, band, x, m)]);
-          beat.lo_line = LineWidth'(m);
-          beat.hi_valid = 1'b1;
-          beat.hi = CoefWidth'(coef[stripe][level-1][coef_index(level, band, x, y/2+m)]);
-          beat.hi_line = LineWidth'(y / 2 + m);
+          beat = make_pair(stripe, level, band, x, m);
           beat.first = (sent == 0);
           beat.last = (sent + 1 == total);
           pair[level-1] <= beat;
@@ -334,6 +396,75 @@ module tb;
       pair_valid[level-1] <= 1'b0;
     end
     fed_levels[stripe]++;
+  endtask
+
+  // each level takes a sample a clock and emits pair m with every sample of line
+  // 2m + 2 (the last with line Y - 1), so a stalled pair stalls its input, and
+  // levels 2 and 3 take only the LLL samples passed on from the level above
+  int unsigned level_credit[4];
+  longint unsigned transform_samples;
+  longint unsigned transform_clocks;
+  int unsigned transform_pairs;
+  int unsigned transform_stalls;
+
+  task automatic transform_level(input int unsigned stripe, input int unsigned level);
+    int unsigned nb, w, y, total, sent;
+    longint unsigned start;
+    nb = level_nb(level);
+    w = level_w(level);
+    y = level_y(level);
+    total = (y / 2) * nb * w;
+    sent = 0;
+    start = cycle;
+    for (int unsigned line = 0; line < y; line++) begin
+      bit emits;
+      int unsigned m;
+      emits = (line >= 2 && line % 2 == 0) || (line == y - 1);
+      m = (line == y - 1) ? y / 2 - 1 : line / 2 - 1;
+      for (int unsigned band = 0; band < nb; band++) begin
+        for (int unsigned x = 0; x < w; x++) begin
+          if (level > 1) begin
+            while (level_credit[level] == 0) @(posedge clk);
+            level_credit[level]--;
+          end
+          if (emits) begin
+            dwt_pair_t beat;
+            beat = make_pair(stripe, level, band, x, m);
+            beat.first = (sent == 0);
+            beat.last = (sent + 1 == total);
+            pair[level-1] <= beat;
+            pair_valid[level-1] <= 1'b1;
+            @(posedge clk);
+            while (!pair_ready[level-1]) begin
+              if (level == 1) transform_stalls++;
+              @(posedge clk);
+            end
+            pair_valid[level-1] <= 1'b0;
+            if (level == 1) transform_pairs++;
+            if (level < 3 && is_lll(level, band, x, m)) level_credit[level+1]++;
+            sent++;
+          end else begin
+            @(posedge clk);
+          end
+        end
+      end
+    end
+    if (level == 1) begin
+      transform_samples = longint'(y) * nb * w;
+      transform_clocks  = cycle - start;
+    end
+    fed_levels[stripe]++;
+  endtask
+
+  task automatic drive_transform(input int unsigned stripe);
+    level_credit = '{default: 0};
+    transform_pairs = 0;
+    transform_stalls = 0;
+    fork
+      transform_level(stripe, 1);
+      transform_level(stripe, 2);
+      transform_level(stripe, 3);
+    join
   endtask
 
   task automatic make_stripe(input int unsigned stripe, input int unsigned buffer, input tag_t tag,
@@ -465,6 +596,7 @@ module tb;
     int unsigned seed;
     longint unsigned start_cycle, end_cycle;
     int unsigned crossings;
+    int unsigned alone_rate, mixed_rate, sample_rate;
 
     if (!$value$plusargs("seed=%d", seed)) seed = 20260;
     void'($value$plusargs("latency_min=%d", latency_min));
@@ -485,11 +617,17 @@ module tb;
     repeat (5) @(posedge clk);
     check(idle, "writer idle after reset");
 
-    // stripe 0: clean stripe at full level-1 rate
+    // stripe 0: level 1 alone at one pair a clock, then levels 2 and 3
     make_stripe(0, 1, 3'd2, 0);
+    l1_pairs = 0;
+    l1_stalls = 0;
     start_cycle = cycle;
-    run_stripe(0, 1'b0);
+    drive_level(0, 1, 1'b0);
     end_cycle = cycle;
+    fork
+      drive_level(0, 2, 1'b0);
+      drive_level(0, 3, 1'b0);
+    join
     wait_done(3'd2, 1, "clean stripe");
     check(!last_done[2].lpddr_error && !last_done[2].saturated, "clean stripe: no flags");
     check(done_outstanding[2] == 0, "clean stripe: done after its last write response");
@@ -497,41 +635,102 @@ module tb;
     crossings = expected_crossings();
     check(crossings > 0 && page_pairs >= crossings, $sformatf(
           "clean stripe: %0d runs cross 4 KB, %0d split bursts seen", crossings, page_pairs));
-    $display("level-1 rate: %0d pairs in %0d clocks, %0d stall clocks (%0d pairs per 1000 clocks)",
-             l1_pairs, end_cycle - start_cycle, l1_stalls,
-             (1000 * l1_pairs) / (l1_pairs + l1_stalls));
+    alone_rate = (1000 * l1_pairs) / (l1_pairs + l1_stalls);
+    $display("level 1 alone: %0d pairs in %0d clocks, %0d stall clocks, %0d pairs per 1000 clocks",
+             l1_pairs, end_cycle - start_cycle, l1_stalls, alone_rate);
+    check(alone_rate >= 500, $sformatf(
+          "level 1 alone: %0d pairs per 1000 clocks, one coefficient a clock needs 500", alone_rate
+          ));
 
-    // stripe 1: saturation, an error response and held responses
-    make_stripe(1, 0, 3'd5, 6);
+    // stripe 1: the three levels as the transform emits them
+    make_stripe(1, 0, 3'd4, 0);
+    drive_transform(1);
+    wait_done(3'd4, 1, "transform stripe");
+    check(!last_done[4].lpddr_error && !last_done[4].saturated, "transform stripe: no flags");
+    check(done_outstanding[4] == 0, "transform stripe: done after its last write response");
+    check_image(1, "transform stripe");
+    mixed_rate  = (1000 * transform_pairs) / (transform_pairs + transform_stalls);
+    sample_rate = int'((1000 * transform_samples) / transform_clocks);
+    $display("levels mixed: %0d level-1 pairs per 1000 clocks, %0d input samples per 1000 clocks",
+             mixed_rate, sample_rate);
+    check(mixed_rate >= 500, $sformatf(
+          "levels mixed: %0d level-1 pairs per 1000 clocks, one coefficient a clock needs 500",
+          mixed_rate
+          ));
+    check(transform_pairs == Bands * 512 * 16, $sformatf(
+          "transform stripe: %0d level-1 pairs", transform_pairs));
+    check(id_bursts[0] > 0 && id_bursts[1] > 0 && id_bursts[2] > 0 && id_bursts[3] > 0, $sformatf(
+          "bursts by id: %0d %0d %0d %0d", id_bursts[0], id_bursts[1], id_bursts[2], id_bursts[3]));
+    check(max_in_flight <= MaxWrites, $sformatf(
+          "%0d writes in flight at most, limit %0d", max_in_flight, MaxWrites));
+
+    // a fixed latency neither reorders responses nor fills the limit
+    if (latency_max > latency_min) begin
+      check(overtakes > 0, $sformatf("%0d write responses overtook an older burst", overtakes));
+      check(max_in_flight == MaxWrites, $sformatf("write limit of %0d reached", MaxWrites));
+    end
+
+    // stripe 2: the three levels at once, saturation, an error and held responses
+    make_stripe(2, 2, 3'd5, 6);
     error_serial = burst_serial + 500;
     hold_b = 1'b0;
-    run_stripe(1, 1'b0);
+    l1_pairs = 0;
+    l1_stalls = 0;
+    run_stripe(2, 1'b0);
+    $display("levels at once: %0d level-1 pairs per 1000 clocks",
+             (1000 * l1_pairs) / (l1_pairs + l1_stalls));
     hold_b = 1'b1;
     repeat (HoldClocks) @(posedge clk);
-    check(outstanding[0] > 0, "held responses: writes still outstanding");
+    check(outstanding[2] > 0, "held responses: writes still outstanding");
     check(done_count[5] == 0, "held responses: no done while responses are held");
     hold_b = 1'b0;
     wait_done(3'd5, 1, "error stripe");
     check(last_done[5].lpddr_error, "error stripe: lpddr_error flagged");
     check(last_done[5].saturated, "error stripe: saturation flagged");
     check(done_outstanding[5] == 0, "error stripe: done after its last write response");
-    check_image(1, "error stripe");
+    check_image(2, "error stripe");
 
-    // stripe 2: aborted part way, then the same tag again
-    make_stripe(2, 2, 3'd1, 0);
-    run_stripe(2, 1'b1);
+    // stripe 3: aborted part way, then stripe 4 on the same tag
+    make_stripe(3, 1, 3'd1, 0);
+    run_stripe(3, 1'b1);
     repeat (2000) @(posedge clk);
     check(abort_count[1] == 1, "aborted stripe: abort reported");
     check(done_count[1] == 0, "aborted stripe: no done");
-    make_stripe(3, 2, 3'd1, 0);
-    run_stripe(3, 1'b0);
+    make_stripe(4, 1, 3'd1, 0);
+    run_stripe(4, 1'b0);
     wait_done(3'd1, 1, "stripe after abort");
     check(!last_done[1].lpddr_error && !last_done[1].saturated, "stripe after abort: no flags");
-    check_image(3, "stripe after abort");
+    check_image(4, "stripe after abort");
+
+    // stripes 5 and 6 overlap, level 1 still on the first while 2 and 3 are on the second
+    make_stripe(5, 0, 3'd6, 0);
+    make_stripe(6, 2, 3'd7, 0);
+    fork
+      begin
+        drive_level(5, 1, 1'b0);
+        drive_level(6, 1, 1'b0);
+      end
+      begin
+        drive_level(5, 2, 1'b0);
+        drive_level(6, 2, 1'b0);
+      end
+      begin
+        drive_level(5, 3, 1'b0);
+        drive_level(6, 3, 1'b0);
+      end
+    join
+    wait_done(3'd6, 1, "first overlapped stripe");
+    wait_done(3'd7, 1, "second overlapped stripe");
+    check(done_outstanding[6] == 0 && done_outstanding[7] == 0,
+          "overlapped stripes: done after their last write responses");
+    check(!last_done[6].lpddr_error && !last_done[7].lpddr_error, "overlapped stripes: no flags");
+    check_image(5, "first overlapped stripe");
+    check_image(6, "second overlapped stripe");
 
     repeat (100) @(posedge clk);
     check(idle, "writer idle at the end");
-    check(aw_queue.size() == 0 && b_due.size() == 0, "no bus traffic left");
+    check(aw_queue.size() == 0 && responses_waiting() == 0 && in_flight == 0,
+          "no bus traffic left");
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

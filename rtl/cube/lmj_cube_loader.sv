@@ -20,7 +20,8 @@ module lmj_cube_loader
     output tag_event_t                          buffer_release_o,
     output logic                                cube_read_done_o,
     output tag_t                                cube_read_tag_o,
-    output logic         [       CubeWidth-1:0] cube_read_cube_o
+    output logic         [       CubeWidth-1:0] cube_read_cube_o,
+    output logic                                idle_o
 );
 
   localparam int unsigned Lanes = Cfg.num_lanes;
@@ -95,6 +96,7 @@ module lmj_cube_loader
   logic [LaneWidth-1:0] sweep_lane;
   logic sweep_busy;
   logic sweep_loaded_valid;
+  logic reporting;
   logic unused_rsp;
   logic [1:0] unused_count;
   logic [1:0] unused_flight_count;
@@ -316,6 +318,12 @@ module lmj_cube_loader
     assign loaded_valid_o[lane] = sweep_loaded_valid && (loaded_o.job.lane == LaneWidth'(lane));
   end
 
+  // no job, read, staged beat, unpack, sweep or report left
+  assign reporting = sweep_loaded_valid || cube_read_done_o || buffer_release_o.valid;
+  assign idle_o = !job_valid && !unpack_valid && !flight_valid && (reads_q == '0)
+               && (reserved_q == '0) && !staging_valid_q && unpack_idle && !sweep_busy
+               && !reporting;
+
 `ifndef SYNTHESIS
   assert_no_writes :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
@@ -347,6 +355,11 @@ module lmj_cube_loader
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     axi_req_o.ar_valid |-> axi_req_o.ar.addr[7:0] == 8'h00)
   else $error("read burst not on a 256-byte boundary");
+
+  assert_idle_quiet :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    idle_o |-> !axi_req_o.ar_valid && !r_fire && !unpack_fill_valid && !sweep_fill_valid)
+  else $error("idle loader still reads or fills");
 
   assert_idle_unpack :
   assert property (@(posedge clk_i) disable iff (!rst_ni) unpack_idle |-> !unpack_fill_valid)

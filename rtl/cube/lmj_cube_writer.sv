@@ -28,7 +28,8 @@ module lmj_cube_writer
   localparam int unsigned DataDepth = 2;
   localparam int unsigned IssueCountWidth = $clog2(IssueDepth + 1);
   localparam int unsigned DataCountWidth = $clog2(DataDepth + 1);
-  localparam logic [AxiIdWidth-1:0] WriteId = '0;
+  localparam int unsigned LocalIdWidth = AxiIdWidth - 2;
+  localparam int unsigned LocalIds = 2 ** LocalIdWidth;
 
   // level gatherers
   logic [Levels-1:0] saturated_valid;
@@ -67,9 +68,15 @@ module lmj_cube_writer
   logic w_fire;
   logic w_last_of_run;
 
-  // responses
-  logic tag_fifo_ready;
-  logic tag_valid;
+  // ids and responses
+  logic [LocalIdWidth-1:0] aw_id_q;
+  logic [WriteCountWidth-1:0] id_count[LocalIds];
+  logic [LocalIds-1:0] id_push;
+  logic [LocalIds-1:0] id_pop;
+  logic [LocalIds-1:0] id_room;
+  logic [LocalIds-1:0] id_valid;
+  tag_t id_tag[LocalIds];
+  logic [LocalIdWidth-1:0] b_id;
   logic unused_rsp;
   logic b_fire;
   tag_t b_tag;
@@ -164,7 +171,7 @@ module lmj_cube_writer
 
   always_comb begin
     axi_req_o = '0;
-    axi_req_o.aw.id = WriteId;
+    axi_req_o.aw.id = AxiIdWidth'(aw_id_q);
     axi_req_o.aw.addr = aw_second_q ? second_addr : issue_head.run.addr;
     axi_req_o.aw.len = aw_second_q
         ? AxiLenWidth'(issue_head.run.beats) - AxiLenWidth'(issue_head.run.first_beats) - 1'b1
@@ -214,25 +221,55 @@ module lmj_cube_writer
     end
   end
 
-  // responses return in order on the one id
-  assign b_fire = axi_rsp_i.b_valid;
-  assign unused_rsp = ^{axi_rsp_i.ar_ready, axi_rsp_i.r, axi_rsp_i.r_valid, axi_rsp_i.b.id};
+  // ids in turn per burst, so each id's newest write is the oldest of the four
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aw_id_q <= '0;
+    end else if (aw_fire) begin
+      aw_id_q <= aw_id_q + 1'b1;
+    end
+  end
 
-  lmj_fifo #(
-      .T    (tag_t),
-      .Depth(MaxWrites)
-  ) u_tag_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
-      .in_valid_i (aw_fire),
-      .in_ready_o (tag_fifo_ready),
-      .in_data_i  (issue_head.run.tag),
-      .out_valid_o(tag_valid),
-      .out_ready_i(b_fire),
-      .out_data_o (b_tag),
-      .count_o    (writes_in_flight)
-  );
+  // responses keep their order within an id only
+  assign b_fire = axi_rsp_i.b_valid;
+  assign b_id = axi_rsp_i.b.id[LocalIdWidth-1:0];
+  assign unused_rsp = ^{
+    axi_rsp_i.ar_ready,
+    axi_rsp_i.r,
+    axi_rsp_i.r_valid,
+    axi_rsp_i.b.id[AxiIdWidth-1:LocalIdWidth]
+  };
+
+  for (genvar id = 0; id < LocalIds; id++) begin : gen_id
+    assign id_push[id] = aw_fire && (aw_id_q == LocalIdWidth'(id));
+    assign id_pop[id]  = b_fire && (b_id == LocalIdWidth'(id));
+
+    lmj_fifo #(
+        .T    (tag_t),
+        .Depth(MaxWrites)
+    ) u_tag_fifo (
+        .clk_i      (clk_i),
+        .rst_ni     (rst_ni),
+        .flush_i    (1'b0),
+        .in_valid_i (id_push[id]),
+        .in_ready_o (id_room[id]),
+        .in_data_i  (issue_head.run.tag),
+        .out_valid_o(id_valid[id]),
+        .out_ready_i(id_pop[id]),
+        .out_data_o (id_tag[id]),
+        .count_o    (id_count[id])
+    );
+  end
+
+  assign b_tag = id_tag[b_id];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      writes_in_flight <= '0;
+    end else begin
+      writes_in_flight <= writes_in_flight + WriteCountWidth'(aw_fire) - WriteCountWidth'(b_fire);
+    end
+  end
 
   // stripe completion
   always_comb begin
@@ -329,12 +366,28 @@ module lmj_cube_writer
   else $error("writer raised a read");
 
   assert_tag_fifo_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_fire |-> tag_fifo_ready)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_fire |-> id_room[aw_id_q])
   else $error("write tag fifo overrun");
 
   assert_b_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) b_fire |-> tag_valid)
-  else $error("write response without a write");
+  assert property (@(posedge clk_i) disable iff (!rst_ni) b_fire |-> id_valid[b_id])
+  else $error("write response on id %0d without a write", b_id);
+
+  assert_id_own :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    axi_req_o.aw_valid |-> axi_req_o.aw.id[AxiIdWidth-1:LocalIdWidth] == '0)
+  else $error("write id uses the port's bits");
+
+  int unsigned id_total;
+
+  always_comb begin
+    id_total = 0;
+    for (int unsigned id = 0; id < LocalIds; id++) id_total += 32'(id_count[id]);
+  end
+
+  assert_flight_sum :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) 32'(writes_in_flight) == id_total)
+  else $error("writes in flight differ from the per-id counts");
 
   assert_write_limit :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

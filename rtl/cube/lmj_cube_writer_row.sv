@@ -36,7 +36,7 @@ module lmj_cube_writer_row
   localparam int unsigned StartWidth = 3 * Shift + 2;
   localparam int unsigned OffsetAlign = (Level == 1) ? 3 : (Level == 2) ? 2 : 1;
   localparam int unsigned OutDepth = 2;
-  localparam int unsigned CompleteDepth = 4;
+  localparam int unsigned CompleteDepth = Runs;
   localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
   localparam int unsigned CompleteCountWidth = $clog2(CompleteDepth + 1);
   localparam logic [CountWidth-1:0] FullCount = CountWidth'(RunCoefs);
