@@ -22,7 +22,7 @@ def load(name):
 
 
 def run_one(row, build, wall):
-    work = os.path.join(build, "m%03d" % int(row["id"]))
+    work = os.path.join(build, "m%03d" % int(row["id"]) if row["id"] else "base-" + row["test"])
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
     for item in COPIED:
@@ -31,6 +31,10 @@ def run_one(row, build, wall):
             shutil.copytree(src, os.path.join(work, item), ignore=shutil.ignore_patterns("build"))
         elif os.path.exists(src):
             shutil.copy(src, work)
+    if not row["id"]:
+        test = subprocess.run(["make", "--no-print-directory", row["test"]], cwd=work, capture_output=True,
+                              text=True, env=dict(os.environ, BUILD=os.path.join(work, "build")))
+        return row, "baseline passed" if test.returncode == 0 else "baseline failed", (test.stdout + test.stderr)[-3000:]
     target = os.path.join(work, row["file"])
     if not os.path.exists(target):
         return row, "line gone", ""
@@ -77,6 +81,19 @@ def main():
         return 1
     build = os.path.abspath(args.build)
     os.makedirs(build, exist_ok=True)
+
+    # every test must pass on the unchanged tree first, or no kill means anything
+    tests = sorted({r["test"] for r in rows})
+    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
+        base = list(pool.map(lambda t: run_one({"id": "", "test": t}, build, args.wall), tests))
+    failed = [(r["test"], log) for r, outcome, log in base if outcome != "baseline passed"]
+    for test, log in failed:
+        print("mutants: baseline %s fails on the unchanged tree" % test)
+        print(log)
+    if failed:
+        print("0 passed, %d failed" % len(failed))
+        return 1
+
     results = []
     with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
         for row, outcome, log in pool.map(lambda r: run_one(r, build, args.wall), rows):
