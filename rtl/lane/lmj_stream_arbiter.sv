@@ -62,7 +62,7 @@ module lmj_stream_arbiter #(
 
   assign aw_fire = aw_valid_q && axi_rsp_i.aw_ready;
   assign aw_load = (!aw_valid_q || aw_fire) &&
-      ((order_count + OrderCountWidth'(aw_valid_q && !aw_fire)) < OrderCountWidth'(OrderDepth));
+      ((order_count + OrderCountWidth'(aw_valid_q)) < OrderCountWidth'(OrderDepth));
 
   lmj_rr_arbiter #(
       .Count(Lanes)
@@ -92,6 +92,8 @@ module lmj_stream_arbiter #(
         aw_q <= granted_req.aw;
         aw_lane_q <= grant_lane;
       end
+    end else if (aw_fire) begin
+      aw_valid_q <= 1'b0;
     end
   end
 
