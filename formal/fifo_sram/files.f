@@ -1,0 +1,9 @@
+rtl/lmj_pkg.sv
+rtl/common/lmj_ram_pkg.sv
+rtl/common/lmj_ram_sp.sv
+rtl/common/lmj_fifo_sram.sv
+rtl/common/lmj_fifo.sv
+dv/common/tb_random.sv
+formal/fifo/lmj_fifo_formal.sv
+formal/fifo/tb_fifo_stim.sv
+formal/fifo_sram/tb.sv
