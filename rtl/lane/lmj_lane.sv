@@ -1,0 +1,138 @@
+module lmj_lane #(
+    parameter lmj_pkg::cfg_t Cfg = lmj_pkg::DefaultCfg,
+    parameter type axi_req_t = lmj_pkg::axi_req_t,
+    parameter type axi_rsp_t = lmj_pkg::axi_rsp_t
+) (
+    input  logic                  clk_i,
+    input  logic                  rst_ni,
+    input  lmj_pkg::fill_req_t    fill_i,
+    output lmj_pkg::fill_rsp_t    fill_rsp_o,
+    input  logic                  loaded_valid_i,
+    input  lmj_pkg::loaded_cube_t loaded_i,
+    output axi_req_t              axi_req_o,
+    input  axi_rsp_t              axi_rsp_i,
+    output logic                  done_valid_o,
+    input  logic                  done_ready_i,
+    output lmj_pkg::cube_done_t   done_o,
+    output logic                  busy_o
+);
+
+  logic pending;
+  lmj_pkg::loaded_cube_t pending_cube;
+  logic swap;
+  logic start;
+  logic waiting_q;
+  lmj_pkg::loaded_cube_t waiting_cube_q;
+
+  logic leaf_req;
+  logic [lmj_pkg::LeafAddrWidth-1:0] leaf_addr;
+  logic [lmj_pkg::LeafWordWidth-1:0] leaf_rdata;
+  logic octree_req;
+  logic [lmj_pkg::OctreeAddrWidth-1:0] octree_addr;
+  logic [lmj_pkg::OctreeWordWidth-1:0] octree_rdata;
+
+  logic sequencer_busy;
+  logic coder_busy;
+  logic stop;
+  logic dec_valid;
+  logic dec_ready;
+  lmj_pkg::decision_t dec;
+
+  // swap once the sequencer lets go of the active buffer, start once the coder is free too
+  assign swap  = pending && !sequencer_busy && !waiting_q;
+  assign start = waiting_q && !sequencer_busy && !coder_busy;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      waiting_q <= 1'b0;
+      waiting_cube_q <= '0;
+    end else if (swap) begin
+      waiting_q <= 1'b1;
+      waiting_cube_q <= pending_cube;
+    end else if (start) begin
+      waiting_q <= 1'b0;
+    end
+  end
+
+  lmj_lane_store #(
+      .Cfg(Cfg)
+  ) u_store (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .fill_i        (fill_i),
+      .fill_rsp_o    (fill_rsp_o),
+      .loaded_valid_i(loaded_valid_i),
+      .loaded_i      (loaded_i),
+      .pending_o     (pending),
+      .pending_cube_o(pending_cube),
+      .swap_i        (swap),
+      .leaf_req_i    (leaf_req),
+      .leaf_addr_i   (leaf_addr),
+      .leaf_rdata_o  (leaf_rdata),
+      .octree_req_i  (octree_req),
+      .octree_addr_i (octree_addr),
+      .octree_rdata_o(octree_rdata)
+  );
+
+  lmj_sequencer #(
+      .Cfg(Cfg)
+  ) u_sequencer (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .start_i       (start),
+      .job_i         (waiting_cube_q.job),
+      .top_planes_i  (waiting_cube_q.top_planes),
+      .roots_i       (waiting_cube_q.roots),
+      .stop_i        (stop),
+      .dec_valid_o   (dec_valid),
+      .dec_ready_i   (dec_ready),
+      .dec_o         (dec),
+      .leaf_req_o    (leaf_req),
+      .leaf_addr_o   (leaf_addr),
+      .leaf_rdata_i  (leaf_rdata),
+      .octree_req_o  (octree_req),
+      .octree_addr_o (octree_addr),
+      .octree_rdata_i(octree_rdata),
+      .busy_o        (sequencer_busy)
+  );
+
+  lmj_lane_coder #(
+      .Cfg      (Cfg),
+      .axi_req_t(axi_req_t),
+      .axi_rsp_t(axi_rsp_t)
+  ) u_coder (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .start_i     (start),
+      .job_i       (waiting_cube_q.job),
+      .top_planes_i(waiting_cube_q.top_planes),
+      .load_error_i(waiting_cube_q.lpddr_error),
+      .dec_valid_i (dec_valid),
+      .dec_ready_o (dec_ready),
+      .dec_i       (dec),
+      .stop_o      (stop),
+      .axi_req_o   (axi_req_o),
+      .axi_rsp_i   (axi_rsp_i),
+      .done_valid_o(done_valid_o),
+      .done_ready_i(done_ready_i),
+      .done_o      (done_o),
+      .busy_o      (coder_busy)
+  );
+
+  assign busy_o = sequencer_busy || coder_busy || waiting_q || pending;
+
+`ifndef SYNTHESIS
+  assert_start_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start |-> !coder_busy && !sequencer_busy)
+  else $error("cube started on a busy lane");
+
+  assert_decision_in_cube :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) dec_valid && dec_ready |-> coder_busy)
+  else $error("coder took a decision outside a cube");
+
+  assert_swap_sequencer_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) swap |-> !sequencer_busy && !start)
+  else $error("buffers swapped under the sequencer");
+`endif
+
+endmodule
