@@ -210,7 +210,13 @@ module lmj_ctrl_records #(
   assign grant_valid_o = grant_valid_q;
   assign grant_tag_o = grant_tag_q;
   assign grant_buffer_o = grant_buffer_q;
-  assign records_o = records_q;
+  // a record is visible in the clock it is written, ahead of its stripe's first beat
+  always_comb begin
+    records_o = records_q;
+    if (rec_write_i) begin
+      records_o[rec_tag_i] = rec_i;
+    end
+  end
   assign area_busy_o = area_busy_q;
   assign dropped_free_o = drop_done;
   assign dropped_last_o = drop_done && done_record.last_stripe;

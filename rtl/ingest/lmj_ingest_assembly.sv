@@ -286,7 +286,6 @@ module lmj_ingest_assembly #(
   end
 
   // events, one clock after the decision
-  logic take_q;
   logic rec_write_q;
   tag_t rec_tag_q;
   stripe_rec_t rec_q;
@@ -302,7 +301,6 @@ module lmj_ingest_assembly #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      take_q <= 1'b0;
       rec_write_q <= 1'b0;
       rec_tag_q <= '0;
       rec_q <= '0;
@@ -316,7 +314,6 @@ module lmj_ingest_assembly #(
       log_reason_q <= '0;
       log_stripe_q <= '0;
     end else begin
-      take_q <= 1'b0;
       rec_write_q <= 1'b0;
       flag_set_q <= '0;
       fill_segments_q <= '0;
@@ -329,7 +326,6 @@ module lmj_ingest_assembly #(
         // stripe start
         if (advance && starting) begin
           if (stripe_grant_i) begin
-            take_q <= 1'b1;
             rec_write_q <= 1'b1;
             rec_tag_q <= grant_tag_i;
             rec_q <= template_q;
@@ -382,7 +378,8 @@ module lmj_ingest_assembly #(
     end
   end
 
-  assign stripe_take_o = take_q;
+  // the grant is claimed in the clock it is sampled, so control marks the same tag busy
+  assign stripe_take_o = advance && starting && stripe_grant_i && !abort_i && !job_start_i;
   assign rec_write_o = rec_write_q;
   assign rec_tag_o = rec_tag_q;
   assign rec_o = rec_q;
