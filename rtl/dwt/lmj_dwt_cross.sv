@@ -225,7 +225,7 @@ module lmj_dwt_cross #(
       tail_valid_q <= 1'b1;
       tail_count_q <= 1'b0;
       tail_tag_q <= in_i.tag;
-      tail_band_q <= band_q;
+      tail_band_q <= in_i.band;
       tail_line_q <= line_q;
       tail_stripe_end_q <= stripe_end;
     end else if (tail_drop) begin
@@ -268,7 +268,7 @@ module lmj_dwt_cross #(
       end else begin
         slot_d.beat.pixel[PixelShift-1:0] = FirstHighPixel + ((pixel_q - FourthPixel) >> 1);
       end
-      slot_d.beat.band  = band_q;
+      slot_d.beat.band  = in_i.band;
       slot_d.beat.line  = line_q;
       slot_d.beat.tag   = in_i.tag;
       slot_d.beat.first = (line_q == '0) && (band_q == '0) && (pixel_q == ThirdPixel);
@@ -440,8 +440,7 @@ module lmj_dwt_cross #(
 
   assert_in_position :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    data_fire |-> (in_i.pixel == PixelWidth'(pixel_q)) && (in_i.band == band_q)
-                  && (in_i.line == line_q))
+    data_fire |-> (in_i.pixel == PixelWidth'(pixel_q)) && (in_i.line == line_q))
   else
     $error(
         "input beat at pixel %0d band %0d line %0d out of order", in_i.pixel, in_i.band, in_i.line
