@@ -47,3 +47,20 @@ pnr_run = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) \
 
 # equiv_run: job file, run in its own folder
 equiv_run = cd $(dir $(1)) && $(EQCHECK) --config $(notdir $(1))
+
+# synth_summary: log of synth_run. Prints cells, registers, area, the slack in ps
+# (negative when missed) and the latest path, one figure a line.
+synth_summary = sed -nE \
+  -e 's/.*\[FLOW-040\] ([0-9]+) cells, ([0-9]+) of them registers, area ([0-9.]+);.* is met with ([0-9]+) ps.*/cells \1\nregisters \2\narea \3\nslack \4/p' \
+  -e 's/.*\[FLOW-040\] ([0-9]+) cells, ([0-9]+) of them registers, area ([0-9.]+);.* is missed by ([0-9]+) ps.*/cells \1\nregisters \2\narea \3\nslack -\4/p' \
+  -e 's/.*\[FLOW-046\] the latest path runs from ([^ ,;]+) to ([^ ,;]+)[,;].*/latest path \1 -> \2/p' $(1)
+
+# synth_paths: netlist, top, constraints, file of "from to" pairs, report out.
+# Times the netlist as written, with ideal clocks, so wide nets that the layout
+# will buffer count unbuffered. Prints "path FROM -> TO slack N" for each pair.
+synth_paths = set --; while read -r from to; do \
+  set -- "$$@" "report_checks -from {$$from} -to {$$to} -digits 1"; done <$(4); \
+  $(GATESYN) -e 'read_liberty $(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS)' 'read_rtl -top $(2) $(1)' \
+    'link_design -as_written $(2)' 'read_sdc $(3)' "$$@" >$(5) || exit 1; \
+  grep '^Endpoint' $(5) | sed -E 's/^Endpoint .*, slack (-?[0-9.]+).*/\1/' | paste -d' ' $(4) - \
+    | awk '{ print "path " $$1 " -> " $$2 " slack " $$3 }'
