@@ -39,6 +39,7 @@ module lmj_ac_coder #(
   localparam int unsigned States = lmj_tables_pkg::AcTableStates;
 
   localparam int unsigned TableRows = 2 ** StateWidth;
+  localparam int unsigned ContextRows = 2 ** ContextWidth;
 
   typedef logic [RangeWidth-1:0] range_table_t[TableRows];
   typedef logic [ShiftWidth-1:0] shift_table_t[TableRows];
@@ -114,10 +115,11 @@ module lmj_ac_coder #(
   // stage 0 context read
   logic [StateWidth-1:0] context_state_q[Contexts];
   logic [Contexts-1:0] context_mps_q;
+  logic [StateWidth-1:0] state_view[ContextRows];
+  logic [ContextRows-1:0] mps_view;
   logic accept;
   logic take;
   logic forward;
-  logic context_known;
   logic [StateWidth-1:0] read_state;
   logic read_mps;
   logic [StateWidth-1:0] select_state;
@@ -233,10 +235,20 @@ module lmj_ac_coder #(
     end
   end
 
+  // Rows past the last context read as a fresh context. The view spans every
+  // index value, so no read passes the end of the state array.
+  for (genvar row = 0; row < ContextRows; row++) begin : gen_state_view
+    if (row < Contexts) begin : gen_context
+      assign state_view[row] = context_state_q[row];
+    end else begin : gen_spare
+      assign state_view[row] = '0;
+    end
+  end
+  assign mps_view = {(ContextRows - Contexts)'(0), context_mps_q};
+
   // context state read ahead, forwarded from stage 1 for back-to-back use
-  assign context_known = (dec_i.context_index < ContextWidth'(Contexts));
-  assign read_state = context_known ? context_state_q[dec_i.context_index] : '0;
-  assign read_mps = context_known ? context_mps_q[dec_i.context_index] : 1'b0;
+  assign read_state = state_view[dec_i.context_index];
+  assign read_mps = mps_view[dec_i.context_index];
   assign forward = s1_valid_q && s1_is_context && (s1_context_q == dec_i.context_index);
   assign select_state = forward ? s1_next_state : read_state;
   assign select_mps = forward ? s1_next_mps : read_mps;

@@ -49,8 +49,14 @@ module lmj_pass_slope #(
   logic [TripleWidth-1:0] right_triple_q;
   logic [ProductWidth-1:0] left_product_q;
   logic [ProductWidth-1:0] right_product_q;
-  logic [TripleWidth-1:0] left_term;
-  logic [TripleWidth-1:0] right_term;
+  logic [TripleWidth-1:0] left_triple;
+  logic [TripleWidth-1:0] right_triple;
+  logic [TripleWidth-1:0] left_first;
+  logic [TripleWidth-1:0] right_first;
+  logic [TripleWidth-1:0] left_next;
+  logic [TripleWidth-1:0] right_next;
+  logic [TripleWidth-1:0] left_term_q;
+  logic [TripleWidth-1:0] right_term_q;
   logic done_q;
   logic remove_q;
 
@@ -66,9 +72,20 @@ module lmj_pass_slope #(
   endfunction
 
   // left product is rise(prev, top) * run(top, next), right the other pair
-  assign left_term = digit_term(right_run_q[LengthWidth-1-:DigitWidth], left_rise_q, left_triple_q);
-  assign right_term = digit_term(
-      left_run_q[LengthWidth-1-:DigitWidth], right_rise_q, right_triple_q
+  assign left_triple = TripleWidth'(left_rise_q) + (TripleWidth'(left_rise_q) << 1);
+  assign right_triple = TripleWidth'(right_rise_q) + (TripleWidth'(right_rise_q) << 1);
+
+  // Each partial product is chosen one clock ahead of its add, so the digit
+  // select and its fan-out stay out of the accumulator's carry path.
+  assign left_first = digit_term(right_run_q[LengthWidth-1-:DigitWidth], left_rise_q, left_triple);
+  assign right_first = digit_term(
+      left_run_q[LengthWidth-1-:DigitWidth], right_rise_q, right_triple
+  );
+  assign left_next = digit_term(
+      right_run_q[LengthWidth-DigitWidth-1-:DigitWidth], left_rise_q, left_triple_q
+  );
+  assign right_next = digit_term(
+      left_run_q[LengthWidth-DigitWidth-1-:DigitWidth], right_rise_q, right_triple_q
   );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -81,6 +98,8 @@ module lmj_pass_slope #(
       right_run_q <= '0;
       left_triple_q <= '0;
       right_triple_q <= '0;
+      left_term_q <= '0;
+      right_term_q <= '0;
       left_product_q <= '0;
       right_product_q <= '0;
       done_q <= 1'b0;
@@ -98,16 +117,20 @@ module lmj_pass_slope #(
           end
         end
         SlopeTriple: begin
-          left_triple_q <= TripleWidth'(left_rise_q) + (TripleWidth'(left_rise_q) << 1);
-          right_triple_q <= TripleWidth'(right_rise_q) + (TripleWidth'(right_rise_q) << 1);
+          left_triple_q <= left_triple;
+          right_triple_q <= right_triple;
+          left_term_q <= left_first;
+          right_term_q <= right_first;
           left_product_q <= '0;
           right_product_q <= '0;
           digit_q <= '0;
           state_q <= SlopeMultiply;
         end
         SlopeMultiply: begin
-          left_product_q <= (left_product_q << DigitWidth) + ProductWidth'(left_term);
-          right_product_q <= (right_product_q << DigitWidth) + ProductWidth'(right_term);
+          left_product_q <= (left_product_q << DigitWidth) + ProductWidth'(left_term_q);
+          right_product_q <= (right_product_q << DigitWidth) + ProductWidth'(right_term_q);
+          left_term_q <= left_next;
+          right_term_q <= right_next;
           left_run_q <= left_run_q << DigitWidth;
           right_run_q <= right_run_q << DigitWidth;
           digit_q <= digit_q + 1'b1;

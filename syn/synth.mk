@@ -1,0 +1,76 @@
+# synthesis at the slow corner, run from the repository root
+
+BUILD ?= build
+SYNTH_BUILD := $(BUILD)/synth
+
+SYNTH_LANE_LISTS := rtl/common/common.f rtl/lane/lane.f
+SYNTH_LANE_SDC := syn/lane.sdc
+SYNTH_ENGINE_LISTS := rtl/lmj_engine.f
+SYNTH_ENGINE_SDC := syn/unit.sdc
+
+# the coder's interval register, which must close on itself in one clock
+SYNTH_LANE_LOOPS := u_coder.u_coder.range_q*
+SYNTH_ENGINE_LOOPS := g_lane*.u_lane.u_coder.u_coder.range_q*
+
+.PHONY: synth-lane synth
+
+# Flip-flops and macro bits by instance, down to the given depth. Generate
+# scopes (g_ and gen_ prefixes) add no depth.
+synth_units_awk = { \
+  cell = $$1; name = $$2; sub(/^\\/, "", name); \
+  if (cell !~ /^(DFF|fakeram7_|fakeregfile_)/) next; \
+  count = split(name, part, "."); unit = ""; level = 0; \
+  for (item = 1; item < count && level < depth; item++) { \
+    unit = unit (unit == "" ? "" : ".") part[item]; \
+    if (part[item] !~ /^(g|gen)_/) level++; \
+  } \
+  if (unit == "") unit = "(top)"; \
+  units[unit] = 1; \
+  if (cell ~ /^DFF/) { flops[unit]++; next; } \
+  shape = cell; sub(/^[a-z0-9]+_/, "", shape); split(shape, size, "x"); \
+  macros[unit]++; bits[unit] += size[1] * size[2]; \
+} \
+END { \
+  printf "%-56s %8s %7s %10s\n", "instance", "flops", "macros", "macro bits"; \
+  for (unit in units) printf "%-56s %8d %7d %10d\n", unit, flops[unit], macros[unit], bits[unit]; \
+}
+
+# one block: name, file lists, top, constraints, loop registers, unit depth
+define synth_block
+	@$(if $(value synth_summary),true,echo "synthesis hook synth_summary is not defined"; exit 1)
+	@$(if $(value synth_paths),true,echo "synthesis hook synth_paths is not defined"; exit 1)
+	@mkdir -p $(SYNTH_BUILD)/$(1)
+	@printf -- '-f %s\n' $(2) >$(SYNTH_BUILD)/$(1)/files.f
+	@echo "synthesis of $(3) into $(SYNTH_BUILD)/$(1)"
+	@start=$$(date +%s); \
+	  ( $(call synth_run,$(SYNTH_BUILD)/$(1)/files.f,$(3),$(4),$(SYNTH_BUILD)/$(1)/$(3).v) ) \
+	    >$(SYNTH_BUILD)/$(1)/synth.log 2>&1; status=$$?; \
+	  echo "run time $$(( $$(date +%s) - start )) s" >$(SYNTH_BUILD)/$(1)/run_time.txt; \
+	  test $$status -eq 0 || { tail -n 20 $(SYNTH_BUILD)/$(1)/synth.log; \
+	    echo "synthesis exit status $$status"; exit 1; }
+	@$(call synth_summary,$(SYNTH_BUILD)/$(1)/synth.log) >$(SYNTH_BUILD)/$(1)/summary.txt
+	@grep -q '^slack -\{0,1\}[0-9]' $(SYNTH_BUILD)/$(1)/summary.txt \
+	  || { echo "no slack in the synthesis log"; exit 1; }
+	@sed -n 's/^latest path \(.*\) -> \(.*\)$$/\1 \2/p' $(SYNTH_BUILD)/$(1)/summary.txt \
+	  >$(SYNTH_BUILD)/$(1)/paths.txt
+	@$(foreach loop,$(5),echo '$(loop) $(loop)' >>$(SYNTH_BUILD)/$(1)/paths.txt;) true
+	@$(call synth_paths,$(SYNTH_BUILD)/$(1)/$(3).v,$(3),$(4),$(SYNTH_BUILD)/$(1)/paths.txt,$(SYNTH_BUILD)/$(1)/paths.rpt) \
+	  >$(SYNTH_BUILD)/$(1)/endpoints.txt 2>$(SYNTH_BUILD)/$(1)/paths.log \
+	  || { cat $(SYNTH_BUILD)/$(1)/paths.log; exit 1; }
+	@cat $(SYNTH_BUILD)/$(1)/summary.txt $(SYNTH_BUILD)/$(1)/run_time.txt $(SYNTH_BUILD)/$(1)/paths.rpt \
+	  >$(SYNTH_BUILD)/$(1)/timing.rpt
+	@awk -v depth=$(6) '$(synth_units_awk)' $(SYNTH_BUILD)/$(1)/$(3).v \
+	  | { IFS= read -r header; echo "$$header"; sort; } >$(SYNTH_BUILD)/$(1)/units.txt
+	@cat $(SYNTH_BUILD)/$(1)/summary.txt $(SYNTH_BUILD)/$(1)/run_time.txt $(SYNTH_BUILD)/$(1)/endpoints.txt
+	@echo "netlist $(SYNTH_BUILD)/$(1)/$(3).v, timing report $(SYNTH_BUILD)/$(1)/timing.rpt"
+	@$(foreach loop,$(5),grep -F 'path $(loop) ' $(SYNTH_BUILD)/$(1)/endpoints.txt | grep -q ' slack [0-9]' \
+	  || { echo "$(loop) does not close in one clock"; exit 1; };) true
+	@slack=$$(sed -n 's/^slack //p' $(SYNTH_BUILD)/$(1)/summary.txt); \
+	  case "$$slack" in -*) echo "$(3) misses the clock by $${slack#-} ps"; exit 1;; esac
+endef
+
+synth-lane:
+	$(call synth_block,lane,$(SYNTH_LANE_LISTS),lmj_lane,$(SYNTH_LANE_SDC),$(SYNTH_LANE_LOOPS),2)
+
+synth:
+	$(call synth_block,engine,$(SYNTH_ENGINE_LISTS),lmj_engine,$(SYNTH_ENGINE_SDC),$(SYNTH_ENGINE_LOOPS),1)
