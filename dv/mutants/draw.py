@@ -91,6 +91,7 @@ def main():
     parser.add_argument("--control", type=int, required=True)
     parser.add_argument("--data", type=int, required=True)
     parser.add_argument("--seed", type=int, default=20261220)
+    parser.add_argument("--add", action="store_true", help="add rows to a unit whose rows left the table")
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
 
@@ -98,8 +99,10 @@ def main():
     if os.path.exists(TABLE):
         with open(TABLE) as f:
             rows = list(csv.DictReader(f, delimiter="\t"))
-    if any(r["unit"] == args.unit for r in rows):
+    drawn = [r for r in rows if r["unit"] == args.unit]
+    if drawn and not args.add:
         raise SystemExit("unit %s already drawn; rows are never redrawn" % args.unit)
+    taken = {(r["file"], r["old"]) for r in drawn}
 
     pool = []
     for path in args.files:
@@ -107,8 +110,10 @@ def main():
             pool.append((path, number, text, old, new, kind))
     picked = {"control": [], "data": []}
     want = {"control": args.control, "data": args.data}
-    for item in shuffled(pool, args.seed + sum(map(ord, args.unit))):
+    for item in shuffled(pool, args.seed + sum(map(ord, args.unit)) + len(drawn)):
         kind = item[5]
+        if (item[0], item[2].strip()) in taken:
+            continue
         if len(picked[kind]) < want[kind]:
             picked[kind].append(item)
     if any(len(picked[k]) < want[k] for k in want):

@@ -41,7 +41,11 @@ def run_one(row, build, wall):
     lines = open(target).read().split("\n")
     number = int(row["line"]) - 1
     if number >= len(lines) or lines[number].strip() != row["old"]:
-        return row, "line gone", ""
+        # the line may have moved with later edits; it counts as gone only if its text is gone
+        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        if len(matches) != 1:
+            return row, "line gone", ""
+        number = matches[0]
     indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"]
     open(target, "w").write("\n".join(lines))
