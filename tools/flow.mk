@@ -64,3 +64,8 @@ synth_paths = set --; while read -r from to; do \
     'link_design -as_written $(2)' 'read_sdc $(3)' "$$@" >$(5) || exit 1; \
   grep '^Endpoint' $(5) | sed -E 's/^Endpoint .*, slack (-?[0-9.]+).*/\1/' | paste -d' ' $(4) - \
     | awk '{ print "path " $$1 " -> " $$2 " slack " $$3 }'
+
+# tools_check: the simulator and the synthesis tool that CI uses must be on PATH
+tools_check = for tool in $(POPPY) $(GATESYN); do \
+  command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; done; \
+  $(GATESYN) --version | head -n 1
