@@ -1,0 +1,825 @@
+`ifndef TB_ENGINE
+`define TB_ENGINE lmj_engine
+`endif
+
+module tb;
+
+
+  import lmj_pkg::*;
+  import tb_top_pkg::*;
+
+  localparam int unsigned HalfPeriod = 1500;
+  localparam int unsigned StripeLines = 32;
+  localparam int unsigned Pixels = 512;
+  localparam int unsigned LosslessSlot = 409600;
+  localparam int unsigned CoefBase = 32'h1000_0000;
+  localparam int unsigned StreamBase = 32'h2000_0000;
+  localparam int unsigned DringBase = 32'h4000_0000;
+  localparam int unsigned DescBase = 32'h5000_0000;
+
+  typedef struct {
+    int slot;
+    int seed;
+    int pattern;
+    int bands;
+    int stripes;
+    int mode;
+    int quality;
+    int cap;
+    int budget;
+    int job_id;
+    int slot_bytes;
+    int packets;
+  } job_t;
+
+  logic clk;
+  logic rst_n;
+  axis_req_t sensor_req;
+  axis_rsp_t sensor_rsp;
+  apb_req_t apb_req;
+  apb_rsp_t apb_rsp;
+  axi_req_t lpddr_req;
+  axi_rsp_t lpddr_rsp;
+  axi_req_t mass_req;
+  axi_rsp_t mass_rsp;
+  logic irq;
+
+  string test_name;
+  int seed;
+  longint unsigned cycle;
+
+  // ring state of the software consumer
+  int unsigned dring_size;
+  int unsigned desc_count;
+  logic [15:0] desc_cons;
+  int unsigned dring_rd;
+  int unsigned consumed;
+  int unsigned consume_interval;
+  int unsigned consume_batch;
+  bit consumer_on;
+  int expect_error_desc;
+  int unsigned consume_errors;
+
+  initial begin
+    clk = 1'b0;
+    forever #(HalfPeriod) clk = ~clk;
+  end
+
+  always @(posedge clk) cycle <= cycle + 1;
+
+  `TB_ENGINE u_dut (
+      .clk_i       (clk),
+      .rst_ni      (rst_n),
+      .sensor_req_i(sensor_req),
+      .sensor_rsp_o(sensor_rsp),
+      .apb_req_i   (apb_req),
+      .apb_rsp_o   (apb_rsp),
+      .lpddr_req_o (lpddr_req),
+      .lpddr_rsp_i (lpddr_rsp),
+      .mass_req_o  (mass_req),
+      .mass_rsp_i  (mass_rsp),
+      .irq_o       (irq)
+  );
+
+  tb_sensor u_sensor (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .req_o (sensor_req),
+      .rsp_i (sensor_rsp)
+  );
+
+  tb_apb u_apb (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .req_o (apb_req),
+      .rsp_i (apb_rsp)
+  );
+
+  tb_axi_mem #(
+      .Memory      (MemLpddr),
+      .ReadsAllowed(1'b1)
+  ) u_lpddr (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .req_i (lpddr_req),
+      .rsp_o (lpddr_rsp)
+  );
+
+  tb_axi_mem #(
+      .Memory      (MemMass),
+      .ReadsAllowed(1'b0)
+  ) u_mass (
+      .clk_i (clk),
+      .rst_ni(rst_n),
+      .req_i (mass_req),
+      .rsp_o (mass_rsp)
+  );
+
+  // register access
+  task automatic reg_write(input logic [11:0] address, input logic [31:0] data);
+    bit slverr;
+    u_apb.write(address, data, slverr);
+    tb_check(!slverr, $sformatf("write to %03x answered with PSLVERR", address));
+  endtask
+
+  task automatic reg_read(input logic [11:0] address, output logic [31:0] data);
+    bit slverr;
+    u_apb.read(address, data, slverr);
+    tb_check(!slverr, $sformatf("read of %03x answered with PSLVERR", address));
+  endtask
+
+  task automatic expect_reg(input logic [11:0] address, input logic [31:0] mask,
+                            input logic [31:0] value, input string what);
+    logic [31:0] data;
+    reg_read(address, data);
+    tb_check(
+        (data & mask) == (value & mask), $sformatf(
+        "%s: register %03x reads %08x, expected %08x under %08x", what, address, data, value, mask
+        ));
+  endtask
+
+  task automatic wait_cycles(input int unsigned count);
+    repeat (count) @(posedge clk);
+  endtask
+
+  task automatic reset_engine(input int unsigned cycles);
+    @(negedge clk);
+    rst_n = 1'b0;
+    wait_cycles(cycles);
+    @(negedge clk);
+    rst_n = 1'b1;
+  endtask
+
+  // rings and buffers, set once after reset
+  task automatic program_rings(input int unsigned ring_bytes, input int unsigned descriptors);
+    dring_size = ring_bytes;
+    desc_count = descriptors;
+    desc_cons  = '0;
+    dring_rd   = 0;
+    tb_ring_reset();
+    reg_write(RegCoefBase, CoefBase);
+    reg_write(RegStreamBase, StreamBase);
+    reg_write(RegDringBase, DringBase);
+    reg_write(RegDringSize, ring_bytes);
+    reg_write(RegDescBase, DescBase);
+    reg_write(RegDescCount, descriptors);
+    reg_write(RegIrqEnable, 32'h3F);
+  endtask
+
+  function automatic job_t make_job(input int slot, input int pattern, input int bands,
+                                    input int stripes, input int mode, input int job_id);
+    job_t job;
+    job.slot = slot;
+    job.seed = seed * 131 + slot;
+    job.pattern = pattern;
+    job.bands = bands;
+    job.stripes = stripes;
+    job.mode = mode;
+    job.quality = 3;
+    job.cap = 8;
+    job.budget = bands * 2048;
+    job.job_id = job_id;
+    job.slot_bytes = LosslessSlot;
+    job.packets = 0;
+    return job;
+  endfunction
+
+  task automatic prepare(ref job_t job);
+    job.packets = tb_job_prepare(
+        job.slot,
+        job.seed,
+        job.pattern,
+        job.bands,
+        job.stripes,
+        job.mode,
+        job.quality,
+        job.cap,
+        job.budget,
+        job.job_id,
+        job.slot_bytes
+    );
+    tb_check(job.packets > 0, $sformatf("model refused job %0d (%0d)", job.job_id, job.packets));
+  endtask
+
+  task automatic program_job(input job_t job);
+    reg_write(RegJobBands, job.bands);
+    reg_write(RegJobMode, job.mode | (job.quality << 8) | (job.cap << 16));
+    reg_write(RegJobStripes, job.stripes);
+    reg_write(RegJobBudget, job.budget);
+    reg_write(RegJobId, job.job_id);
+    reg_write(RegSlotBytes, job.slot_bytes);
+  endtask
+
+  task automatic start(output bit accepted);
+    logic [31:0] status;
+    reg_write(RegCtrl, 32'h1);
+    reg_read(RegStatus, status);
+    accepted = !status[StatusRefused];
+  endtask
+
+  // START is refused while the previous job's last stripe is still in the transform
+  task automatic start_when_accepted(input job_t job, input int unsigned timeout);
+    bit accepted;
+    int unsigned tries;
+    accepted = 1'b0;
+    for (tries = 0; tries < timeout / 500 && !accepted; tries++) begin
+      start(accepted);
+      if (!accepted) wait_cycles(500);
+    end
+    tb_check(accepted, $sformatf("START of job %0d never accepted", job.job_id));
+    if (tries > 1) reg_write(RegIrqStatus, 32'h1 << IrqRefused);
+  endtask
+
+  // the software side of the rings
+  task automatic consume_once();
+    logic [31:0] produced;
+    int unsigned taken;
+    reg_read(RegDescProd, produced);
+    taken = 0;
+    while (desc_cons != produced[15:0] && (consume_batch == 0 || taken < consume_batch)) begin
+      int length;
+      length = tb_consume(
+          DescBase,
+          desc_count,
+          32'(desc_cons),
+          DringBase,
+          dring_size,
+          int'(int'(consumed) == expect_error_desc)
+      );
+      if (length < 0) begin
+        consume_errors++;
+        break;
+      end
+      dring_rd += length;
+      desc_cons++;
+      consumed++;
+      taken++;
+    end
+    if (taken != 0) begin
+      reg_write(RegDringRd, dring_rd);
+      reg_write(RegDescCons, 32'(desc_cons));
+    end
+  endtask
+
+  initial begin
+    forever begin
+      wait (consumer_on);
+      while (consumer_on) begin
+        if (rst_n) consume_once();
+        wait_cycles(consume_interval);
+      end
+    end
+  end
+
+  // wait deadline the consumer has taken the given number of packets
+  task automatic wait_packets(input int unsigned target, input longint unsigned timeout,
+                              output bit reached);
+    longint unsigned deadline;
+    deadline = cycle + timeout;
+    while (consumed < target && cycle < deadline && consume_errors == 0) wait_cycles(1000);
+    reached = consumed >= target;
+  endtask
+
+  task automatic wait_idle(input longint unsigned timeout, output bit idle);
+    logic [31:0] status;
+    longint unsigned deadline;
+    deadline = cycle + timeout;
+    do begin
+      reg_read(RegStatus, status);
+      idle = status[StatusEngineIdle] && !status[StatusActive];
+      if (!idle) wait_cycles(200);
+    end while (!idle && cycle < deadline);
+  endtask
+
+  function automatic longint unsigned job_timeout(input job_t job);
+    return longint'(job.stripes) * (longint'(job.bands) * 120000 + 4 * StripeLines * Pixels * job.bands)
+        + 200000;
+  endfunction
+
+  // every packet of the job published and equal to the model's, then the status
+  task automatic finish_job(input job_t job, input int unsigned packets_before,
+                            input bit alone = 1'b1);
+    bit reached;
+    bit idle;
+    logic [31:0] data;
+    wait_packets(packets_before + job.packets, job_timeout(job), reached);
+    tb_check(reached, $sformatf(
+             "job %0d: %0d of %0d packets after the timeout",
+             job.job_id,
+             consumed - packets_before,
+             job.packets
+             ));
+    void'(tb_missing(job.job_id, 1));
+    if (job.mode == JobFixedRate) tb_budget_report(job.job_id);
+    if (!alone) return;
+    wait_idle(100000, idle);
+    tb_check(idle, $sformatf("job %0d: engine not idle after the last packet", job.job_id));
+    reg_read(RegStatus, data);
+    tb_check(!data[StatusError], $sformatf("job %0d: ended with error", job.job_id));
+    reg_read(RegIrqStatus, data);
+    tb_check(data[IrqJobDone] && data[IrqDescriptor], $sformatf(
+             "job %0d: IRQ_STATUS %08x lacks job done or descriptor", job.job_id, data));
+    tb_check(irq == |(data & 32'h3F), $sformatf("irq_o %0b with IRQ_STATUS %08x", irq, data));
+    reg_write(RegIrqStatus, data);
+    expect_reg(RegIrqStatus, 32'h3, 32'h0, "IRQ_STATUS after clearing");
+    expect_reg(RegDringWr, 32'hFFFF_FFFF, tb_ring_written(), "DRING_WR");
+  endtask
+
+  // one job from START to its last packet
+  task automatic run_job(ref job_t job, input int unsigned permille);
+    int unsigned packets_before;
+    packets_before = consumed;
+    prepare(job);
+    program_job(job);
+    start_when_accepted(job, 100000);
+    u_sensor.rate_permille = permille;
+    u_sensor.send_lines(job.slot, 0, job.stripes * StripeLines, job.bands);
+    finish_job(job, packets_before);
+  endtask
+
+  // reset values, access rules and refused STARTs
+  task automatic test_registers();
+    logic [31:0] data;
+    bit slverr;
+    bit accepted;
+    logic [11:0] read_only[$];
+    logic [11:0] unlisted[$];
+
+    expect_reg(RegId, '1, 32'h4C4D_0001, "ID");
+    expect_reg(RegVersion, '1, 32'h0001_0000, "VERSION");
+    expect_reg(RegCtrl, '1, 0, "CTRL");
+    expect_reg(RegStatus, '1, 32'h6, "STATUS");
+    expect_reg(RegJobBands, '1, 16, "JOB_BANDS");
+    expect_reg(RegJobMode, '1, 32'h0008_0000, "JOB_MODE");
+    expect_reg(RegJobStripes, '1, 1, "JOB_STRIPES");
+    expect_reg(RegSlotBytes, '1, 32'h10000, "SLOT_BYTES");
+    expect_reg(RegDringSize, '1, 32'h10_0000, "DRING_SIZE");
+    expect_reg(RegDescCount, '1, 64, "DESC_COUNT");
+    for (logic [11:0] address = RegJobBudget; address <= RegDescBase; address += 4) begin
+      if (address != RegSlotBytes && address != RegDringSize) expect_reg(address, '1, 0, "reset");
+    end
+    for (logic [11:0] address = RegDescProd; address <= RegStatEccUncorrected; address += 4) begin
+      if (address != RegDescCount) expect_reg(address, '1, 0, "reset");
+    end
+    tb_check(!irq, "irq_o high after reset");
+
+    // reserved bits read 0, fields hold what was written
+    reg_write(RegJobBands, '1);
+    expect_reg(RegJobBands, '1, 32'h1FF, "JOB_BANDS fields");
+    reg_write(RegJobMode, '1);
+    expect_reg(RegJobMode, '1, 32'h00FF_1F13, "JOB_MODE fields");
+    reg_write(RegJobStripes, '1);
+    expect_reg(RegJobStripes, '1, 32'hFFFF, "JOB_STRIPES fields");
+    reg_write(RegJobId, '1);
+    expect_reg(RegJobId, '1, 32'hFF, "JOB_ID fields");
+    reg_write(RegDescCons, '1);
+    expect_reg(RegDescCons, '1, 32'hFFFF, "DESC_CONS fields");
+    reg_write(RegIrqEnable, '1);
+    expect_reg(RegIrqEnable, '1, 32'h3F, "IRQ_ENABLE fields");
+    reg_write(RegJobBudget, 32'hA5C3_0F96);
+    expect_reg(RegJobBudget, '1, 32'hA5C3_0F96, "JOB_BUDGET");
+    reg_write(RegIdleTimeout, 32'h0001_2345);
+    expect_reg(RegIdleTimeout, '1, 32'h0001_2345, "IDLE_TIMEOUT");
+    reg_write(RegCoefBase, 32'h1234_5000);
+    expect_reg(RegCoefBase, 32'hFFFF_F000, 32'h1234_5000, "COEF_BASE");
+    reg_write(RegDringRd, 32'hDEAD_BEE0);
+    expect_reg(RegDringRd, '1, 32'hDEAD_BEE0, "DRING_RD");
+    tb_check(!irq, "irq_o high with nothing pending");
+
+    // read-only registers and unlisted addresses
+    read_only = '{
+        RegId,
+        RegVersion,
+        RegStatus,
+        RegDringWr,
+        RegDescProd,
+        RegErrorLog,
+        RegStatDiscarded,
+        RegStatFilled,
+        RegStatDropped,
+        RegStatPackets,
+        RegStatBusErrors,
+        RegStatEccCorrected,
+        RegStatEccUncorrected
+    };
+    foreach (read_only[index]) begin
+      u_apb.write(read_only[index], 32'h5A5A_5A5A, slverr);
+      tb_check(slverr, $sformatf("write to read-only %03x without PSLVERR", read_only[index]));
+    end
+    expect_reg(RegId, '1, 32'h4C4D_0001, "ID after a write");
+    expect_reg(RegDescProd, '1, 0, "DESC_PROD after a write");
+    unlisted = '{12'h07C, 12'h080, 12'h100, 12'h800, 12'hFFC};
+    foreach (unlisted[index]) begin
+      u_apb.read(unlisted[index], data, slverr);
+      tb_check(slverr, $sformatf("read of unlisted %03x without PSLVERR", unlisted[index]));
+      u_apb.write(unlisted[index], '1, slverr);
+      tb_check(slverr, $sformatf("write to unlisted %03x without PSLVERR", unlisted[index]));
+    end
+
+    // invalid job registers refuse START
+    program_rings(32'h10_0000, 64);
+    begin
+      job_t valid;
+      valid = make_job(0, PatternScene, 16, 1, JobLossless, 1);
+      for (int variant = 0; variant < 7; variant++) begin
+        job_t job;
+        job = valid;
+        case (variant)
+          0: job.bands = 17;
+          1: job.bands = 272;
+          2: job.bands = 0;
+          3: job.stripes = 0;
+          4: job.mode = 3;
+          5: job.slot_bytes = LosslessSlot - 4096;
+          default: job.quality = 3;
+        endcase
+        program_job(job);
+        if (variant == 6) reg_write(RegJobMode, 32'h0008_0010);
+        start(accepted);
+        tb_check(!accepted, $sformatf("START accepted with invalid registers, case %0d", variant));
+        expect_reg(RegIrqStatus, 32'h1 << IrqRefused, 32'h1 << IrqRefused, "refusal interrupt");
+        expect_reg(RegErrorLog, 32'hFF, ReasonRefused, "refusal reason");
+        tb_check(irq, "irq_o low with a refusal pending and enabled");
+        reg_write(RegIrqStatus, 32'h1 << IrqRefused);
+        expect_reg(RegIrqStatus, '1, 0, "IRQ_STATUS after clearing");
+        tb_check(!irq, "irq_o high after clearing");
+      end
+      reg_write(RegDringSize, 32'h0001_8000);
+      program_job(valid);
+      start(accepted);
+      tb_check(!accepted, "START accepted with a ring size that is not a power of two");
+      reg_write(RegDringSize, 32'h10_0000);
+      reg_write(RegDescCount, 48);
+      start(accepted);
+      tb_check(!accepted, "START accepted with a descriptor count that is not a power of two");
+      reg_write(RegDescCount, 64);
+      reg_write(RegIrqStatus, '1);
+      expect_reg(RegStatus, 32'h7, 32'h6, "STATUS after refused STARTs");
+    end
+  endtask
+
+  task automatic check_bus_counters(input string what);
+    tb_check(u_lpddr.hazards == 0, $sformatf(
+             "%s: %0d LPDDR reads before their write response", what, u_lpddr.hazards));
+    tb_check(u_lpddr.protocol_errors == 0 && u_mass.protocol_errors == 0, $sformatf(
+             "%s: AXI4 protocol errors, LPDDR %0d, mass memory %0d",
+             what,
+             u_lpddr.protocol_errors,
+             u_mass.protocol_errors
+             ));
+    tb_check(u_apb.timeouts == 0, $sformatf(
+             "%s: %0d APB transfers without pready", what, u_apb.timeouts));
+  endtask
+
+  task automatic report_rate(input string what, input job_t job,
+                             input longint unsigned start_cycle);
+    logic [31:0] dropped;
+    longint unsigned samples;
+    longint unsigned input_cycles;
+    longint unsigned total_cycles;
+    real input_rate;
+    real total_rate;
+    reg_read(RegStatDropped, dropped);
+    samples = longint'(job.stripes) * StripeLines * job.bands * Pixels;
+    input_cycles = u_sensor.last_beat_cycle - u_sensor.first_beat_cycle + 1;
+    total_cycles = cycle - start_cycle;
+    input_rate = 333.0e6 * real'(samples - longint'(dropped) * StripeLines * job.bands * Pixels)
+        / real'(input_cycles);
+    total_rate = 333.0e6 * real'(samples) / real'(total_cycles);
+    $display("rate: %s, %0d bands, %0d stripes, %0d dropped, %0d samples in %0d clocks", what,
+             job.bands, job.stripes, dropped, samples, input_cycles);
+    $display("rate: %s sustained input %.1f Msamples/s, end to end %.1f Msamples/s at 333 MHz",
+             what, input_rate / 1.0e6, total_rate / 1.0e6);
+  endtask
+
+  // tests
+  task automatic test_main(input int bands, input int mode, input int stripes,
+                           input int unsigned permille);
+    job_t job;
+    program_rings(32'h0100_0000, 1024);
+    job = make_job(0, PatternScene, bands, stripes, mode, 7);
+    consumer_on = 1'b1;
+    run_job(job, permille);
+    expect_reg(RegStatPackets, '1, job.packets, "STAT_PACKETS");
+    expect_reg(RegStatDropped, '1, 0, "STAT_DROPPED");
+    expect_reg(RegStatFilled, '1, 0, "STAT_FILLED");
+    expect_reg(RegStatBusErrors, '1, 0, "STAT_BUS_ERRORS");
+  endtask
+
+  task automatic test_pattern(input int pattern, input int bands, input int mode);
+    job_t job;
+    program_rings(32'h0100_0000, 1024);
+    job = make_job(0, pattern, bands, 1, mode, 9);
+    consumer_on = 1'b1;
+    run_job(job, 1000);
+  endtask
+
+  task automatic test_tiny_budget();
+    job_t job;
+    program_rings(32'h0100_0000, 1024);
+    job = make_job(0, PatternScene, 16, 1, JobFixedRate, 11);
+    job.budget = 16 * 47;
+    consumer_on = 1'b1;
+    run_job(job, 1000);
+  endtask
+
+  // two overlapping jobs, and a START refused while the earlier job is in ingest
+  task automatic test_back_to_back();
+    job_t earlier;
+    job_t later;
+    job_t last_job;
+    bit accepted;
+    logic [31:0] data;
+    program_rings(32'h0100_0000, 1024);
+    earlier = make_job(0, PatternScene, 32, 2, JobLossless, 21);
+    later = make_job(1, PatternScene, 16, 2, JobFixedRate, 22);
+    last_job = make_job(2, PatternScene, 48, 1, JobFixedQuality, 23);
+    prepare(earlier);
+    prepare(later);
+    prepare(last_job);
+    consumer_on = 1'b1;
+
+    program_job(earlier);
+    start_when_accepted(earlier, 100000);
+    u_sensor.rate_permille = 1000;
+    fork
+      u_sensor.send_lines(earlier.slot, 0, earlier.stripes * StripeLines, earlier.bands);
+      begin
+        // inside the last stripe, with other job registers
+        wait (u_sensor.beats > (longint'(StripeLines) + 4) * longint'(earlier.bands * Pixels));
+        program_job(later);
+        start(accepted);
+        tb_check(!accepted, "START accepted while the last stripe was in ingest");
+        reg_read(RegStatus, data);
+        tb_check(data[StatusRefused] && data[StatusActive], $sformatf(
+                 "STATUS %08x after a refused START", data));
+        expect_reg(RegErrorLog, 32'hFF, ReasonRefused, "refused START reason");
+        expect_reg(RegIrqStatus, 32'h1 << IrqRefused, 32'h1 << IrqRefused,
+                   "refused START interrupt");
+        reg_write(RegIrqStatus, 32'h1 << IrqRefused);
+      end
+    join
+
+    // the later job starts while the earlier one is still coding
+    start_when_accepted(later, 200000);
+    u_sensor.send_lines(later.slot, 0, later.stripes * StripeLines, later.bands);
+    program_job(last_job);
+    start_when_accepted(last_job, 200000);
+    u_sensor.send_lines(last_job.slot, 0, last_job.stripes * StripeLines, last_job.bands);
+    finish_job(earlier, 0, 1'b0);
+    finish_job(later, earlier.packets, 1'b0);
+    finish_job(last_job, earlier.packets + later.packets);
+  endtask
+
+  // reset with traffic in flight, then a whole job, with APB and sensor busy in the first clock
+  task automatic test_reset();
+    job_t earlier;
+    job_t later;
+    logic [31:0] data;
+    bit slverr;
+    program_rings(32'h0100_0000, 1024);
+    earlier = make_job(0, PatternScene, 16, 2, JobLossless, 31);
+    prepare(earlier);
+    program_job(earlier);
+    start_when_accepted(earlier, 100000);
+    consumer_on = 1'b1;
+    u_sensor.rate_permille = 1000;
+    fork
+      u_sensor.send_lines(earlier.slot, 0, earlier.stripes * StripeLines, earlier.bands);
+      begin
+        // reads and writes both in flight, or whatever is in flight after the second stripe
+        longint unsigned deadline;
+        deadline = cycle + 2 * StripeLines * 16 * Pixels + 20000;
+        while (!(u_lpddr.reads.size() > 0 && u_lpddr.writes.size() > 0) && cycle < deadline)
+        wait_cycles(1);
+        consumer_on = 1'b0;
+        $display("reset with %0d LPDDR reads and %0d writes in flight", u_lpddr.reads.size(),
+                 u_lpddr.writes.size());
+        reset_engine(5);
+      end
+    join
+    tb_forget_jobs();
+    consumed = 0;
+    expect_error_desc = -1;
+    later = make_job(1, PatternScene, 16, 1, JobFixedRate, 32);
+    prepare(later);
+
+    // first clock after reset
+    fork
+      begin
+        u_apb.read(RegId, data, slverr, 1'b1);
+        tb_check(data == 32'h4C4D_0001 && !slverr, $sformatf(
+                 "first APB read after reset gave %08x, PSLVERR %0b", data, slverr));
+      end
+      begin
+        u_sensor.rate_permille = 1000;
+        u_sensor.send_lines(later.slot, 0, 1, later.bands, 1'b1);
+      end
+    join
+    expect_reg(RegStatus, 32'h7, 32'h6, "STATUS after reset");
+    expect_reg(RegDescProd, '1, 0, "DESC_PROD after reset");
+    expect_reg(RegDringWr, '1, 0, "DRING_WR after reset");
+    expect_reg(RegStatDiscarded, '1, 16 * Pixels, "STAT_DISCARDED after a line outside a job");
+    program_rings(32'h0100_0000, 1024);
+    consumer_on = 1'b1;
+    run_job(later, 295);
+  endtask
+
+  // a write response held back on the last cube's slot must hold the packetizer
+  task automatic test_slow_response();
+    job_t job;
+    int unsigned slot_address;
+    program_rings(32'h0100_0000, 1024);
+    job = make_job(0, PatternScene, 16, 1, JobLossless, 41);
+    slot_address = StreamBase + (256 * 0 + 15) * job.slot_bytes;
+    u_lpddr.slow_lo = slot_address;
+    u_lpddr.slow_hi = slot_address + job.slot_bytes;
+    u_lpddr.slow_delay = 20000;
+    consumer_on = 1'b1;
+    run_job(job, 1000);
+    tb_check(u_lpddr.slow_responses > 0, "no write reached the slow slot");
+  endtask
+
+  // an error response on one packet write, then on one descriptor write
+  task automatic test_mass_error(input bit descriptor);
+    job_t job;
+    logic [31:0] data;
+    bit reached;
+    bit idle;
+    int unsigned victim;
+    program_rings(32'h0100_0000, 1024);
+    job = make_job(0, PatternScene, 16, 1, JobFixedRate, 51);
+    prepare(job);
+    victim = 5;
+    if (descriptor) begin
+      u_mass.write_error_lo = DescBase + 16 * victim;
+      u_mass.write_error_hi = DescBase + 16 * victim + 16;
+    end else begin
+      // the first ring bytes of packet 5: every packet of this job is one share long
+      u_mass.write_error_lo = DringBase + victim * (job.budget / job.bands);
+      u_mass.write_error_hi = u_mass.write_error_lo + 16;
+      expect_error_desc = victim;
+    end
+    program_job(job);
+    start_when_accepted(job, 100000);
+    consumer_on = 1'b1;
+    u_sensor.rate_permille = 1000;
+    u_sensor.send_lines(job.slot, 0, StripeLines, job.bands);
+    if (!descriptor) begin
+      finish_job(job, 0);
+      expect_reg(RegStatBusErrors, '1, 1, "STAT_BUS_ERRORS");
+      expect_reg(RegErrorLog, 32'hFF, ReasonMassPacket, "payload error reason");
+    end else begin
+      wait_packets(victim, job_timeout(job), reached);
+      wait_idle(job_timeout(job), idle);
+      tb_check(idle, "engine not idle after a descriptor error");
+      wait_cycles(2000);
+      consume_once();
+      tb_check(consumed == victim, $sformatf(
+               "%0d packets published past a descriptor error at %0d", consumed, victim));
+      expect_reg(RegDescProd, '1, victim, "DESC_PROD held at the failed descriptor");
+      reg_read(RegStatus, data);
+      tb_check(data[StatusError], $sformatf("STATUS %08x without the job error bit", data));
+      reg_read(RegIrqStatus, data);
+      tb_check(data[IrqJobError], $sformatf("IRQ_STATUS %08x without the job error bit", data));
+      expect_reg(RegErrorLog, 32'hFF, ReasonMassDescriptor, "descriptor error reason");
+      expect_reg(RegStatBusErrors, '1, 1, "STAT_BUS_ERRORS");
+      tb_check(u_mass.write_errors_sent == 1, "descriptor error not sent");
+    end
+  endtask
+
+  // small rings and a slow consumer
+  task automatic test_ring_full();
+    job_t job;
+    program_rings(4096, 4);
+    job = make_job(0, PatternScene, 16, 2, JobFixedRate, 61);
+    job.budget = 16 * 1024;
+    consume_interval = 3000;
+    consume_batch = 1;
+    consumer_on = 1'b1;
+    run_job(job, 1000);
+  endtask
+
+  // one faulty line in the middle of a stripe, filled or trimmed by ingest
+  task automatic test_line_fault(input int kind);
+    job_t job;
+    int unsigned filled;
+    int unsigned discarded;
+    program_rings(32'h0100_0000, 1024);
+    job = make_job(0, PatternScene, 16, 1, JobLossless, 81);
+    u_sensor.fault_kind = kind;
+    u_sensor.fault_line = 13;
+    u_sensor.fault_band = kind == FaultMissingBands ? 9 : 5;
+    u_sensor.fault_length = kind == FaultShort ? 300 : 40;
+    tb_fault(kind, u_sensor.fault_line, u_sensor.fault_band, u_sensor.fault_length);
+    consumer_on = 1'b1;
+    run_job(job, 295);
+    case (kind)
+      FaultShort: begin
+        filled = Pixels - u_sensor.fault_length;
+        discarded = 0;
+      end
+      FaultLong: begin
+        filled = 0;
+        discarded = u_sensor.fault_length;
+      end
+      default: begin
+        filled = (job.bands - u_sensor.fault_band) * Pixels;
+        discarded = 0;
+      end
+    endcase
+    expect_reg(RegStatFilled, '1, filled, "STAT_FILLED");
+    expect_reg(RegStatDiscarded, '1, discarded, "STAT_DISCARDED");
+    expect_reg(RegStatDropped, '1, 0, "STAT_DROPPED");
+    tb_check((tb_stripe_flags(job.job_id, 0) & (kind == FaultLong ? 2 : 1)) != 0, $sformatf(
+             "no packet of the stripe has the %s flag", kind == FaultLong ? "overlong" : "fill"));
+  endtask
+
+  // sustained rate with one sample per clock
+  task automatic test_rate(input int bands, input int mode, input int stripes);
+    job_t job;
+    longint unsigned start_cycle;
+    logic [31:0] dropped;
+    bit idle;
+    program_rings(32'h0100_0000, 1024);
+    job = make_job(0, PatternScene, bands, stripes, mode, 71);
+    prepare(job);
+    program_job(job);
+    start_when_accepted(job, 100000);
+    consumer_on = 1'b1;
+    u_sensor.rate_permille = 1000;
+    start_cycle = cycle;
+    u_sensor.send_lines(job.slot, 0, job.stripes * StripeLines, job.bands);
+    wait_idle(job_timeout(job), idle);
+    wait_cycles(5000);
+    consume_once();
+    reg_read(RegStatDropped, dropped);
+    tb_check(tb_missing(job.job_id, 0) == int'(dropped) * job.bands, $sformatf(
+             "%0d packets missing with %0d stripes dropped", tb_missing(job.job_id, 0), dropped));
+    report_rate(mode == JobLossless ? "lossless" : "fixed rate", job, start_cycle);
+  endtask
+
+  initial begin
+    rst_n = 1'b0;
+    consume_interval = 500;
+    consume_batch = 0;
+    consumer_on = 1'b0;
+    expect_error_desc = -1;
+    if (!$value$plusargs("test=%s", test_name)) test_name = "main16_lossless";
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    tb_seed(seed);
+    $display("test %s, seed %0d", test_name, seed);
+    reset_engine(10);
+    wait_cycles(4);
+
+    case (test_name)
+      "registers": test_registers();
+      "main16_lossless": test_main(16, JobLossless, 2, 295);
+      "main16_rate": test_main(16, JobFixedRate, 2, 1000);
+      "main192_lossless": test_main(192, JobLossless, 2, 1000);
+      "main192_rate": test_main(192, JobFixedRate, 2, 295);
+      "zero_region": test_pattern(PatternZeroSegment, 32, JobLossless);
+      "hot_pixel": test_pattern(PatternHotPixel, 16, JobLossless);
+      "tiny_budget": test_tiny_budget();
+      "back_to_back": test_back_to_back();
+      "reset": test_reset();
+      "random_start": test_main(16, JobFixedRate, 1, 1000);
+      "slow_response": test_slow_response();
+      "payload_error": test_mass_error(1'b0);
+      "descriptor_error": test_mass_error(1'b1);
+      "ring_full": test_ring_full();
+      "short_line": test_line_fault(FaultShort);
+      "long_line": test_line_fault(FaultLong);
+      "missing_bands": test_line_fault(FaultMissingBands);
+      "rate_lossless": test_rate(16, JobLossless, 6);
+      "rate_fixed": test_rate(16, JobFixedRate, 6);
+      default: tb_check(0, {"unknown test ", test_name});
+    endcase
+
+    summary();
+  end
+
+  task automatic summary();
+    int unsigned failures;
+    consumer_on = 1'b0;
+    check_bus_counters(test_name);
+    failures = tb_failed() + u_lpddr.assert_failures + u_mass.assert_failures +
+        u_sensor.assert_failures + u_apb.assert_failures;
+    $display("lpddr: %0d reads, %0d writes, peak %0d and %0d outstanding; mass: %0d writes",
+             u_lpddr.reads_accepted, u_lpddr.writes_accepted, u_lpddr.peak_reads,
+             u_lpddr.peak_writes, u_mass.writes_accepted);
+    $display("%0d clocks", cycle);
+    $display("%0d passed, %0d failed", tb_passed(), failures);
+    $finish;
+  endtask
+
+  // a test that hangs still ends with its closing line
+  initial begin
+    longint unsigned limit;
+    if (!$value$plusargs("max_cycles=%d", limit)) limit = 64'd40_000_000;
+    wait (cycle >= limit);
+    tb_check(1'b0, $sformatf("watchdog: test still running after %0d clocks", limit));
+    summary();
+  end
+
+endmodule

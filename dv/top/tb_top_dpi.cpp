@@ -1,0 +1,535 @@
+#include <algorithm>
+#include <array>
+#include <cstdint>
+#include <cstdio>
+#include <cstring>
+#include <map>
+#include <memory>
+#include <string>
+#include <unordered_map>
+#include <vector>
+
+#include "../model/lmj_model.h"
+#include "svdpi.h"
+
+namespace {
+
+constexpr uint32_t kLines = 32;
+constexpr uint32_t kPixels = 512;
+constexpr uint32_t kPageBytes = 4096;
+constexpr uint32_t kPacketMagic = 0x4C4D4A50u;
+
+// scene patterns
+enum Pattern : int { kScene = 0, kZeroSegment = 1, kHotPixel = 2, kFlat = 3 };
+
+uint32_t get32(const uint8_t *b) { return b[0] | (b[1] << 8) | (b[2] << 16) | (uint32_t(b[3]) << 24); }
+uint32_t get16(const uint8_t *b) { return b[0] | (b[1] << 8); }
+
+// sparse byte memory with write tracking for the read-after-write rule
+class Memory {
+ public:
+  uint8_t *page(uint32_t address) {
+    auto &slot = pages_[address / kPageBytes];
+    if (!slot) {
+      slot.reset(new std::array<uint8_t, kPageBytes>);
+      slot->fill(0);
+    }
+    return slot->data();
+  }
+  uint8_t read(uint32_t address) {
+    auto it = pages_.find(address / kPageBytes);
+    return it == pages_.end() ? 0 : (*it->second)[address % kPageBytes];
+  }
+  void write(uint32_t address, uint8_t value) { page(address)[address % kPageBytes] = value; }
+  void mark(uint32_t address, int delta) {
+    int &count = pending_[address];
+    count += delta;
+    if (count <= 0) pending_.erase(address);
+  }
+  bool pending(uint32_t address) const { return pending_.count(address) != 0; }
+  void clear_pending() { pending_.clear(); }
+  void clear() {
+    pages_.clear();
+    pending_.clear();
+  }
+
+ private:
+  std::unordered_map<uint32_t, std::unique_ptr<std::array<uint8_t, kPageBytes>>> pages_;
+  std::unordered_map<uint32_t, int> pending_;
+};
+
+struct WriteBurst {
+  int memory;
+  uint32_t address;
+  uint32_t bytes;
+  bool complete = false;
+  std::vector<uint32_t> written;
+};
+
+struct Expected {
+  uint32_t job_id;
+  uint32_t stripe;
+  uint32_t cube;
+  uint32_t mode;
+  uint32_t bands;
+  uint32_t budget;
+  uint32_t pattern_slot;
+  uint8_t flag_mask = 0;  // header flag bits that the model does not produce
+  std::vector<uint8_t> packet;
+  std::vector<uint8_t> descriptor;
+  bool seen = false;
+  bool retired = false;  // replaced by a later prepare of the same job
+};
+
+struct JobData {
+  uint32_t bands = 16;
+  uint32_t stripes = 1;
+  uint32_t mode = 0;
+  uint32_t budget = 0;
+  uint32_t job_id = 0;
+  std::vector<uint16_t> samples;  // [line][band][pixel], as the engine should code them
+  std::vector<uint16_t> sent;     // as the sensor sends them
+  std::vector<std::vector<int32_t>> mallat;  // per stripe, filled on demand
+};
+
+Memory memories[2];
+std::map<int, WriteBurst> bursts;
+int next_burst = 1;
+std::map<int, JobData> jobs;
+std::vector<Expected> expected;
+std::map<uint64_t, size_t> expected_index;  // (job, stripe, cube) -> expected
+uint32_t passed_count = 0;
+uint32_t failed_count = 0;
+uint32_t verbose_failures = 40;
+
+// ring state of the consumer
+uint32_t ring_written = 0;
+int64_t last_order_key = -1;
+std::map<uint64_t, uint32_t> stripe_bytes;  // (job, stripe) -> bytes in the data ring
+std::map<uint64_t, uint32_t> stripe_packets;
+std::map<uint64_t, uint32_t> stripe_flags;
+
+// line fault of the next prepared job, as the sensor model sends it
+int fault_kind = 0, fault_line = -1, fault_band = 0, fault_length = 0;
+
+uint64_t key_of(uint32_t job, uint32_t stripe, uint32_t cube) {
+  return (uint64_t(job & 0xFF) << 32) | (uint64_t(stripe & 0xFFFF) << 8) | (cube & 0xFF);
+}
+
+void check(bool condition, const std::string &what) {
+  if (condition) {
+    passed_count++;
+    return;
+  }
+  failed_count++;
+  if (verbose_failures) {
+    verbose_failures--;
+    std::printf("FAIL %s\n", what.c_str());
+  }
+}
+
+std::string hex(uint32_t value) {
+  char text[16];
+  std::snprintf(text, sizeof text, "0x%08x", value);
+  return text;
+}
+
+std::string where(const Expected &e) {
+  return "job " + std::to_string(e.job_id) + " stripe " + std::to_string(e.stripe) + " cube " +
+         std::to_string(e.cube);
+}
+
+const std::vector<int32_t> &stripe_mallat(JobData &job, uint32_t stripe) {
+  if (job.mallat.size() <= stripe) job.mallat.resize(stripe + 1);
+  std::vector<int32_t> &m = job.mallat[stripe];
+  if (m.empty()) {
+    const size_t count = size_t(kLines) * job.bands * kPixels;
+    std::vector<int32_t> shifted(count);
+    for (size_t i = 0; i < count; i++)
+      shifted[i] = int32_t(job.samples[stripe * count + i] & 0x3FFF) - 8192;
+    m.resize(count);
+    lmj_transform_stripe(shifted.data(), job.bands, m.data());
+  }
+  return m;
+}
+
+uint64_t squared_error(const std::vector<int32_t> &a, const std::vector<int32_t> &b) {
+  uint64_t sum = 0;
+  for (size_t i = 0; i < a.size(); i++) {
+    const int64_t e = int64_t(a[i]) - b[i];
+    sum += uint64_t(e * e);
+  }
+  return sum;
+}
+
+// decode the payload and check the prefix invariants
+void check_decoding(const Expected &e, const std::vector<uint8_t> &packet) {
+  JobData &job = jobs[e.pattern_slot];
+  const uint32_t top = packet[13];
+  const uint32_t passes = packet[14];
+  const uint32_t payload = get32(&packet[20]);
+  const uint8_t *bytes = packet.data() + 32;
+
+  std::vector<int32_t> truth(LMJ_CUBE_COEFS);
+  uint32_t saturated = 0;
+  lmj_extract_cube(stripe_mallat(job, e.stripe).data(), job.bands, e.cube, truth.data(), &saturated);
+
+  std::vector<int32_t> decoded(LMJ_CUBE_COEFS);
+  uint32_t decisions = 0, passes_done = 0;
+  lmj_decode_prefix(bytes, payload, top, passes, decoded.data(), &decisions, &passes_done);
+  if (e.mode == LMJ_MODE_LOSSLESS) {
+    check(decoded == truth, where(e) + ": lossless reconstruction differs from the transform");
+    check(passes_done == passes, where(e) + ": decoder finished " + std::to_string(passes_done) +
+                                     " of " + std::to_string(passes) + " passes");
+  }
+
+  // every prefix decodes and distortion never rises; the whole payload's reconstruction is the
+  // reference, so a wrong transform upstream does not hide or fake a coder fault
+  const int steps = payload > 4096 ? 4 : 8;
+  uint64_t last_error = UINT64_MAX;
+  uint32_t last_decisions = 0;
+  bool monotonic = true;
+  for (int step = 0; step <= steps; step++) {
+    const uint32_t length = uint32_t(uint64_t(payload) * step / steps);
+    std::vector<int32_t> partial(LMJ_CUBE_COEFS);
+    uint32_t count = 0, done = 0;
+    if (lmj_decode_prefix(bytes, length, top, passes, partial.data(), &count, &done) != 0) monotonic = false;
+    const uint64_t error = squared_error(decoded, partial);
+    if (error > last_error || count < last_decisions) monotonic = false;
+    last_error = error;
+    last_decisions = count;
+  }
+  check(monotonic, where(e) + ": prefix decoding is not monotonic");
+  check(last_decisions == decisions, where(e) + ": whole payload decoded differently in steps");
+}
+
+void fill_pattern(JobData &job, int pattern, uint32_t seed) {
+  const size_t lines = size_t(job.stripes) * kLines;
+  job.samples.assign(lines * job.bands * kPixels, 8192);
+  if (pattern == kScene || pattern == kZeroSegment) lmj_scene(seed, job.bands, uint32_t(lines), job.samples.data());
+  if (pattern == kZeroSegment) {
+    for (size_t y = 0; y < lines; y++)
+      for (uint32_t b = 0; b < 16; b++)
+        for (uint32_t x = 0; x < kPixels; x++) job.samples[(y * job.bands + b) * kPixels + x] = 8192;
+  }
+  // what ingest makes of a faulty line: fill with 8192, drop the extras
+  if (fault_line >= 0 && size_t(fault_line) < lines) {
+    const size_t y = size_t(fault_line);
+    if (fault_kind == 1)
+      for (uint32_t x = uint32_t(fault_length); x < kPixels; x++)
+        job.samples[(y * job.bands + uint32_t(fault_band)) * kPixels + x] = 8192;
+    if (fault_kind == 3)
+      for (uint32_t b = uint32_t(fault_band); b < job.bands; b++)
+        for (uint32_t x = 0; x < kPixels; x++) job.samples[(y * job.bands + b) * kPixels + x] = 8192;
+  }
+  if (pattern == kHotPixel) {
+    const uint32_t y = seed % lines, b = (seed / 7) % job.bands, x = (seed / 3) % kPixels;
+    job.samples[(y * job.bands + b) * kPixels + x] = 16383;
+  }
+}
+
+}  // namespace
+
+extern "C" {
+
+// memory
+void tb_mem_write(int memory, unsigned address, const svBitVecVal *data, const svBitVecVal *strobe,
+                  int burst) {
+  Memory &m = memories[memory & 1];
+  const uint32_t base = address & ~15u;
+  for (uint32_t i = 0; i < 16; i++) {
+    if (!((strobe[0] >> i) & 1)) continue;
+    m.write(base + i, uint8_t(data[i / 4] >> (8 * (i % 4))));
+    auto it = bursts.find(burst);
+    if (it != bursts.end()) {
+      m.mark(base + i, 1);
+      it->second.written.push_back(base + i);
+    }
+  }
+}
+
+void tb_mem_read(int memory, unsigned address, svBitVecVal *data) {
+  Memory &m = memories[memory & 1];
+  const uint32_t base = address & ~15u;
+  for (int w = 0; w < 4; w++) data[w] = 0;
+  for (uint32_t i = 0; i < 16; i++) data[i / 4] |= uint32_t(m.read(base + i)) << (8 * (i % 4));
+}
+
+int tb_burst_open(int memory, unsigned address, unsigned bytes) {
+  WriteBurst b;
+  b.memory = memory & 1;
+  b.address = address;
+  b.bytes = bytes;
+  bursts[next_burst] = b;
+  return next_burst++;
+}
+
+void tb_burst_data_done(int burst) {
+  auto it = bursts.find(burst);
+  if (it != bursts.end()) it->second.complete = true;
+}
+
+// write response sent: its bytes may now be read
+void tb_burst_close(int burst) {
+  auto it = bursts.find(burst);
+  if (it == bursts.end()) return;
+  for (uint32_t a : it->second.written) memories[it->second.memory].mark(a, -1);
+  bursts.erase(it);
+}
+
+// bytes of a read that still wait for a write response
+int tb_read_hazard(int memory, unsigned address, unsigned bytes) {
+  int hazards = 0;
+  for (uint32_t i = 0; i < bytes; i++)
+    if (memories[memory & 1].pending(address + i)) hazards++;
+  for (const auto &entry : bursts) {
+    const WriteBurst &b = entry.second;
+    if (b.memory != (memory & 1) || b.complete) continue;
+    if (address < b.address + b.bytes && b.address < address + bytes) hazards++;
+  }
+  return hazards;
+}
+
+// reset drops every transaction but keeps the contents
+void tb_mem_reset(int memory) {
+  for (auto it = bursts.begin(); it != bursts.end();) {
+    if (it->second.memory == (memory & 1)) {
+      for (uint32_t a : it->second.written) memories[it->second.memory].mark(a, -1);
+      it = bursts.erase(it);
+    } else {
+      ++it;
+    }
+  }
+  memories[memory & 1].clear_pending();
+}
+
+void tb_mem_clear(int memory) { memories[memory & 1].clear(); }
+
+unsigned tb_mem_word(int memory, unsigned address) {
+  uint8_t b[4];
+  for (int i = 0; i < 4; i++) b[i] = memories[memory & 1].read(address + i);
+  return get32(b);
+}
+
+// jobs
+int tb_job_prepare(int slot, int seed, int pattern, int bands, int stripes, int mode, int quality,
+                   int cap, int budget, int job_id, int slot_bytes) {
+  JobData &job = jobs[slot];
+  job = JobData();
+  job.bands = uint32_t(bands);
+  job.stripes = uint32_t(stripes);
+  job.mode = uint32_t(mode);
+  job.budget = uint32_t(budget);
+  job.job_id = uint32_t(job_id) & 0xFF;
+  // the sensor sends the scene, the model codes what ingest should make of it
+  const int kind = fault_kind;
+  fault_kind = 0;
+  fill_pattern(job, pattern, uint32_t(seed));
+  std::vector<uint16_t> sent = job.samples;
+  fault_kind = kind;
+  if (kind == 1 || kind == 3) fill_pattern(job, pattern, uint32_t(seed));
+
+  lmj_job_params_t params{};
+  const uint8_t mask = fault_line >= 0 ? 3 : 0;
+  params.bands = job.bands;
+  params.mode = job.mode;
+  params.filter = 0;
+  params.quality_plane = uint32_t(quality);
+  params.cube_cap = uint32_t(cap);
+  params.budget = job.budget;
+  params.job_id = job.job_id;
+  params.slot_bytes = uint32_t(slot_bytes);
+  params.engine_id = 0x4C4D0001u;
+
+  uint32_t ring_bytes = 0, descriptors = 0;
+  lmj_run_job(job.samples.data(), job.stripes, &params, nullptr, 0, &ring_bytes, nullptr, 0, &descriptors);
+  std::vector<uint8_t> ring(ring_bytes), table(size_t(descriptors) * 16);
+  const int status = lmj_run_job(job.samples.data(), job.stripes, &params, ring.data(), ring_bytes,
+                                 &ring_bytes, table.data(), descriptors, &descriptors);
+  if (status != 0) return status;
+
+  for (Expected &old : expected)
+    if (old.job_id == job.job_id) old.retired = true;
+  for (uint32_t d = 0; d < descriptors; d++) {
+    Expected e;
+    e.descriptor.assign(table.begin() + 16 * d, table.begin() + 16 * d + 16);
+    const uint32_t offset = get32(&e.descriptor[0]);
+    const uint32_t length = get32(&e.descriptor[4]);
+    e.packet.assign(ring.begin() + offset, ring.begin() + offset + length);
+    e.job_id = job.job_id;
+    e.stripe = get16(&e.descriptor[9]);
+    e.cube = e.descriptor[11];
+    e.mode = job.mode;
+    e.bands = job.bands;
+    e.budget = job.budget;
+    e.pattern_slot = uint32_t(slot);
+    e.flag_mask = mask;
+    expected_index[key_of(e.job_id, e.stripe, e.cube)] = expected.size();
+    expected.push_back(std::move(e));
+  }
+  job.sent.swap(sent);
+  fault_kind = 0;
+  fault_line = -1;
+  return int(descriptors);
+}
+
+void tb_fault(int kind, int line, int band, int length) {
+  fault_kind = kind;
+  fault_line = line;
+  fault_band = band;
+  fault_length = length;
+}
+
+unsigned tb_stripe_flags(int job_id, int stripe) { return stripe_flags[key_of(job_id, stripe, 0)]; }
+
+int tb_sample(int slot, int line, int band, int pixel) {
+  const JobData &job = jobs[slot];
+  const size_t index = (size_t(line) * job.bands + unsigned(band)) * kPixels + unsigned(pixel);
+  return index < job.sent.size() ? job.sent[index] : 8192;
+}
+
+// consumer: take the descriptor at ring index, check it and its packet, return the packet length
+int tb_consume(unsigned desc_base, unsigned desc_count, unsigned desc_index, unsigned dring_base,
+               unsigned dring_size, int expect_error) {
+  Memory &mass = memories[1];
+  std::vector<uint8_t> d(16);
+  const uint32_t desc_address = desc_base + 16 * (desc_index & (desc_count - 1));
+  for (uint32_t i = 0; i < 16; i++) d[i] = mass.read(desc_address + i);
+  const uint32_t start = get32(&d[0]);
+  const uint32_t length = get32(&d[4]);
+  const uint32_t job = d[8], stripe = get16(&d[9]), cube = d[11], flags = d[12];
+  const std::string id = "descriptor " + std::to_string(desc_index) + " (job " + std::to_string(job) +
+                         " stripe " + std::to_string(stripe) + " cube " + std::to_string(cube) + ")";
+
+  check(start == ring_written, id + ": ring offset " + hex(start) + ", expected " + hex(ring_written));
+  check(d[13] == 0 && d[14] == 0 && d[15] == 0 && (flags & ~7u) == 0, id + ": reserved bits set");
+  const bool sane_length = length >= 48 && length % 16 == 0 && length <= dring_size;
+  check(sane_length, id + ": packet length " + std::to_string(length));
+  if (!sane_length) return -1;
+
+  std::vector<uint8_t> packet(length);
+  for (uint32_t i = 0; i < length; i++) packet[i] = mass.read(dring_base + ((start + i) & (dring_size - 1)));
+  ring_written += length;
+
+  // order: stripes in order, cubes in order within a stripe
+  const int64_t order = int64_t(key_of(job, stripe, cube));
+  auto found = expected_index.find(key_of(job, stripe, cube));
+  check(found != expected_index.end(), id + ": no such packet expected");
+  if (found == expected_index.end()) return int(length);
+  Expected &e = expected[found->second];
+  check(!e.seen, id + ": published twice");
+  e.seen = true;
+  if (last_order_key >= 0 && (order >> 32) == (last_order_key >> 32))
+    check(order > last_order_key, id + ": out of order");
+  last_order_key = order;
+  stripe_bytes[key_of(job, stripe, 0)] += length;
+  stripe_packets[key_of(job, stripe, 0)]++;
+
+  // a packet write answered with an error leaves its bytes undefined
+  if (expect_error) {
+    std::vector<uint8_t> want = e.descriptor;
+    std::vector<uint8_t> seen_desc = d;
+    want[0] = want[1] = want[2] = want[3] = seen_desc[0] = seen_desc[1] = seen_desc[2] = seen_desc[3] = 0;
+    check(flags & 1, id + ": error bit not set after an error response");
+    seen_desc[12] &= ~1u;
+    check(seen_desc == want, id + ": descriptor differs from the model");
+    return int(length);
+  }
+
+  // packet checks independent of the model
+  check(get32(&packet[0]) == kPacketMagic, id + ": packet magic " + hex(get32(&packet[0])));
+  const uint32_t payload = get32(&packet[20]);
+  const uint32_t padded = (payload + 15) & ~15u;
+  check(48 + padded == length, id + ": payload " + std::to_string(payload) + " in length " + std::to_string(length));
+  if (48 + padded == length) {
+    check(lmj_crc32(packet.data(), length - 4) == get32(&packet[length - 4]), id + ": CRC");
+    check(get32(&packet[length - 12]) == payload, id + ": trailer length");
+  }
+
+  // descriptor and packet against the model
+  std::vector<uint8_t> want = e.descriptor;
+  want[0] = want[1] = want[2] = want[3] = 0;
+  std::vector<uint8_t> seen_desc = d;
+  seen_desc[0] = seen_desc[1] = seen_desc[2] = seen_desc[3] = 0;
+
+  stripe_flags[key_of(job, stripe, 0)] |= packet[28];
+  std::vector<uint8_t> seen_packet = packet;
+  std::vector<uint8_t> want_packet = e.packet;
+  if (e.flag_mask && seen_packet.size() == want_packet.size()) {
+    // the model sets no fill flags, so those bits and the CRC over them are left out
+    seen_packet[28] &= uint8_t(~e.flag_mask);
+    want_packet[28] &= uint8_t(~e.flag_mask);
+    for (size_t i = length - 4; i < length; i++) seen_packet[i] = want_packet[i] = 0;
+  }
+  bool same = seen_packet == want_packet;
+  if (!same) {
+    size_t first = 0;
+    while (first < std::min(seen_packet.size(), want_packet.size()) && seen_packet[first] == want_packet[first])
+      first++;
+    check(false, id + ": packet differs from the model at byte " + std::to_string(first) + " of " +
+                     std::to_string(e.packet.size()) + " (length " + std::to_string(length) + ")");
+  } else {
+    passed_count++;
+  }
+  if (48 + padded == length) check_decoding(e, packet);
+  return int(length);
+}
+
+// packets of a job not seen; stripes in the list of dropped ones are excused
+int tb_missing(int job_id, int report) {
+  int missing = 0;
+  for (const Expected &e : expected) {
+    if (e.job_id != (uint32_t(job_id) & 0xFF) || e.seen || e.retired) continue;
+    missing++;
+    if (report) check(false, where(e) + ": packet never published");
+  }
+  if (report && missing == 0) passed_count++;
+  return missing;
+}
+
+// fixed-rate budget use of every stripe of a job, printed only
+void tb_budget_report(int job_id) {
+  for (const auto &entry : stripe_bytes) {
+    if ((entry.first >> 32) != (uint32_t(job_id) & 0xFF)) continue;
+    const uint32_t stripe = uint32_t(entry.first >> 8) & 0xFFFF;
+    auto found = expected_index.find(key_of(job_id, stripe, 0));
+    if (found == expected_index.end()) continue;
+    const Expected &e = expected[found->second];
+    if (e.mode != LMJ_MODE_FIXED_RATE || e.budget == 0) continue;
+    std::printf("budget: job %d stripe %u used %u of %u bytes (%.1f%%) in %u packets\n", job_id, stripe,
+                entry.second, e.budget, 100.0 * entry.second / e.budget, stripe_packets[entry.first]);
+  }
+}
+
+void tb_ring_reset() {
+  ring_written = 0;
+  last_order_key = -1;
+}
+
+unsigned tb_ring_written() { return ring_written; }
+
+void tb_forget_jobs() {
+  expected.clear();
+  expected_index.clear();
+  stripe_bytes.clear();
+  stripe_packets.clear();
+  stripe_flags.clear();
+  jobs.clear();
+}
+
+void tb_check(svBit condition, const char *what) { check(condition != 0, what); }
+unsigned tb_passed() { return passed_count; }
+unsigned tb_failed() { return failed_count; }
+
+// seeded generator shared by every harness model
+static unsigned long long rng_state = 0x243F6A8885A308D3ull;
+void tb_seed(int seed) { rng_state = 0x9E3779B97F4A7C15ull * unsigned(seed) + 0x243F6A8885A308D3ull; }
+unsigned tb_random(unsigned bound) {
+  uint64_t z = (rng_state += 0x9E3779B97F4A7C15ull);
+  z = (z ^ (z >> 30)) * 0xBF58476D1CE4E5B9ull;
+  z = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
+  z ^= z >> 31;
+  return bound ? unsigned(z % bound) : unsigned(z);
+}
+
+}  // extern "C"

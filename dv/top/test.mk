@@ -1,0 +1,80 @@
+# top-level testbench: the engine against the reference model, run from the repository root
+
+BUILD ?= build
+VERILATOR ?= verilator
+TOP_BUILD ?= $(BUILD)/top
+TOP_SEED ?= 1
+TOP_JOBS ?= $(shell nproc)
+TOP_FILELIST := rtl/lmj_engine.f
+TOP_RTL := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*/*.f)
+# the engine's list leaves out the macro models, which synthesis takes as black boxes
+TOP_MACROS := rtl/macros/macros.f
+TOP_TB_FILES := $(shell cat dv/top/tb.f)
+TOP_WAIVERS := dv/top/tb.vlt $(wildcard rtl/lint.vlt rtl/*/*.vlt)
+TOP_MODEL_SOURCES := $(addprefix dv/model/,transform.cpp cube.cpp coder.cpp packet.cpp scene.cpp api.cpp)
+TOP_CXX_SOURCES := $(TOP_MODEL_SOURCES) dv/top/tb_top_dpi.cpp
+TOP_VERILATOR_FLAGS := --binary --timing --assert -j 0 --top-module tb \
+  -CFLAGS -std=c++17 -o tb
+
+# under six minutes on eight cores
+TOP_CI_TESTS := registers main16_lossless main16_rate zero_region hot_pixel tiny_budget \
+  back_to_back reset slow_response payload_error descriptor_error ring_full short_line long_line \
+  missing_bands
+TOP_LONG_TESTS := main192_lossless main192_rate rate_lossless rate_fixed
+TOP_SIM_TESTS := registers
+# the stand-in has no line checks, so the fault tests are left out
+TOP_HARNESS_TESTS := $(filter-out short_line long_line missing_bands,$(TOP_CI_TESTS)) rate_fixed
+
+
+.PHONY: test-top test-top-long test-top-rate test-top-harness test-top-random-sim
+
+$(TOP_BUILD)/engine/tb: $(TOP_TB_FILES) $(TOP_CXX_SOURCES) $(TOP_WAIVERS) $(TOP_FILELIST) $(TOP_RTL)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(TOP_VERILATOR_FLAGS) --coverage-line --coverage-user $(TOP_WAIVERS) \
+	  -f $(TOP_FILELIST) -f $(TOP_MACROS) -f dv/top/tb.f $(TOP_CXX_SOURCES) -Mdir $(@D)
+
+# every register and memory of the engine starts from a random value
+$(TOP_BUILD)/random/tb: $(TOP_TB_FILES) $(TOP_CXX_SOURCES) $(TOP_WAIVERS) $(TOP_FILELIST) $(TOP_RTL)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(TOP_VERILATOR_FLAGS) --x-assign unique --x-initial unique $(TOP_WAIVERS) \
+	  -f $(TOP_FILELIST) -f $(TOP_MACROS) -f dv/top/tb.f $(TOP_CXX_SOURCES) -Mdir $(@D)
+
+$(TOP_BUILD)/files.f: $(TOP_FILELIST) $(TOP_MACROS) dv/top/tb.f
+	@mkdir -p $(@D)
+	{ cat $(TOP_FILELIST) $(TOP_MACROS) dv/top/tb.f; } > $@
+
+test-top: $(TOP_BUILD)/engine/tb $(TOP_BUILD)/random/tb $(TOP_BUILD)/files.f
+	dv/top/run_tests.sh $(TOP_BUILD)/engine/tb $(TOP_BUILD)/ci $(TOP_SEED) $(TOP_JOBS) \
+	  "$(TOP_CI_TESTS)"
+	dv/top/run_tests.sh $(TOP_BUILD)/random/tb $(TOP_BUILD)/random_start $(TOP_SEED) 1 \
+	  random_start +verilator+rand+reset+2
+	$(foreach test,$(TOP_SIM_TESTS),\
+	  $(call sim_run,$(TOP_BUILD)/files.f,tb,$(TOP_SEED),$(TOP_CXX_SOURCES) +test=$(test)) &&) true
+
+test-top-long: $(TOP_BUILD)/engine/tb
+	dv/top/run_tests.sh $(TOP_BUILD)/engine/tb $(TOP_BUILD)/long $(TOP_SEED) $(TOP_JOBS) \
+	  "$(TOP_LONG_TESTS)" +max_cycles=400000000
+
+# sustained input rate at one sample per clock, lossless and fixed rate
+test-top-rate: $(TOP_BUILD)/engine/tb
+	dv/top/run_tests.sh $(TOP_BUILD)/engine/tb $(TOP_BUILD)/rate $(TOP_SEED) 2 \
+	  "rate_lossless rate_fixed" +max_cycles=400000000
+
+# the testbench itself, against a stand-in that codes with the reference model
+$(TOP_BUILD)/harness/tb: $(TOP_TB_FILES) $(TOP_CXX_SOURCES) dv/top/standin/*
+	@mkdir -p $(@D)
+	$(VERILATOR) $(TOP_VERILATOR_FLAGS) +define+TB_ENGINE=tb_standin_engine dv/top/tb.vlt \
+	  -f dv/top/standin/standin.f -f dv/top/tb.f $(TOP_CXX_SOURCES) \
+	  dv/top/standin/tb_standin.cpp -Mdir $(@D)
+
+test-top-harness: $(TOP_BUILD)/harness/tb
+	dv/top/run_tests.sh $(TOP_BUILD)/harness/tb $(TOP_BUILD)/harness_runs $(TOP_SEED) \
+	  $(TOP_JOBS) "$(TOP_HARNESS_TESTS)"
+	{ cat dv/top/standin/standin.f dv/top/tb.f; } > $(TOP_BUILD)/harness/files.f
+	$(call sim_run,$(TOP_BUILD)/harness/files.f,tb,$(TOP_SEED),+define+TB_ENGINE=tb_standin_engine \
+	  $(TOP_CXX_SOURCES) dv/top/standin/tb_standin.cpp +test=main16_rate)
+
+# the engine from a random start state in the team simulator; random_start is a known failure
+test-top-random-sim: $(TOP_BUILD)/files.f
+	$(call sim_run_random,$(TOP_BUILD)/files.f,tb,$(TOP_SEED),lmj_engine,\
+	  $(TOP_CXX_SOURCES) +test=random_start)
