@@ -62,7 +62,7 @@ def build(stage, level, build_dir, package, verilator, jobs):
     target = os.path.join(build_dir, "obj_%s_l%d" % (stage, level))
     os.makedirs(target, exist_ok=True)
     files = flat_list(FILE_LISTS[stage], package)
-    command = [verilator, "--binary", "--assert", "--timing", "-O2", "-Wno-lint", "-Wno-style",
+    command = [verilator, "--binary", "--assert", "--timing", "--coverage-line", "-O2", "-Wno-lint", "-Wno-style",
                "-Wno-fatal", "--top-module", "tb", "-DLMJ_TB_LEVEL=%d" % level,
                "-j", str(jobs), "-Mdir", target, "-o", "Vtb", "-CFLAGS", "-O1"] + files
     result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
@@ -139,7 +139,8 @@ def run_case(stage, row, binary, build_dir, prepare_only=False):
         return name, 0, 0, "prepared", 0.0
     arguments = ["+bands=%d" % bands, "+stripes=%d" % stripes, "+seed=%d" % seed,
                  "+stall=%d" % stall, "+gap=%d" % gap, "+abort_stripe=%d" % aborted,
-                 "+abort_after=%d" % after, "+dir=%s" % work]
+                 "+abort_after=%d" % after, "+dir=%s" % work,
+                 "+verilator+coverage+file+%s" % os.path.join(work, "coverage.dat")]
     result = subprocess.run([binary] + arguments, capture_output=True, text=True)
     log = result.stdout + result.stderr
     with open(os.path.join(work, "sim.log"), "w") as handle:
