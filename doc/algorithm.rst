@@ -47,8 +47,9 @@ pixel x, line y) belongs to the spectral-high half when s >= n/2, the
 cross-track-high half when x >= W/2 and the along-track-high half when
 y >= Y/2. The subband type is tau = 4*sigma + 2*alpha + chi, with sigma,
 alpha and chi the three half flags (spectral, along-track, cross-track). Type
-0 (LLL) of levels 1 and 2 is the next level's input, with its coordinates
-unchanged (band k*(n/2) + s for segment k, pixel x, line y).
+0 (LLL) of levels 1 and 2 is the next level's input, with pixel x and line
+y unchanged and the band renumbered to k*(n/2) + s for index s of segment
+k, since a segment of the next level has half as many bands.
 
 The 9/7 filter, its word widths and rounding are specified when that path is
 built. Until then a job with the 9/7 filter selected is refused at START.

@@ -74,7 +74,8 @@ it drains a stripe's tail without further input.
 The along-track stage emits ``dwt_pair_t``: the low and high output rows of
 one line pair at one position, each with its own valid bit and Mallat line.
 Coefficients of the LLL subband of levels 1 and 2 go out on a second,
-``dwt_beat_t`` port to the next level, with positions unchanged. Everything
+``dwt_beat_t`` port to the next level, with the band renumbered as the
+next level counts it. Everything
 else goes to the cube writer.
 
 .. list-table:: Transform stage ports

@@ -8,6 +8,7 @@ module tb;
   localparam int unsigned MaxStripes = 4;
   localparam int unsigned TimeoutCycles = 40_000_000;
   localparam bit HasNext = Level < Cfg.levels;
+  localparam int SegmentBandsHere = int'(Cfg.segment_bands >> (Level - 1));
 
   logic clk;
   logic rst_n;
@@ -310,7 +311,10 @@ module tb;
           last_next_index[stripe] = next_beats[stripe];
           next_done[stripe] = 1'b1;
         end
-        place(stripe, int'(next_seen.line), int'(next_seen.band), int'(next_seen.pixel),
+        // the next level counts k * (n/2) + s; map back to this level's band k * n + s
+        place(stripe, int'(next_seen.line),
+              (int'(next_seen.band) / (SegmentBandsHere / 2)) * SegmentBandsHere
+              + (int'(next_seen.band) % (SegmentBandsHere / 2)), int'(next_seen.pixel),
               int'(next_seen.data));
         next_beats[stripe]++;
       end

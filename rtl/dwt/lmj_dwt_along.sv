@@ -401,9 +401,15 @@ module lmj_dwt_along #(
     end
   end
 
+  // the next level numbers its bands k * (n/2) + s, with half as many per segment
+  logic [BandWidth-1:0] next_band;
+
+  assign next_band = ((info_q[Stages-1].band >> SegmentShift) << (SegmentShift - 1))
+                   | (info_q[Stages-1].band & BandWidth'((SegmentBands / 2) - 1));
+
   always_comb begin
     next_in = '0;
-    next_in.band = info_q[Stages-1].band;
+    next_in.band = next_band;
     next_in.pixel = info_q[Stages-1].pixel;
     next_in.tag = info_q[Stages-1].tag;
     next_in.abort = info_q[Stages-1].marker;
