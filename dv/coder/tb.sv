@@ -121,11 +121,30 @@ module tb #(
     return (Lanes > 1) ? id : 0;
   endfunction
 
+  // the LPDDR port takes a beat of the oldest accepted burst in every clock it has
+  // room, without looking at w_valid, so data must be offered from the clock after
+  // the address until the last beat
+  int unsigned data_gaps;
+
   always @(posedge clk) begin
     if (rst_n) begin
       cycle <= cycle + 1;
+      if (aw_queue.size() != 0 && !mem_req.w_valid) begin
+        data_gaps++;
+        if (data_gaps <= 5) begin
+          report($sformatf(
+                 "lane %0d: no write data for the accepted burst at %h, beat %0d of %0d",
+                 aw_queue[0].lane,
+                 aw_queue[0].addr,
+                 beat_index + 1,
+                 aw_queue[0].beats
+                 ));
+        end else begin
+          errors++;
+        end
+      end
       mem_rsp.aw_ready <= bus_random.below(4) != 0;
-      mem_rsp.w_ready <= bus_random.below(4) != 0;
+      mem_rsp.w_ready  <= bus_random.below(4) != 0;
       if (mem_req.aw_valid && mem_rsp.aw_ready) begin
         burst_t burst;
         int unsigned lane;
@@ -515,6 +534,7 @@ module tb #(
     errors = 0;
     cycle = 0;
     beat_index = 0;
+    data_gaps = 0;
     mem_rsp = '0;
     rst_n = 1'b0;
     for (int lane = 0; lane < Lanes; lane++) begin
@@ -545,6 +565,10 @@ module tb #(
       @(posedge clk);
       all_finished = 1;
       for (int lane = 0; lane < Lanes; lane++) all_finished &= lanes_finished[lane];
+    end
+    if (data_gaps != 0) begin
+      $display("ERROR: %0d clocks with an accepted burst and no write data offered", data_gaps);
+      failed++;
     end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("coder test failed");

@@ -30,6 +30,8 @@ module tb
   logic pair_valid[3];
   logic pair_ready[3];
   dwt_pair_t pair[3];
+  axi_req_t writer_req;
+  axi_rsp_t writer_rsp;
   axi_req_t axi_req;
   axi_rsp_t axi_rsp;
   coef_done_t done;
@@ -48,12 +50,61 @@ module tb
       .pair_ready_o(pair_ready),
       .pair_i      (pair),
       .coef_base_i (CoefBase),
-      .axi_req_o   (axi_req),
-      .axi_rsp_i   (axi_rsp),
+      .axi_req_o   (writer_req),
+      .axi_rsp_i   (writer_rsp),
       .done_o      (done),
       .aborted_o   (aborted),
       .idle_o      (idle)
   );
+
+  // with +through_port the writer is client 0 of the LPDDR port and the slave sits
+  // on the port's memory side, otherwise the slave takes the writer directly
+  bit through_port;
+  axi_req_t port_client_req[4];
+  axi_rsp_t port_client_rsp[4];
+  axi_req_t port_mem_req;
+  axi_rsp_t port_mem_rsp;
+  logic unused_read_error;
+  lpddr_client_e unused_read_client;
+  logic unused_write_error;
+  lpddr_client_e unused_write_client;
+
+  initial through_port = $test$plusargs("through_port");
+
+  lmj_lpddr_port #(
+      .Cfg  (Cfg),
+      .req_t(axi_req_t),
+      .rsp_t(axi_rsp_t)
+  ) u_port (
+      .clk_i               (clk),
+      .rst_ni              (rst_n),
+      .client_req_i        (port_client_req),
+      .client_rsp_o        (port_client_rsp),
+      .mem_req_o           (port_mem_req),
+      .mem_rsp_i           (port_mem_rsp),
+      .read_error_o        (unused_read_error),
+      .read_error_client_o (unused_read_client),
+      .write_error_o       (unused_write_error),
+      .write_error_client_o(unused_write_client)
+  );
+
+  always_comb begin
+    for (int unsigned client = 0; client < 4; client++) begin
+      port_client_req[client] = '0;
+      port_client_req[client].r_ready = 1'b1;
+      port_client_req[client].b_ready = 1'b1;
+    end
+    port_mem_rsp = '0;
+    if (through_port) begin
+      port_client_req[ClientCubeWriter] = writer_req;
+      writer_rsp = port_client_rsp[ClientCubeWriter];
+      axi_req = port_mem_req;
+      port_mem_rsp = axi_rsp;
+    end else begin
+      writer_rsp = axi_rsp;
+      axi_req = writer_req;
+    end
+  end
 
   int unsigned passed = 0;
   int unsigned failed = 0;
@@ -173,6 +224,7 @@ module tb
   } response_t;
 
   burst_t aw_queue[$];
+  axi_w_t early_beats[$];
   response_t b_queue[Ids][$];
   longint unsigned last_due[Ids];
   int unsigned id_bursts[Ids];
@@ -205,6 +257,31 @@ module tb
 
   always @(posedge clk) cycle <= cycle + 1;
 
+  // The LPDDR port takes a beat of the oldest granted burst in every clock it has
+  // room, without looking at w_valid, so the writer must offer data from the clock
+  // after each address until its last beat. Checked on the writer's own bus.
+  int unsigned data_gaps = 0;
+  int unsigned beats_owed = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (beats_owed != 0 && !writer_req.w_valid) begin
+        if (data_gaps < 5) begin
+          $display("FAIL: no write data offered with %0d beats owed at cycle %0d", beats_owed,
+                   cycle);
+        end
+        data_gaps++;
+      end
+      if (writer_req.aw_valid && writer_rsp.aw_ready) begin
+        beats_owed += int'(writer_req.aw.len) + 1;
+      end
+      if (writer_req.w_valid && writer_rsp.w_ready) beats_owed--;
+    end
+  end
+
+  // a response offered and not taken stays on the bus
+  int b_held = -1;
+
   always @(posedge clk) begin
     if (rst_n) begin
       // address channel
@@ -232,53 +309,60 @@ module tb
         aw_queue.push_back(burst);
       end
 
-      // data channel
+      // data channel, beats matched to addresses in order; the writer never sends
+      // data ahead of its address, but the port may pass it on before the address
       if (axi_req.w_valid && axi_rsp.w_ready) begin
-        if (aw_queue.size() == 0) begin
+        if (aw_queue.size() == 0 && !through_port) begin
           failed++;
           $display("FAIL: write data before its address");
         end else begin
-          logic [31:0] beat_addr;
-          int unsigned buffer;
-          beat_addr = aw_queue[0].addr + 16 * w_beat;
-          buffer = buffer_of(beat_addr);
-          for (int unsigned b = 0; b < 16; b++) begin
-            if (axi_req.w.strb[b]) begin
-              longint offset;
-              offset = longint'(beat_addr) + b - longint'(CoefBase) - longint'(buffer) * BufferStride;
-              if (buffer > 2 || offset >= StripeBytes) begin
-                stray_writes++;
-              end else begin
-                memory[buffer][offset] = axi_req.w.data[8*b+:8];
-                write_count[buffer][offset]++;
-              end
+          early_beats.push_back(axi_req.w);
+        end
+      end
+      while (aw_queue.size() != 0 && early_beats.size() != 0) begin
+        axi_w_t beat;
+        logic [31:0] beat_addr;
+        int unsigned buffer;
+        beat = early_beats.pop_front();
+        beat_addr = aw_queue[0].addr + 16 * w_beat;
+        buffer = buffer_of(beat_addr);
+        for (int unsigned b = 0; b < 16; b++) begin
+          if (beat.strb[b]) begin
+            longint offset;
+            offset = longint'(beat_addr) + b - longint'(CoefBase) - longint'(buffer) * BufferStride;
+            if (buffer > 2 || offset >= StripeBytes) begin
+              stray_writes++;
+            end else begin
+              memory[buffer][offset] = beat.data[8*b+:8];
+              write_count[buffer][offset]++;
             end
           end
-          if (axi_req.w.last != (w_beat + 1 == aw_queue[0].beats)) begin
-            failed++;
-            $display("FAIL: wlast misplaced at %h", beat_addr);
-          end
-          if (w_beat + 1 == aw_queue[0].beats) begin
-            response_t   response;
-            int unsigned id;
-            id = aw_queue[0].id;
-            response.due = cycle + latency_min + bus_rng.below(latency_max - latency_min + 1);
-            if (response.due < last_due[id]) response.due = last_due[id];
-            last_due[id] = response.due;
-            response.resp = (aw_queue[0].serial == error_serial) ? AxiRespSlvErr : AxiRespOkay;
-            response.buffer = buffer_of(aw_queue[0].addr);
-            response.serial = aw_queue[0].serial;
-            b_queue[id].push_back(response);
-            void'(aw_queue.pop_front());
-            w_beat = 0;
-          end else begin
-            w_beat++;
-          end
+        end
+        if (beat.last != (w_beat + 1 == aw_queue[0].beats)) begin
+          failed++;
+          $display("FAIL: wlast misplaced at %h", beat_addr);
+        end
+        if (w_beat + 1 == aw_queue[0].beats) begin
+          response_t   response;
+          int unsigned id;
+          id = aw_queue[0].id;
+          response.due = cycle + latency_min + bus_rng.below(latency_max - latency_min + 1);
+          if (response.due < last_due[id]) response.due = last_due[id];
+          last_due[id] = response.due;
+          response.resp = (aw_queue[0].serial == error_serial) ? AxiRespSlvErr : AxiRespOkay;
+          response.buffer = buffer_of(aw_queue[0].addr);
+          response.serial = aw_queue[0].serial;
+          b_queue[id].push_back(response);
+          void'(aw_queue.pop_front());
+          w_beat = 0;
+        end else begin
+          w_beat++;
         end
       end
 
       // response channel, an older burst of another id may still wait
-      if (axi_rsp.b_valid) begin
+      b_held = (axi_rsp.b_valid && !axi_req.b_ready) ? int'(axi_rsp.b.id[1:0]) : -1;
+      if (axi_rsp.b_valid && axi_req.b_ready) begin
         response_t   response;
         int unsigned id;
         id = int'(axi_rsp.b.id[1:0]);
@@ -309,7 +393,8 @@ module tb
           pick = id;
         end
       end
-      if (!hold_b && pick >= 0) begin
+      if (b_held >= 0) pick = b_held;
+      if ((!hold_b || b_held >= 0) && pick >= 0) begin
         axi_rsp.b_valid = 1'b1;
         axi_rsp.b.resp = b_queue[pick][0].resp;
         axi_rsp.b.id = AxiIdWidth'(pick);
@@ -729,8 +814,12 @@ module tb
 
     repeat (100) @(posedge clk);
     check(idle, "writer idle at the end");
-    check(aw_queue.size() == 0 && responses_waiting() == 0 && in_flight == 0,
-          "no bus traffic left");
+    check(
+        aw_queue.size() == 0 && early_beats.size() == 0 && responses_waiting() == 0
+          && in_flight == 0,
+        "no bus traffic left");
+    check(data_gaps == 0, $sformatf(
+          "%0d clocks with an accepted burst and no write data offered", data_gaps));
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

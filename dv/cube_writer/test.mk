@@ -19,7 +19,11 @@ test-cube-writer:
 	  -Mdir $(CUBE_WRITER_BUILD)/obj -o tb
 	$(call lmj_sim_closing,$(CUBE_WRITER_BUILD)/obj/tb +seed=$(CUBE_WRITER_SEED) \
 	  +verilator+coverage+file+$(CUBE_WRITER_BUILD)/coverage.dat)
+	$(call lmj_sim_closing,$(CUBE_WRITER_BUILD)/obj/tb +seed=$(CUBE_WRITER_SEED) +through_port \
+	  +verilator+coverage+file+$(CUBE_WRITER_BUILD)/coverage_port.dat)
 	$(call sim_run,$(CUBE_WRITER_BUILD)/files.f,tb,$(CUBE_WRITER_SEED),+seed=$(CUBE_WRITER_SEED))
+	$(call sim_run,$(CUBE_WRITER_BUILD)/files.f,tb,$(CUBE_WRITER_SEED),+seed=$(CUBE_WRITER_SEED) \
+	  +through_port)
 
 lint-cube-writer:
 	$(VERILATOR) --lint-only -Wall rtl/common/common.vlt -f $(COMMON_FILELIST) \

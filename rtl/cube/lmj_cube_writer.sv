@@ -67,6 +67,7 @@ module lmj_cube_writer
   logic [BeatCountWidth-1:0] w_beat_q;
   logic w_fire;
   logic w_last_of_run;
+  logic w_wait_second;
 
   // ids and responses
   logic [LocalIdWidth-1:0] aw_id_q;
@@ -153,9 +154,12 @@ module lmj_cube_writer
   );
 
   // address channel, a second burst where the run crosses a page
+  // Once the first burst of a split run is out, the second must follow even if the
+  // stripe aborts, because the run's data is already queued for both.
   assign head_dropped = aborted_q[issue_head.run.tag];
-  assign head_writes = issue_head.run.write && !head_dropped;
-  assign aw_allowed = (writes_in_flight < WriteCountWidth'(MaxWrites)) && data_in_ready;
+  assign head_writes = issue_head.run.write && (aw_second_q || !head_dropped);
+  assign aw_allowed = (writes_in_flight < WriteCountWidth'(MaxWrites))
+                   && (aw_second_q || data_in_ready);
   assign aw_fire = axi_req_o.aw_valid && axi_rsp_i.aw_ready;
   assign aw_final = aw_second_q || (issue_head.run.first_beats == issue_head.run.beats);
   assign issue_pop = issue_valid && (!head_writes || (aw_fire && aw_final));
@@ -182,13 +186,15 @@ module lmj_cube_writer
     axi_req_o.w.data = data_head.data[w_beat_q*AxiDataWidth+:AxiDataWidth];
     axi_req_o.w.strb = data_head.strb[w_beat_q*AxiStrbWidth+:AxiStrbWidth];
     axi_req_o.w.last = w_last_of_run || ((w_beat_q + 1'b1) == data_head.first_beats);
-    axi_req_o.w_valid = data_valid;
+    axi_req_o.w_valid = data_valid && !w_wait_second;
     axi_req_o.b_ready = 1'b1;
     axi_req_o.ar_valid = 1'b0;
     axi_req_o.r_ready = 1'b1;
   end
 
-  // data waits in its own queue once every burst of the run is announced
+  // The port takes write data without waiting for w_valid once it has granted the
+  // address, so a run's data is queued with its first burst. Only the beats of a
+  // second burst wait, until that burst's address has been accepted.
   assign data_in.data = issue_head.run.data;
   assign data_in.strb = issue_head.run.strb;
   assign data_in.beats = issue_head.run.beats;
@@ -201,7 +207,7 @@ module lmj_cube_writer
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (aw_fire && aw_final),
+      .in_valid_i (aw_fire && !aw_second_q),
       .in_ready_o (data_in_ready),
       .in_data_i  (data_in),
       .out_valid_o(data_valid),
@@ -212,6 +218,8 @@ module lmj_cube_writer
 
   assign w_fire = axi_req_o.w_valid && axi_rsp_i.w_ready;
   assign w_last_of_run = (w_beat_q + 1'b1) == data_head.beats;
+  assign w_wait_second = aw_second_q && (data_count == DataCountWidth'(1))
+                      && (w_beat_q == data_head.first_beats);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -377,6 +385,48 @@ module lmj_cube_writer
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     axi_req_o.aw_valid |-> axi_req_o.aw.id[AxiIdWidth-1:LocalIdWidth] == '0)
   else $error("write id uses the port's bits");
+
+  // beats owed to accepted addresses, and the length of each burst in address order
+  int unsigned beats_owed;
+  int unsigned burst_lengths[$];
+  int unsigned burst_beat;
+  logic expected_last;
+
+  always @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      beats_owed <= 0;
+      burst_lengths.delete();
+      burst_beat <= 0;
+    end else begin
+      beats_owed <= beats_owed + (aw_fire ? 32'(axi_req_o.aw.len) + 1 : 0) - (w_fire ? 1 : 0);
+      if (aw_fire) burst_lengths.push_back(32'(axi_req_o.aw.len) + 1);
+      if (w_fire && burst_lengths.size() != 0) begin
+        if (burst_beat + 1 == burst_lengths[0]) begin
+          void'(burst_lengths.pop_front());
+          burst_beat <= 0;
+        end else begin
+          burst_beat <= burst_beat + 1;
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    expected_last = (burst_lengths.size() != 0) && (burst_beat + 1 == burst_lengths[0]);
+  end
+
+  assert_data_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) beats_owed != 0 |-> axi_req_o.w_valid)
+  else $error("no write data offered for an accepted burst");
+
+  assert_data_after_address :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) axi_req_o.w_valid |-> beats_owed != 0)
+  else $error("write data offered ahead of its address");
+
+  assert_last_on_length :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    w_fire |-> axi_req_o.w.last == expected_last)
+  else $error("write last does not match the burst length");
 
   int unsigned id_total;
 

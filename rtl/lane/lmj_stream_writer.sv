@@ -380,6 +380,10 @@ module lmj_stream_writer #(
   )'(burst_out.beats_less_one))
   else $error("address issued before its data was queued");
 
+  assert_data_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) in_data_phase_q |-> beat_out_valid)
+  else $error("write data ran out inside a burst");
+
   assert_b_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) b_fire |-> outstanding_q != '0)
   else $error("write response without a write");
