@@ -75,15 +75,21 @@ comparator. The coder's single-cycle interval update meets the clock.
 
 Each line is a missed target, a failing test or a feature not yet built.
 
-- The top-level tests of the main path fail. After the fixes to the stripe
-  grant, the stripe record and the cross-track band labels, they were not
-  rerun within this session, so `dv/top/known_failures.txt` lists every
-  top-level test but `registers` (cases F-2 to F-4 in
-  `dv/top/FAILURES.rst`). Jobs of two stripes at 16 and 192 bands in
-  lossless and fixed-rate mode therefore do not yet pass end to end.
-- Write bursts from the cube writer were seen ending on the wrong beat at
-  the top level (F-3), and the engine locks up at one sample per clock
-  (F-4). Neither is reproduced or fixed in a unit test yet.
+- At the top level, 16-band jobs of two stripes pass against the model in
+  lossless and fixed-rate mode (`main16_lossless`, `main16_rate`), and so do
+  the hot-pixel, tiny-budget, reset, slow-response, payload-error, ring-full
+  and line-fault tests. Jobs with more than one segment (32 and 64 bands)
+  failed because the level-2 stage saw level-1 band numbers. That is fixed
+  in the along-track stage and its own test, but not yet rerun at the top
+  level, so `zero_region` and `back_to_back` stay in
+  `dv/top/known_failures.txt` with `descriptor_error` and `random_start`,
+  whose results are not known yet. The 192-band jobs (`make test-top-long`)
+  have not been run.
+- Write bursts ending on the wrong beat (F-3) and a lock-up at one sample
+  per clock (F-4) were seen at the top level. The passing runs above include
+  the cube writer's fix for runs split at a 4 KB page, and neither fault was
+  seen in them, but `descriptor_error` and the 192-band jobs have not been
+  run on this tree.
 - The cube writer sustains 705 input samples per 1,000 clocks with 40 to
   300 cycle write latency, below the one sample per clock that every stage
   must sustain, because the specification's limit of 16 writes outstanding
