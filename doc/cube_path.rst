@@ -28,8 +28,12 @@ queued with their address.
 
 A round-robin arbiter takes one run a clock from the six collectors. The
 address stage raises AW only for a run whose data is held whole, and issues
-a second burst where the run crosses a 4 KB page. The data then waits in a
-two-entry queue for the W channel. At most ``Cfg.lpddr_max_writes`` bursts
+a second burst where the run crosses a 4 KB page. The run's data enters a
+two-entry queue for the W channel with its first burst, because the LPDDR
+port takes a granted burst's beats without waiting. The beats of a second
+burst wait until that burst's address has been accepted, and once the first
+burst of a split run is out the second is always issued, even if the stripe
+aborts. At most ``Cfg.lpddr_max_writes`` bursts
 are outstanding. Bursts take IDs 0 to 3 in turn. The stripe tag of each
 burst is kept in a queue of its ID, and a B response takes the tag from the
 queue of its own ID, because responses keep their order within an ID only.

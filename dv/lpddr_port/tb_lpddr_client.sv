@@ -47,6 +47,7 @@ module tb_lpddr_client #(
   int unsigned read_beat[LocalIds];
   bit ar_pending;
   bit aw_pending;
+  int unsigned beats_granted;
   int unsigned reads_done;
   int unsigned writes_done;
   int unsigned read_errors;
@@ -84,6 +85,7 @@ module tb_lpddr_client #(
       writes[id].delete();
       read_beat[id] = 0;
     end
+    beats_granted = 0;
     w_queue.delete();
     reads_open   = 0;
     writes_open  = 0;
@@ -194,7 +196,18 @@ module tb_lpddr_client #(
       clear();
     end else begin
       if (req_o.ar_valid && rsp_i.ar_ready) ar_pending = 1'b0;
-      if (req_o.aw_valid && rsp_i.aw_ready) aw_pending = 1'b0;
+
+      // the port takes a beat only when it is offered and only for an address it
+      // granted at an earlier edge
+      if (rsp_i.w_ready) begin
+        check(req_o.w_valid, "write beat taken while none was offered");
+        check(beats_granted != 0, "write beat taken ahead of its address");
+      end
+      if (rsp_i.w_ready && beats_granted != 0) beats_granted--;
+      if (req_o.aw_valid && rsp_i.aw_ready) begin
+        aw_pending = 1'b0;
+        beats_granted += int'(req_o.aw.len) + 1;
+      end
       if (req_o.w_valid && rsp_i.w_ready) void'(w_queue.pop_front());
 
       if (rsp_i.r_valid) begin

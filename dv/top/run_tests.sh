@@ -41,4 +41,4 @@ awk -v known="$known" '
   { if (name in k) { print "known issue: " $0; next } }
   /: [0-9]+ passed, [0-9]+ failed$/ { p += $(NF-3); f += $(NF-1); next }
   { f += 1 }
-  END { print p " passed, " f " failed"; exit (f != 0) }' "$logs/summary.txt"
+  END { print p + 0 " passed, " f + 0 " failed"; exit (f != 0) }' "$logs/summary.txt"
