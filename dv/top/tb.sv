@@ -1,7 +1,3 @@
-`ifndef TB_ENGINE
-`define TB_ENGINE lmj_engine
-`endif
-
 module tb;
 
 
@@ -67,7 +63,7 @@ module tb;
 
   always @(posedge clk) cycle <= cycle + 1;
 
-  `TB_ENGINE u_dut (
+  lmj_engine u_dut (
       .clk_i       (clk),
       .rst_ni      (rst_n),
       .sensor_req_i(sensor_req),

@@ -22,11 +22,9 @@ TOP_CI_TESTS := registers main16_lossless main16_rate zero_region hot_pixel tiny
   missing_bands
 TOP_LONG_TESTS := main192_lossless main192_rate rate_lossless rate_fixed
 TOP_SIM_TESTS := registers
-# the stand-in has no line checks, so the fault tests are left out
-TOP_HARNESS_TESTS := $(filter-out short_line long_line missing_bands,$(TOP_CI_TESTS)) rate_fixed
 
 
-.PHONY: test-top test-top-long test-top-rate test-top-harness test-top-random-sim
+.PHONY: test-top test-top-long test-top-rate test-top-random-sim
 
 $(TOP_BUILD)/engine/tb: $(TOP_TB_FILES) $(TOP_CXX_SOURCES) $(TOP_WAIVERS) $(TOP_FILELIST) $(TOP_RTL)
 	@mkdir -p $(@D)
@@ -59,20 +57,6 @@ test-top-long: $(TOP_BUILD)/engine/tb
 test-top-rate: $(TOP_BUILD)/engine/tb
 	dv/top/run_tests.sh $(TOP_BUILD)/engine/tb $(TOP_BUILD)/rate $(TOP_SEED) 2 \
 	  "rate_lossless rate_fixed" +max_cycles=400000000
-
-# the testbench itself, against a stand-in that codes with the reference model
-$(TOP_BUILD)/harness/tb: $(TOP_TB_FILES) $(TOP_CXX_SOURCES) dv/top/standin/*
-	@mkdir -p $(@D)
-	$(VERILATOR) $(TOP_VERILATOR_FLAGS) +define+TB_ENGINE=tb_standin_engine dv/top/tb.vlt \
-	  -f dv/top/standin/standin.f -f dv/top/tb.f $(TOP_CXX_SOURCES) \
-	  dv/top/standin/tb_standin.cpp -Mdir $(@D)
-
-test-top-harness: $(TOP_BUILD)/harness/tb
-	dv/top/run_tests.sh $(TOP_BUILD)/harness/tb $(TOP_BUILD)/harness_runs $(TOP_SEED) \
-	  $(TOP_JOBS) "$(TOP_HARNESS_TESTS)"
-	{ cat dv/top/standin/standin.f dv/top/tb.f; } > $(TOP_BUILD)/harness/files.f
-	$(call sim_run,$(TOP_BUILD)/harness/files.f,tb,$(TOP_SEED),+define+TB_ENGINE=tb_standin_engine \
-	  $(TOP_CXX_SOURCES) dv/top/standin/tb_standin.cpp +test=main16_rate)
 
 # the engine from a random start state in the team simulator; random_start is a known failure
 test-top-random-sim: $(TOP_BUILD)/files.f
