@@ -51,8 +51,54 @@ alpha and chi the three half flags (spectral, along-track, cross-track). Type
 y unchanged and the band renumbered to k*(n/2) + s for index s of segment
 k, since a segment of the next level has half as many bands.
 
-The 9/7 filter, its word widths and rounding are specified when that path is
-built. Until then a job with the 9/7 filter selected is refused at START.
+The 9/7 filter is the CDF 9/7 lifting in fixed point, with every lifting
+step rounded to an integer, so every value between steps and every output is
+an integer. The constants are integers in units of 2^-14:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Name
+     - Value
+     - Real constant
+   * - CA
+     - -25987
+     - alpha = -1.586134342
+   * - CB
+     - -868
+     - beta = -0.052980119
+   * - CG
+     - 14466
+     - gamma = 0.882911076
+   * - CD
+     - 7266
+     - delta = 0.443506852
+   * - CL
+     - 13318
+     - 1/K = 0.812893066
+   * - CH
+     - 20155
+     - K = 1.230174105
+
+With r(v) = floor((v + 8192) / 16384), an arithmetic shift right by 14 after
+adding 8192, the steps for a sequence x[0..N-1] with N even are::
+
+    D1[i] = x[2i+1] + r(CA * (x[2i] + x[2i+2]))
+    S1[i] = x[2i]   + r(CB * (D1[i-1] + D1[i]))
+    D2[i] = D1[i]   + r(CG * (S1[i] + S1[i+1]))
+    S2[i] = S1[i]   + r(CD * (D2[i-1] + D2[i]))
+    L[i]  = r(CL * S2[i])
+    H[i]  = r(CH * D2[i])
+
+for i = 0 .. N/2-1. The extension is the same whole-sample symmetric
+extension as for 5/3, written per step: x[N] = x[N-2], D1[-1] = D1[0],
+S1[N/2] = S1[N/2-1] and D2[-1] = D2[0]. With these scale factors the low
+band has a DC gain of 1 and the high band a Nyquist gain of 2, as for 5/3.
+The steps, the axes, their order and the Mallat placement are those of the
+5/3 filter above.
+
+The 9/7 filter serves fixed-rate and fixed-quality jobs. A lossless job with
+the 9/7 filter is refused at START, with its own error-log reason.
 
 Cubes and subbands
 ------------------
