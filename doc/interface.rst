@@ -429,8 +429,11 @@ length is 48 plus the padded payload.
    * - 24 to 27
      - stream length in the slot
    * - 28
-     - flags: bit 0 filled samples, bit 1 overlong or extra lines, bit 2
-       saturation, bit 3 slot overflow, bit 4 stripe over budget
+     - flags: bit 0 filled samples in the cube's own segment and 32-pixel
+       column (fill_segments bit c / 16 and fill_columns bit c mod 16 of the
+       stripe record), bit 1 overlong or extra band-lines anywhere in the
+       stripe, bit 2 saturation, bit 3 slot overflow, bit 4 stripe over
+       budget
    * - 29 to 31
      - zero
 

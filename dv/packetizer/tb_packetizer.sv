@@ -489,6 +489,8 @@ module tb;
     record.cube_cap = 8'(rng.below(256));
     record.stream_area = area[0];
     record.flags = flags;
+    record.fill_segments = 16'(rng.below(65536));
+    record.fill_columns = 16'(rng.below(65536));
     share = (budget / bands) & ~32'd15;
     over_budget = share < 48;
     limit = over_budget ? 0 : share - 48;
@@ -553,7 +555,7 @@ module tb;
       if (cube == bands - 1 - desc_errors + 1 && desc_errors != 0) desc_error_inject[key] = 1'b1;
 
       header_flags = '0;
-      header_flags[0] = flags.fill;
+      header_flags[0] = flags.fill && record.fill_segments[cube / 16] && record.fill_columns[cube % 16];
       header_flags[1] = flags.overlong || flags.extra_bands;
       header_flags[2] = flags.saturated || hull_flags[2];
       header_flags[3] = report.slot_overflow || flags.slot_overflow || hull_flags[0];

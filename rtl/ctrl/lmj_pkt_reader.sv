@@ -407,7 +407,8 @@ module lmj_pkt_reader #(
 
   always_comb begin
     header_flags = '0;
-    header_flags.filled = record_q.flags.fill;
+    header_flags.filled = record_q.flags.fill && record_q.fill_segments[cube_q[7:4]]
+                        && record_q.fill_columns[cube_q[3:0]];
     header_flags.overlong = record_q.flags.overlong || record_q.flags.extra_bands;
     header_flags.saturated = record_q.flags.saturated;
     header_flags.slot_overflow = report_q.slot_overflow || record_q.flags.slot_overflow;
