@@ -23,18 +23,26 @@ printf '%s\n' "$$out" | grep -Eq '^[0-9]+ passed, 0 failed' \
   || { echo "no clean closing line"; exit 1; }
 endef
 
-# sim_run: file list, top, seed, extra options (four-state)
-sim_run = $(call lmj_sim_closing,$(POPPY) sim -f $(1) --top $(2) --seed $(3) $(4))
+# sim_command: file list, top, seed, extra options (four-state). The compiled image is
+# kept in a cache beside the file list, so later runs of the same bench skip the build.
+sim_command = $(POPPY) sim -f $(1) --top $(2) --seed $(3) --cache $(dir $(1))simulator-cache $(4)
 
-# sim_run_random: file list, top, seed, module started from random state, extra options
-sim_run_random = $(call lmj_sim_closing,$(POPPY) sim -f $(1) --top $(2) --seed $(3) \
-  --two-state=random:$(3) --two-state-module $(4) $(5))
+# sim_command_random: file list, top, seed, module started from random state, extra options
+sim_command_random = $(call sim_command,$(1),$(2),$(3),--two-state=random:$(3) --two-state-module $(4) $(5))
+
+# sim_run, sim_run_random: the same, judged by their exit status and closing line
+sim_run = $(call lmj_sim_closing,$(call sim_command,$(1),$(2),$(3),$(4)))
+sim_run_random = $(call lmj_sim_closing,$(call sim_command_random,$(1),$(2),$(3),$(4),$(5)))
 
 # elab_check: file list, top, extra options such as -G parameters.
 # Refuses latches, combinational loops, undriven and multiply driven nets.
-# The macro models are trusted and not judged.
-elab_check = $(GATESYN) lint --top $(2) --rules chip --no-latches \
-  $(foreach model,$(LMJ_MACRO_MODELS),--ours $(model)) -f $(1) $(3)
+# The macro models are trusted and not judged. A read that can pass the end of
+# an array is only a warning of the lint (SV-276), so the check fails on it,
+# because synthesis may then give that read any value.
+elab_check = ( out=$$($(GATESYN) lint --top $(2) --rules chip --no-latches \
+  $(foreach model,$(LMJ_MACRO_MODELS),--ours $(model)) -f $(1) $(3) 2>&1); status=$$?; \
+  printf '%s\n' "$$out"; test $$status -eq 0 || exit 1; \
+  ! printf '%s\n' "$$out" | grep -q '\[SV-276\]' || { echo "elab: a read can pass the end of an array"; exit 1; } )
 
 # synth_run: file list, top, constraints, netlist out, extra options
 synth_run = $(GATESYN) --top $(2) $(foreach lib,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),--lib $(lib)) \
