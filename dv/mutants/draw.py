@@ -13,7 +13,7 @@ import subprocess
 import tempfile
 
 TABLE = os.path.join(os.path.dirname(__file__), "mutants.tsv")
-FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test"]
+FIELDS = ["id", "unit", "kind", "file", "line", "old", "new", "test", "waiver"]
 
 # fixed operator list, tried in this order on a drawn line
 OPERATORS = [
@@ -95,10 +95,12 @@ def main():
     parser.add_argument("files", nargs="+")
     args = parser.parse_args()
 
-    rows = []
+    rows, notes = [], []
     if os.path.exists(TABLE):
         with open(TABLE) as f:
-            rows = list(csv.DictReader(f, delimiter="\t"))
+            text = f.read().split("\n")
+        notes = [line for line in text if line.startswith("#")]
+        rows = list(csv.DictReader((line for line in text if line and not line.startswith("#")), delimiter="\t"))
     drawn = [r for r in rows if r["unit"] == args.unit]
     if drawn and not args.add:
         raise SystemExit("unit %s already drawn; rows are never redrawn" % args.unit)
@@ -132,10 +134,12 @@ def main():
                 "old": text.strip(),
                 "new": text.strip().replace(old, new, 1),
                 "test": args.test,
+                "waiver": "",
             }
         )
         next_id += 1
     with open(TABLE, "w", newline="") as f:
+        f.writelines(note + "\n" for note in notes)
         writer = csv.DictWriter(f, fieldnames=FIELDS, delimiter="\t", lineterminator="\n")
         writer.writeheader()
         writer.writerows(rows)

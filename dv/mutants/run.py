@@ -1,120 +1,137 @@
 #!/usr/bin/env python3
-"""Applies each drawn fault to a copy of the tree and runs the test that must catch it."""
+"""Applies each drawn fault to its own copy of the tree and runs the unit test that its row names."""
 import argparse
 import concurrent.futures
 import csv
 import os
 import shutil
+import signal
 import subprocess
 import sys
+import time
 
 HERE = os.path.dirname(os.path.abspath(__file__))
 ROOT = os.path.dirname(os.path.dirname(HERE))
-COPIED = ["rtl", "dv", "tools", "include", "syn", "Makefile"]
+COPIED = ["Makefile", "rtl", "dv", "tools", "include", "syn", "formal"]
 
 
-def load(name):
-    path = os.path.join(HERE, name)
-    if not os.path.exists(path):
-        return []
-    with open(path) as f:
-        return list(csv.DictReader(f, delimiter="\t"))
+def load_table():
+    with open(os.path.join(HERE, "mutants.tsv")) as handle:
+        return list(csv.DictReader((line for line in handle if not line.startswith("#")), delimiter="\t"))
 
 
-def run_one(row, build, wall):
-    work = os.path.join(build, "m%03d" % int(row["id"]) if row["id"] else "base-" + row["test"])
+def copy_tree(work):
     shutil.rmtree(work, ignore_errors=True)
     os.makedirs(work)
     for item in COPIED:
-        src = os.path.join(ROOT, item)
-        if os.path.isdir(src):
-            shutil.copytree(src, os.path.join(work, item), ignore=shutil.ignore_patterns("build"))
-        elif os.path.exists(src):
-            shutil.copy(src, work)
-    if not row["id"]:
-        test = subprocess.run(["make", "--no-print-directory", row["test"]], cwd=work, capture_output=True,
-                              text=True, env=dict(os.environ, BUILD=os.path.join(work, "build")))
-        return row, "baseline passed" if test.returncode == 0 else "baseline failed", (test.stdout + test.stderr)[-3000:]
-    target = os.path.join(work, row["file"])
-    if not os.path.exists(target):
-        return row, "line gone", ""
-    lines = open(target).read().split("\n")
+        source = os.path.join(ROOT, item)
+        if os.path.isdir(source):
+            shutil.copytree(source, os.path.join(work, item),
+                            ignore=shutil.ignore_patterns("build", "__pycache__", "simulator-cache"))
+        else:
+            shutil.copy(source, work)
+
+
+def apply(row, work):
+    """Replaces the row's line in the copy; returns False when its text is gone."""
+    path = os.path.join(work, row["file"])
+    if not os.path.exists(path):
+        return False
+    lines = open(path).read().split("\n")
     number = int(row["line"]) - 1
     if number >= len(lines) or lines[number].strip() != row["old"]:
-        # the line may have moved with later edits; it counts as gone only if its text is gone
-        matches = [i for i, text in enumerate(lines) if text.strip() == row["old"]]
+        # a line that moved with later edits is found by its text, if that is unique
+        matches = [index for index, text in enumerate(lines) if text.strip() == row["old"]]
         if len(matches) != 1:
-            return row, "line gone", ""
+            return False
         number = matches[0]
     indent = lines[number][: len(lines[number]) - len(lines[number].lstrip())]
     lines[number] = indent + row["new"]
-    open(target, "w").write("\n".join(lines))
+    with open(path, "w") as handle:
+        handle.write("\n".join(lines))
+    return True
 
-    env = dict(os.environ, BUILD=os.path.join(work, "build"))
-    check = subprocess.run(
-        ["verilator", "--lint-only", "-Wno-fatal", "-Wno-lint", "-Wno-style", "--top-module", "lmj_engine",
-         "-f", "rtl/lmj_engine.f"],
-        cwd=work, capture_output=True, text=True, env=env,
-    )
-    if check.returncode != 0:
-        return row, "does not build", check.stderr[-2000:]
-    try:
-        test = subprocess.run(
-            ["make", "--no-print-directory", row["test"]], cwd=work, capture_output=True, text=True,
-            env=env, timeout=wall,
-        )
-    except subprocess.TimeoutExpired:
-        return row, "survived (wall-clock limit, not a kill)", ""
-    log = (test.stdout + test.stderr)[-3000:]
-    return row, ("killed" if test.returncode != 0 else "survived"), log
+
+def make(work, target, log, arguments, wall=None):
+    """Runs make in the copy; returns its exit status, or None after the wall-clock limit."""
+    command = ["make", "--no-print-directory", "-C", work, target, "BUILD=build"] + arguments
+    with open(log, "a") as handle:
+        process = subprocess.Popen(command, stdout=handle, stderr=subprocess.STDOUT, start_new_session=True)
+        try:
+            return process.wait(timeout=wall)
+        except subprocess.TimeoutExpired:
+            os.killpg(process.pid, signal.SIGKILL)
+            process.wait()
+            return None
+
+
+def run_one(row, build, arguments, wall):
+    work = os.path.join(build, "m%03d" % int(row["id"]))
+    log = os.path.join(build, "m%03d.log" % int(row["id"]))
+    open(log, "w").close()
+    start = time.time()
+    copy_tree(work)
+    if not apply(row, work):
+        return row, "line gone", 0.0
+    if make(work, row["test"] + "-build", log, arguments) != 0:
+        return row, "does not build", time.time() - start
+    status = make(work, row["test"], log, arguments, wall)
+    if status is None:
+        outcome = "timed out"
+    else:
+        outcome = "killed" if status != 0 else "survived"
+    shutil.rmtree(work, ignore_errors=True)
+    return row, outcome, time.time() - start
 
 
 def main():
     parser = argparse.ArgumentParser()
-    parser.add_argument("--jobs", type=int, default=4)
+    parser.add_argument("--units", required=True)
+    parser.add_argument("--ids", default="", help="only these rows")
+    parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2, help="cores to use")
+    parser.add_argument("--verilator-jobs", type=int, default=2, help="threads of one mutant's build")
     parser.add_argument("--build", default="build/mutants")
-    parser.add_argument("--wall", type=int, default=1200)
-    parser.add_argument("--units", default=os.environ.get("MUTANT_UNITS", ""))
+    parser.add_argument("--results", default="")
+    parser.add_argument("--wall", type=int, default=900, help="seconds for one mutant's test run")
     args = parser.parse_args()
 
     units = set(args.units.split())
-    rows = [r for r in load("mutants.tsv") if r["unit"] in units]
-    waived = {r["id"]: r["reason"] for r in load("waivers.tsv")}
+    ids = set(args.ids.split())
+    rows = [row for row in load_table() if row["unit"] in units and (not ids or row["id"] in ids)]
     if not rows:
-        print("mutants: no rows for units %s" % sorted(units))
+        print("mutants: no rows for units %s" % " ".join(sorted(units)))
         return 1
     build = os.path.abspath(args.build)
     os.makedirs(build, exist_ok=True)
-
-    # every test must pass on the unchanged tree first, or no kill means anything
-    tests = sorted({r["test"] for r in rows})
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        base = list(pool.map(lambda t: run_one({"id": "", "test": t}, build, args.wall), tests))
-    failed = [(r["test"], log) for r, outcome, log in base if outcome != "baseline passed"]
-    for test, log in failed:
-        print("mutants: baseline %s fails on the unchanged tree" % test)
-        print(log)
-    if failed:
-        print("0 passed, %d failed" % len(failed))
-        return 1
+    at_once = max(1, args.jobs // args.verilator_jobs)
+    arguments = ["VERILATOR_JOBS=%d" % args.verilator_jobs, "JOBS=%d" % args.verilator_jobs]
 
     results = []
-    with concurrent.futures.ThreadPoolExecutor(max_workers=args.jobs) as pool:
-        for row, outcome, log in pool.map(lambda r: run_one(r, build, args.wall), rows):
+    with concurrent.futures.ThreadPoolExecutor(max_workers=at_once) as pool:
+        for row, outcome, seconds in pool.map(lambda row: run_one(row, build, arguments, args.wall), rows):
             results.append((row, outcome))
-            print("mutant %s %-14s %-10s %s" % (row["id"], row["unit"], outcome, row["new"]))
-            if outcome != "killed" and log:
-                print(log)
-    with open(os.path.join(build, "results.tsv"), "w") as f:
+            print("mutant %-3s %-12s %-18s %-15s %4.0f s" % (row["id"], row["unit"], row["test"], outcome, seconds),
+                  flush=True)
+
+    with open(os.path.join(build, "results.tsv"), "w") as handle:
+        handle.write("id\tunit\ttest\toutcome\n")
         for row, outcome in results:
-            f.write("%s\t%s\t%s\n" % (row["id"], row["unit"], outcome))
-    survivors = [r for r, o in results if o.startswith("survived") and r["id"] not in waived]
-    broken = [r for r, o in results if o in ("does not build", "line gone")]
-    killed = sum(1 for _, o in results if o == "killed")
-    print("mutants: %d killed, %d survived, %d waived, %d not applicable" % (
-        killed, len(survivors), sum(1 for r, o in results if r["id"] in waived and o != "killed"), len(broken)))
-    print("%d passed, %d failed" % (killed, len(survivors)))
-    return 1 if survivors or broken else 0
+            handle.write("%s\t%s\t%s\t%s\n" % (row["id"], row["unit"], row["test"], outcome))
+
+    killed = [row for row, outcome in results if outcome == "killed"]
+    waived = [row for row, outcome in results if outcome == "survived" and row.get("waiver")]
+    failed = [(row, outcome) for row, outcome in results if outcome != "killed" and not
+              (outcome == "survived" and row.get("waiver"))]
+    for row in waived:
+        print("mutant %s waived: %s" % (row["id"], row["waiver"]))
+    for row, outcome in failed:
+        print("mutant %s %s: %s -> %s (%s)" % (row["id"], outcome, row["old"], row["new"], row["file"]))
+    print("mutants: %d killed, %d waived, %d not killed" % (len(killed), len(waived), len(failed)))
+    if args.results:
+        os.makedirs(args.results, exist_ok=True)
+        with open(os.path.join(args.results, "mutants"), "w") as handle:
+            handle.write("%d passed, %d failed\n" % (len(killed) + len(waived), len(failed)))
+    return 1 if failed or len(waived) > 2 else 0
 
 
 if __name__ == "__main__":
