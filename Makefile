@@ -5,11 +5,43 @@ PYTHON ?= python3
 JOBS ?= $(shell nproc)
 TOP_F := rtl/lmj_engine.f
 
+# threads of one Verilator build; make -j runs several builds side by side
+VERILATOR_JOBS ?= 2
+
+RUNS = $(BUILD)/runs
+RESULTS = $(BUILD)/results
+LMJ_RTL := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*/*.f rtl/*/*.vlt)
+
 export BUILD VERILATOR PYTHON
 
 .PHONY: all lint test elab mutants clean tools-check
 
 all: lint test elab
+
+# verilator_build: binary, options and sources. The log stays beside the binary.
+define verilator_build
+@mkdir -p $(dir $(1)) $(RESULTS)
+@$(VERILATOR) --binary --timing --assert -j $(VERILATOR_JOBS) -Mdir $(dir $(1))obj -o ../$(notdir $(1)) \
+  $(2) >$(1).build.log 2>&1 || { tail -n 30 $(1).build.log; \
+  echo "0 passed, 1 failed" >$(RESULTS)/build-$(subst /,-,$(patsubst $(BUILD)/%,%,$(1))); \
+  echo "$(1): build failed"; exit 1; }
+endef
+
+# run_check: run name, command. The transcript goes to $(RUNS)/NAME.log. A run passes
+# only with exit status zero and a closing line "N passed, 0 failed". The rates that
+# the testbenches measure are printed with the result.
+define run_check
+@mkdir -p $(RUNS) $(RESULTS); log=$(RUNS)/$(1).log; \
+$(2) >$$log 2>&1; status=$$?; \
+line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1); \
+passed=$$(echo "$$line" | awk '{ print $$1 + 0 }'); failed=$$(echo "$$line" | awk '{ print $$3 + 0 }'); \
+note=""; test $$status -eq 0 || note=", exit status $$status"; test -n "$$line" || note="$$note, no closing line"; \
+test -z "$$note" -o $$failed -gt 0 || failed=1; \
+echo "$$passed passed, $$failed failed" >$(RESULTS)/$(1); \
+echo "$(1): $$passed passed, $$failed failed$$note"; \
+sed -n -E '/per clock|per 1000 clocks|clocks per cube/s/^/  /p' $$log; \
+test $$failed -eq 0 || { grep -m 10 -E 'ERROR|Error|FAIL|fatal|Assertion' $$log | sed 's/^/  /'; exit 1; }
+endef
 
 include tools/flow.mk
 include $(sort $(wildcard dv/*/test.mk))
@@ -23,17 +55,22 @@ lint:
 	$(SLANG) --top lmj_engine -f rtl/macros/macros.f -f $(TOP_F) -Werror
 	@echo "lint: passed"
 
-test: $(UNIT_TESTS) test-coder-sim test-lane-four-state test-lane-coder-four-state test-top
+test: $(UNIT_TESTS) test-top
 
 elab:
 	@mkdir -p $(BUILD)/elab
 	$(call elab_check,$(TOP_F),lmj_engine)
 
+# units whose own tests pass; their rows of dv/mutants/mutants.tsv run in CI
 MUTANT_UNITS ?= common lpddr-port ingest dwt-spectral dwt-cross dwt-along cube-writer cube-loader \
   lane coder control packetizer
+MUTANT_TESTS = $(sort $(shell awk -F'\t' '!/^#/ && $$1 != "id" && index(" $(MUTANT_UNITS) ", " " $$2 " ") { print $$8 }' \
+  dv/mutants/mutants.tsv))
 
-mutants:
-	MUTANT_UNITS="$(MUTANT_UNITS)" $(PYTHON) dv/mutants/run.py --jobs $(JOBS) --build $(BUILD)/mutants
+# the unmutated run of each named test comes first, in the same make
+mutants: $(MUTANT_TESTS)
+	@$(PYTHON) dv/mutants/run.py --units "$(MUTANT_UNITS)" --jobs $(JOBS) --verilator-jobs $(VERILATOR_JOBS) \
+	  --build $(BUILD)/mutants --results $(RESULTS)
 
 tools-check:
 	$(call tools_check)

@@ -1,16 +1,9 @@
-# formal proofs and their random-stimulus runs, from the repository root
+# formal proofs, and the same properties as concurrent assertions under random stimulus
 
-BUILD ?= build
-VERILATOR ?= verilator
 SBY ?= sby
 FORMAL_BUILD ?= $(BUILD)/formal
-FORMAL_JOBS ?= 2
 FORMAL_TIMEOUT ?= 900
 FORMAL_SEED ?= 1
-
-ifndef sim_run
-include tools/flow.mk
-endif
 
 # folder:task, one proof each, the longest first so that the jobs finish together
 FORMAL_PROOFS := \
@@ -27,25 +20,24 @@ FORMAL_WAIVERS := rtl/common/common.vlt formal/formal.vlt
 
 formal_status = $(FORMAL_BUILD)/$(subst :,/,$(1)).result
 
-.PHONY: formal formal-proofs formal-sim
+.PHONY: formal formal-proofs formal-sim formal-sim-verilator
 
-formal:
-	@mkdir -p $(FORMAL_BUILD)
-	@rm -f $(foreach proof,$(FORMAL_PROOFS),$(call formal_status,$(proof)))
-	@$(MAKE) --no-print-directory -f formal/formal.mk -j $(FORMAL_JOBS) BUILD=$(BUILD) \
-	  FORMAL_BUILD=$(FORMAL_BUILD) formal-proofs
+# the proofs, and the wrappers' assertions in the simulator
+formal: formal-proofs $(addprefix formal-sim-,$(FORMAL_SIM_UNITS))
+	@mkdir -p $(RESULTS)
 	@passed=0; failed=0; \
 	for proof in $(FORMAL_PROOFS); do \
 	  result=$$(cat $(FORMAL_BUILD)/$$(echo $$proof | tr : /).result 2>/dev/null || echo MISSING); \
 	  echo "proof $$proof: $$result"; \
 	  case "$$result" in PASS*) passed=$$((passed + 1));; *) failed=$$((failed + 1));; esac; \
 	done; \
-	echo "$$passed passed, $$failed failed"; test $$failed -eq 0
+	echo "$$passed passed, $$failed failed" >$(RESULTS)/formal; \
+	echo "formal: $$passed passed, $$failed failed"; test $$failed -eq 0
 
 formal-proofs: $(foreach proof,$(FORMAL_PROOFS),$(call formal_status,$(proof)))
 
 # a proof that times out or errors has no PASS line and counts as failed
-$(FORMAL_BUILD)/%.result:
+$(FORMAL_BUILD)/%.result: $(LMJ_RTL) $(wildcard formal/*/*.sv formal/*/*.sby)
 	@mkdir -p $(@D)
 	@folder=$$(echo $* | cut -d/ -f1); task=$$(echo $* | cut -d/ -f2); start=$$(date +%s); \
 	timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(FORMAL_BUILD)/$* formal/$$folder/$$folder.sby $$task \
@@ -54,31 +46,22 @@ $(FORMAL_BUILD)/%.result:
 	echo "$$status in $$(( $$(date +%s) - start )) s" > $@; \
 	echo "$$folder $$task: $$status"
 
-formal-sim:
-	@mkdir -p $(FORMAL_BUILD)
-	@passed=0; failed=0; \
-	for unit in $(FORMAL_SIM_UNITS); do \
-	  out=$(FORMAL_BUILD)/sim_$$unit; mkdir -p $$out; \
-	  if $(VERILATOR) --binary --timing --assert --coverage-line -j 0 --top-module tb \
-	       $(FORMAL_WAIVERS) -f formal/$$unit/files.f -Mdir $$out/obj -o tb \
-	       > $$out/build.log 2>&1 \
-	     && ( $(call lmj_sim_closing,$$out/obj/tb +verilator+seed+$(FORMAL_SEED) \
-	          +verilator+coverage+file+$$out/coverage.dat) ) > $$out/verilator.log 2>&1; then \
-	    echo "$$unit verilator: $$(grep -E '^[0-9]+ passed' $$out/verilator.log)"; \
-	    passed=$$((passed + 1)); \
-	  else \
-	    echo "$$unit verilator: failed, see $$out"; \
-	    grep -m 5 -E 'Error|ERROR|never' $$out/build.log $$out/verilator.log; \
-	    failed=$$((failed + 1)); \
-	  fi; \
-	  if ( $(call sim_run,formal/$$unit/files.f,tb,$(FORMAL_SEED),) ) \
-	       > $$out/simulator.log 2>&1; then \
-	    echo "$$unit simulator: $$(grep -E '^[0-9]+ passed' $$out/simulator.log)"; \
-	    passed=$$((passed + 1)); \
-	  else \
-	    echo "$$unit simulator: failed, see $$out"; \
-	    grep -m 5 -E 'ERROR|never' $$out/simulator.log; \
-	    failed=$$((failed + 1)); \
-	  fi; \
-	done; \
-	echo "$$passed passed, $$failed failed"; test $$failed -eq 0
+# each wrapper in both simulators; Verilator also writes line coverage
+define formal_sim_unit
+.PHONY: formal-sim-$(1) formal-sim-verilator-$(1)
+formal-sim-$(1):
+	@mkdir -p $(FORMAL_BUILD)/sim_$(1)
+	@cp formal/$(1)/files.f $(FORMAL_BUILD)/sim_$(1)/files.f
+	$$(call run_check,formal-sim-$(1),$$(call sim_command,$(FORMAL_BUILD)/sim_$(1)/files.f,tb,$(FORMAL_SEED),))
+
+$(FORMAL_BUILD)/sim_$(1)/tb: formal/$(1)/files.f $(LMJ_RTL) $(wildcard formal/$(1)/*.sv)
+	$$(call verilator_build,$$@,--coverage-line --top-module tb $(FORMAL_WAIVERS) -f formal/$(1)/files.f)
+
+formal-sim-verilator-$(1): $(FORMAL_BUILD)/sim_$(1)/tb
+	$$(call run_check,formal-verilator-$(1),$$< +verilator+seed+$(FORMAL_SEED) \
+	  +verilator+coverage+file+$(FORMAL_BUILD)/sim_$(1)/coverage.dat)
+endef
+
+$(foreach unit,$(FORMAL_SIM_UNITS),$(eval $(call formal_sim_unit,$(unit))))
+
+formal-sim: $(addprefix formal-sim-,$(FORMAL_SIM_UNITS)) $(addprefix formal-sim-verilator-,$(FORMAL_SIM_UNITS))

@@ -1,5 +1,3 @@
-BUILD ?= build
-VERILATOR ?= verilator
 COMMON_FILELIST ?= rtl/common/common.f
 COMMON_SEED ?= 1
 
@@ -7,19 +5,26 @@ COMMON_BUILD = $(BUILD)/common
 COMMON_SOURCES = $(COMMON_FILELIST) rtl/macros/macros.f dv/common/tb.f
 
 UNIT_TESTS += test-common
+COVERAGE_DATA += $(COMMON_BUILD)/coverage.dat
 
-.PHONY: test-common lint-common
+.PHONY: test-common test-common-build test-common-verilator test-common-sim lint-common
 
-test-common:
-	mkdir -p $(COMMON_BUILD)
-	$(VERILATOR) --binary --timing --assert --coverage-line -j 0 \
-	  --top-module tb rtl/common/common.vlt \
-	  $(foreach list,$(COMMON_SOURCES),-f $(list)) \
-	  -Mdir $(COMMON_BUILD)/obj -o tb
-	$(call lmj_sim_closing,$(COMMON_BUILD)/obj/tb +verilator+seed+$(COMMON_SEED) \
-	  +verilator+coverage+file+$(COMMON_BUILD)/coverage.dat)
-	cat $(COMMON_SOURCES) > $(COMMON_BUILD)/files.f
-	$(call sim_run,$(COMMON_BUILD)/files.f,tb,$(COMMON_SEED),)
+$(COMMON_BUILD)/files.f: $(COMMON_SOURCES)
+	@mkdir -p $(@D)
+	cat $^ >$@
+
+$(COMMON_BUILD)/tb: $(COMMON_BUILD)/files.f $(LMJ_RTL) $(wildcard dv/common/*.sv)
+	$(call verilator_build,$@,--coverage-line --top-module tb rtl/common/common.vlt -f $<)
+
+test-common-build: $(COMMON_BUILD)/tb
+
+test-common: test-common-verilator test-common-sim
+
+test-common-verilator: $(COMMON_BUILD)/tb
+	$(call run_check,common,$< +verilator+seed+$(COMMON_SEED) +verilator+coverage+file+$(COMMON_BUILD)/coverage.dat)
+
+test-common-sim: $(COMMON_BUILD)/files.f
+	$(call run_check,common-sim,$(call sim_command,$<,tb,$(COMMON_SEED),))
 
 # every unit on its own, at the shapes that pick each storage kind
 COMMON_LINT_TOPS = \
@@ -35,12 +40,11 @@ COMMON_LINT_TOPS = \
 
 lint-common:
 	mkdir -p $(COMMON_BUILD)
-	grep -v '^rtl/lmj_pkg.sv' $(COMMON_FILELIST) > $(COMMON_BUILD)/units.f
 	$(foreach top,$(COMMON_LINT_TOPS),\
 	  $(VERILATOR) --lint-only -Wall rtl/common/common.vlt -f $(COMMON_FILELIST) \
 	    -f rtl/macros/macros.f --top-module $(subst :, ,$(top)) &&) true
 	$(foreach top,$(COMMON_LINT_TOPS),\
-	  slang -q -f $(COMMON_FILELIST) -f rtl/macros/macros.f \
+	  $(SLANG) -q -f $(COMMON_FILELIST) -f rtl/macros/macros.f \
 	    --top $(firstword $(subst :, ,$(top))) \
 	    $(patsubst -G%,-G %,$(wordlist 2,9,$(subst :, ,$(top)))) &&) true
 	$(foreach top,$(COMMON_LINT_TOPS),\

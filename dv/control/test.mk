@@ -1,25 +1,31 @@
 LMJ_PKG ?= rtl/lmj_pkg.sv
 CONTROL_BUILD := $(BUILD)/control
 CONTROL_SEEDS ?= 1 2 3
-CONTROL_C :=
 
 UNIT_TESTS += test-control
+COVERAGE_DATA += $(foreach seed,$(CONTROL_SEEDS),$(CONTROL_BUILD)/coverage_$(seed).dat)
 
-.PHONY: test-control
+.PHONY: test-control test-control-build
 
-# every seed in Verilator and in the four-state simulator, with line and branch coverage from Verilator
-test-control:
-	@mkdir -p $(CONTROL_BUILD)
+$(CONTROL_BUILD)/files.f: rtl/common/common.f rtl/macros/macros.f dv/control/tb.f
+	@mkdir -p $(@D)
 	{ echo $(LMJ_PKG); grep -v '^rtl/lmj_pkg.sv$$' rtl/common/common.f; \
-	  cat rtl/macros/macros.f dv/control/tb.f; } > $(CONTROL_BUILD)/files.f
-	$(VERILATOR) --binary --timing --assert --coverage-line -j 0 --top-module tb \
-	  -Mdir $(CONTROL_BUILD)/obj -f $(CONTROL_BUILD)/files.f $(CONTROL_C) \
-	  rtl/common/common.vlt rtl/ctrl/ctrl.vlt -o tb
-	@for seed in $(CONTROL_SEEDS); do \
-	  $(CONTROL_BUILD)/obj/tb +seed=$$seed +verilator+coverage+file+$(CONTROL_BUILD)/coverage_$$seed.dat \
-	    | tee $(CONTROL_BUILD)/verilator_$$seed.log | grep -E 'passed|FAIL' || exit 1; \
-	  grep -q ' 0 failed' $(CONTROL_BUILD)/verilator_$$seed.log || exit 1; \
-	done
-	@for seed in $(CONTROL_SEEDS); do \
-	  $(call sim_run,$(CONTROL_BUILD)/files.f,tb,$$seed,$(CONTROL_C) +seed=$$seed) || exit 1; \
-	done
+	  cat rtl/macros/macros.f dv/control/tb.f; } >$@
+
+$(CONTROL_BUILD)/tb: $(CONTROL_BUILD)/files.f $(LMJ_RTL) $(wildcard dv/control/*.sv dv/common/*.sv)
+	$(call verilator_build,$@,--coverage-line --top-module tb -f $< rtl/common/common.vlt rtl/ctrl/ctrl.vlt)
+
+test-control-build: $(CONTROL_BUILD)/tb
+
+define control_seed
+.PHONY: test-control-verilator-$(1) test-control-sim-$(1)
+test-control-verilator-$(1): $(CONTROL_BUILD)/tb
+	$$(call run_check,control-$(1),$$< +seed=$(1) +verilator+coverage+file+$(CONTROL_BUILD)/coverage_$(1).dat)
+
+test-control-sim-$(1): $(CONTROL_BUILD)/files.f
+	$$(call run_check,control-sim-$(1),$$(call sim_command,$$<,tb,$(1),+seed=$(1)))
+endef
+
+$(foreach seed,$(CONTROL_SEEDS),$(eval $(call control_seed,$(seed))))
+
+test-control: $(foreach seed,$(CONTROL_SEEDS),test-control-verilator-$(seed) test-control-sim-$(seed))

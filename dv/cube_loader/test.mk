@@ -1,5 +1,3 @@
-BUILD ?= build
-VERILATOR ?= verilator
 COMMON_FILELIST ?= rtl/common/common.f
 MACRO_FILELIST ?= rtl/macros/macros.f
 CUBE_LOADER_SEED ?= 1
@@ -7,21 +5,29 @@ CUBE_LOADER_SEED ?= 1
 CUBE_LOADER_BUILD = $(BUILD)/cube_loader
 
 UNIT_TESTS += test-cube-loader
+COVERAGE_DATA += $(CUBE_LOADER_BUILD)/coverage.dat
 
-.PHONY: test-cube-loader lint-cube-loader
+.PHONY: test-cube-loader test-cube-loader-build test-cube-loader-verilator test-cube-loader-sim lint-cube-loader
 
-test-cube-loader:
-	mkdir -p $(CUBE_LOADER_BUILD)
-	{ cat $(COMMON_FILELIST) $(MACRO_FILELIST) dv/cube_loader/rtl.f dv/cube_loader/tb.f; } \
-	  > $(CUBE_LOADER_BUILD)/files.f
-	$(VERILATOR) --binary --timing --assert -Wno-lint -Wno-style --coverage-line --coverage-toggle -j 0 \
-	  --top-module tb rtl/common/common.vlt -f $(CUBE_LOADER_BUILD)/files.f \
-	  -Mdir $(CUBE_LOADER_BUILD)/obj -o tb
-	$(call lmj_sim_closing,$(CUBE_LOADER_BUILD)/obj/tb +seed=$(CUBE_LOADER_SEED) \
+$(CUBE_LOADER_BUILD)/files.f: $(COMMON_FILELIST) $(MACRO_FILELIST) dv/cube_loader/rtl.f dv/cube_loader/tb.f
+	@mkdir -p $(@D)
+	cat $^ >$@
+
+$(CUBE_LOADER_BUILD)/tb: $(CUBE_LOADER_BUILD)/files.f $(LMJ_RTL) $(wildcard dv/cube_loader/*.sv dv/common/*.sv)
+	$(call verilator_build,$@,-Wno-lint -Wno-style --coverage-line --top-module tb rtl/common/common.vlt -f $<)
+
+test-cube-loader-build: $(CUBE_LOADER_BUILD)/tb
+
+test-cube-loader: test-cube-loader-verilator test-cube-loader-sim
+
+test-cube-loader-verilator: $(CUBE_LOADER_BUILD)/tb
+	$(call run_check,cube-loader,$< +seed=$(CUBE_LOADER_SEED) \
 	  +verilator+coverage+file+$(CUBE_LOADER_BUILD)/coverage.dat)
-	$(call sim_run,$(CUBE_LOADER_BUILD)/files.f,tb,$(CUBE_LOADER_SEED),+seed=$(CUBE_LOADER_SEED))
+
+test-cube-loader-sim: $(CUBE_LOADER_BUILD)/files.f
+	$(call run_check,cube-loader-sim,$(call sim_command,$<,tb,$(CUBE_LOADER_SEED),+seed=$(CUBE_LOADER_SEED)))
 
 lint-cube-loader:
 	$(VERILATOR) --lint-only -Wall rtl/common/common.vlt -f $(COMMON_FILELIST) \
 	  -f $(MACRO_FILELIST) -f dv/cube_loader/rtl.f --top-module lmj_cube_loader
-	slang -q -f $(COMMON_FILELIST) -f $(MACRO_FILELIST) -f dv/cube_loader/rtl.f --top lmj_cube_loader
+	$(SLANG) -q -f $(COMMON_FILELIST) -f $(MACRO_FILELIST) -f dv/cube_loader/rtl.f --top lmj_cube_loader

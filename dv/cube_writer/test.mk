@@ -1,31 +1,44 @@
-BUILD ?= build
-VERILATOR ?= verilator
 COMMON_FILELIST ?= rtl/common/common.f
 MACRO_FILELIST ?= rtl/macros/macros.f
 CUBE_WRITER_SEED ?= 1
 
 CUBE_WRITER_BUILD = $(BUILD)/cube_writer
 
+# writer alone, and writer through the LPDDR port
+CUBE_WRITER_RUNS = alone port
+cube_writer_args_alone =
+cube_writer_args_port = +through_port
+
 UNIT_TESTS += test-cube-writer
+COVERAGE_DATA += $(foreach run,$(CUBE_WRITER_RUNS),$(CUBE_WRITER_BUILD)/coverage_$(run).dat)
 
-.PHONY: test-cube-writer lint-cube-writer
+.PHONY: test-cube-writer test-cube-writer-build lint-cube-writer
 
-test-cube-writer:
-	mkdir -p $(CUBE_WRITER_BUILD)
-	{ cat $(COMMON_FILELIST) $(MACRO_FILELIST) dv/cube_writer/rtl.f dv/cube_writer/tb.f; } \
-	  > $(CUBE_WRITER_BUILD)/files.f
-	$(VERILATOR) --binary --timing --assert -Wno-lint -Wno-style --coverage-line --coverage-toggle -j 0 \
-	  --top-module tb rtl/common/common.vlt -f $(CUBE_WRITER_BUILD)/files.f \
-	  -Mdir $(CUBE_WRITER_BUILD)/obj -o tb
-	$(call lmj_sim_closing,$(CUBE_WRITER_BUILD)/obj/tb +seed=$(CUBE_WRITER_SEED) \
-	  +verilator+coverage+file+$(CUBE_WRITER_BUILD)/coverage.dat)
-	$(call lmj_sim_closing,$(CUBE_WRITER_BUILD)/obj/tb +seed=$(CUBE_WRITER_SEED) +through_port \
-	  +verilator+coverage+file+$(CUBE_WRITER_BUILD)/coverage_port.dat)
-	$(call sim_run,$(CUBE_WRITER_BUILD)/files.f,tb,$(CUBE_WRITER_SEED),+seed=$(CUBE_WRITER_SEED))
-	$(call sim_run,$(CUBE_WRITER_BUILD)/files.f,tb,$(CUBE_WRITER_SEED),+seed=$(CUBE_WRITER_SEED) \
-	  +through_port)
+$(CUBE_WRITER_BUILD)/files.f: $(COMMON_FILELIST) $(MACRO_FILELIST) dv/cube_writer/rtl.f dv/cube_writer/tb.f
+	@mkdir -p $(@D)
+	cat $^ >$@
+
+$(CUBE_WRITER_BUILD)/tb: $(CUBE_WRITER_BUILD)/files.f $(LMJ_RTL) $(wildcard dv/cube_writer/*.sv dv/common/*.sv)
+	$(call verilator_build,$@,-Wno-lint -Wno-style --coverage-line --top-module tb rtl/common/common.vlt -f $<)
+
+test-cube-writer-build: $(CUBE_WRITER_BUILD)/tb
+
+define cube_writer_run
+.PHONY: test-cube-writer-verilator-$(1) test-cube-writer-sim-$(1)
+test-cube-writer-verilator-$(1): $(CUBE_WRITER_BUILD)/tb
+	$$(call run_check,cube-writer-$(1),$$< +seed=$(CUBE_WRITER_SEED) $(cube_writer_args_$(1)) \
+	  +verilator+coverage+file+$(CUBE_WRITER_BUILD)/coverage_$(1).dat)
+
+test-cube-writer-sim-$(1): $(CUBE_WRITER_BUILD)/files.f
+	$$(call run_check,cube-writer-sim-$(1),$$(call sim_command,$$<,tb,$(CUBE_WRITER_SEED),\
+	  +seed=$(CUBE_WRITER_SEED) $(cube_writer_args_$(1))))
+endef
+
+$(foreach run,$(CUBE_WRITER_RUNS),$(eval $(call cube_writer_run,$(run))))
+
+test-cube-writer: $(foreach run,$(CUBE_WRITER_RUNS),test-cube-writer-verilator-$(run) test-cube-writer-sim-$(run))
 
 lint-cube-writer:
 	$(VERILATOR) --lint-only -Wall rtl/common/common.vlt -f $(COMMON_FILELIST) \
 	  -f $(MACRO_FILELIST) -f dv/cube_writer/rtl.f --top-module lmj_cube_writer
-	slang -q -f $(COMMON_FILELIST) -f $(MACRO_FILELIST) -f dv/cube_writer/rtl.f --top lmj_cube_writer
+	$(SLANG) -q -f $(COMMON_FILELIST) -f $(MACRO_FILELIST) -f dv/cube_writer/rtl.f --top lmj_cube_writer

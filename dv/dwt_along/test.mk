@@ -18,14 +18,14 @@ dwt_along_l3_stall = 3 16 3 1 1 1500
 DWT_ALONG_SIM_RUN = l3_stall
 
 UNIT_TESTS += test-dwt-along test-dwt-along-sim
+COVERAGE_DATA += $(foreach run,$(DWT_ALONG_RUNS),$(DWT_ALONG_BUILD)/$(run)/coverage.dat)
 
-.PHONY: test-dwt-along test-dwt-along-sim
+.PHONY: test-dwt-along test-dwt-along-build test-dwt-along-sim
 
-$(DWT_ALONG_BUILD)/level%/tb: $(DWT_ALONG_SOURCES) $(DWT_ALONG_FILES)
-	mkdir -p $(@D)
-	$(VERILATOR) --binary --timing --assert --coverage-line -j 0 \
-	  --top-module tb rtl/common/common.vlt -f $(DWT_ALONG_FILES) -GLevel=$* \
-	  -Mdir $(@D) -o tb >$(@D)/build.log
+$(DWT_ALONG_BUILD)/level%/tb: $(DWT_ALONG_SOURCES) $(DWT_ALONG_FILES) $(LMJ_RTL) $(wildcard dv/dwt_along/*.sv)
+	$(call verilator_build,$@,--coverage-line --top-module tb rtl/common/common.vlt -f $(DWT_ALONG_FILES) -GLevel=$*)
+
+test-dwt-along-build: $(foreach level,1 2 3,$(DWT_ALONG_BUILD)/level$(level)/tb)
 
 # inputs come from the level input through the reference's spectral and
 # cross-track steps, and the expected output from its along-track step
@@ -45,7 +45,7 @@ dwt_along_args_$(1) = +bands=$(word 2,$(2)) +stripes=$(word 3,$(2)) +stall=$(wor
 
 .PHONY: test-dwt-along-$(1)
 test-dwt-along-$(1): $(DWT_ALONG_BUILD)/level$(word 1,$(2))/tb $(DWT_ALONG_BUILD)/$(1)/stripe0.ref
-	$$(call lmj_sim_closing,$(DWT_ALONG_BUILD)/level$(word 1,$(2))/tb $$(dwt_along_args_$(1)) \
+	$$(call run_check,dwt-along-$(1),$(DWT_ALONG_BUILD)/level$(word 1,$(2))/tb $$(dwt_along_args_$(1)) \
 	  $$(foreach stripe,0 1 2,+out$$(stripe)=$(DWT_ALONG_BUILD)/$(1)/stripe$$(stripe).out) \
 	  +verilator+coverage+file+$(DWT_ALONG_BUILD)/$(1)/coverage.dat)
 endef
@@ -55,6 +55,8 @@ $(foreach run,$(DWT_ALONG_RUNS),$(eval $(call dwt_along_case,$(run),$(dwt_along_
 test-dwt-along: $(foreach run,$(DWT_ALONG_RUNS),test-dwt-along-$(run))
 
 test-dwt-along-sim: $(DWT_ALONG_BUILD)/$(DWT_ALONG_SIM_RUN)/stripe0.ref
-	$(call sim_run,$(DWT_ALONG_FILES),tb,3,-GLevel=$(word 1,$(dwt_along_$(DWT_ALONG_SIM_RUN))) \
-	  $(dwt_along_args_$(DWT_ALONG_SIM_RUN)) \
-	  $(foreach stripe,0 1 2,+out$(stripe)=$(DWT_ALONG_BUILD)/$(DWT_ALONG_SIM_RUN)/stripe$(stripe).sim))
+	@mkdir -p $(DWT_ALONG_BUILD)/sim
+	@cp $(DWT_ALONG_FILES) $(DWT_ALONG_BUILD)/sim/files.f
+	$(call run_check,dwt-along-sim-$(DWT_ALONG_SIM_RUN),$(call sim_command,$(DWT_ALONG_BUILD)/sim/files.f,tb,3,\
+	  -GLevel=$(word 1,$(dwt_along_$(DWT_ALONG_SIM_RUN))) $(dwt_along_args_$(DWT_ALONG_SIM_RUN)) \
+	  $(foreach stripe,0 1 2,+out$(stripe)=$(DWT_ALONG_BUILD)/$(DWT_ALONG_SIM_RUN)/stripe$(stripe).sim)))

@@ -187,6 +187,7 @@ def main():
     parser.add_argument("--jobs", type=int, default=os.cpu_count() or 2)
     parser.add_argument("--prepare", action="store_true",
                         help="write stimulus and reference files only")
+    parser.add_argument("--build-only", action="store_true", help="build the testbench of each level and stop")
     parser.add_argument("--check", metavar="LOG",
                         help="judge a simulation run elsewhere from its log and output files")
     parser.add_argument("--verilator", default=os.environ.get("VERILATOR", "verilator"))
@@ -211,6 +212,8 @@ def main():
                    for level in levels}
         for level, future in futures.items():
             binaries[level] = future.result()
+    if args.build_only:
+        return 0 if all(binaries.values()) else 1
 
     total_passed = total_failed = 0
     runnable = []

@@ -1,7 +1,5 @@
 # reference model self-tests, run from the repository root
 
-BUILD ?= build
-PYTHON ?= python3
 MODEL_CXX ?= g++
 MODEL_DIR := dv/model
 MODEL_BUILD := $(BUILD)/model
@@ -12,20 +10,23 @@ MODEL_HEADERS := $(addprefix $(MODEL_DIR)/,model.hpp lmj_model.h lmj_tables.h)
 
 UNIT_TESTS += test-model
 
-.PHONY: test-model test-dwt-ref
+.PHONY: test-model test-model-build test-model-cpp test-dwt-ref
 
-$(MODEL_BUILD)/test_model: $(MODEL_SOURCES) $(MODEL_DIR)/test_model.cpp $(MODEL_HEADERS)
+MODEL_OBJECTS := $(patsubst $(MODEL_DIR)/%.cpp,$(MODEL_BUILD)/%.o,$(MODEL_SOURCES) $(MODEL_DIR)/test_model.cpp)
+
+$(MODEL_BUILD)/%.o: $(MODEL_DIR)/%.cpp $(MODEL_HEADERS)
 	@mkdir -p $(@D)
-	$(MODEL_CXX) $(MODEL_CXXFLAGS) -o $@ $(MODEL_SOURCES) $(MODEL_DIR)/test_model.cpp
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) -c -o $@ $<
+
+$(MODEL_BUILD)/test_model: $(MODEL_OBJECTS)
+	$(MODEL_CXX) -o $@ $^
+
+test-model-build: $(MODEL_BUILD)/test_model
 
 test-dwt-ref:
-	$(PYTHON) $(MODEL_DIR)/test_dwt_ref.py
+	$(call run_check,model-dwt-ref,$(PYTHON) $(MODEL_DIR)/test_dwt_ref.py)
 
-# one summary line over both programs
-test-model: $(MODEL_BUILD)/test_model
-	@mkdir -p $(MODEL_BUILD)
-	@$(PYTHON) $(MODEL_DIR)/test_dwt_ref.py >$(MODEL_BUILD)/dwt_ref.log 2>&1 || true
-	@LMJ_MODEL_DIR=$(MODEL_DIR) LMJ_WORK_DIR=$(MODEL_BUILD) $(MODEL_BUILD)/test_model >$(MODEL_BUILD)/model.log 2>&1 || true
-	@grep FAIL $(MODEL_BUILD)/dwt_ref.log $(MODEL_BUILD)/model.log || true
-	@cat $(MODEL_BUILD)/dwt_ref.log $(MODEL_BUILD)/model.log | awk '/^[0-9]+ passed, [0-9]+ failed$$/ { p += $$1; f += $$3; n++ } \
-	  END { f += 2 - n; print p " passed, " f " failed"; exit (f != 0) }'
+test-model-cpp: $(MODEL_BUILD)/test_model
+	$(call run_check,model,env LMJ_MODEL_DIR=$(MODEL_DIR) LMJ_WORK_DIR=$(MODEL_BUILD) $<)
+
+test-model: test-dwt-ref test-model-cpp

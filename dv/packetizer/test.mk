@@ -4,22 +4,31 @@ PACKETIZER_SEEDS ?= 1 2 3 4 5 6 7 8
 PACKETIZER_C := dv/packetizer/tb_crc.c
 
 UNIT_TESTS += test-packetizer
+COVERAGE_DATA += $(foreach seed,$(PACKETIZER_SEEDS),$(PACKETIZER_BUILD)/coverage_$(seed).dat)
 
-.PHONY: test-packetizer
+.PHONY: test-packetizer test-packetizer-build
 
-# every seed in Verilator and in the four-state simulator, with line and branch coverage from Verilator
-test-packetizer:
-	@mkdir -p $(PACKETIZER_BUILD)
+$(PACKETIZER_BUILD)/files.f: rtl/common/common.f rtl/macros/macros.f dv/packetizer/tb.f
+	@mkdir -p $(@D)
 	{ echo $(LMJ_PKG); grep -v '^rtl/lmj_pkg.sv$$' rtl/common/common.f; \
-	  cat rtl/macros/macros.f dv/packetizer/tb.f; } > $(PACKETIZER_BUILD)/files.f
-	$(VERILATOR) --binary --timing --assert --coverage-line -j 0 --top-module tb \
-	  -Mdir $(PACKETIZER_BUILD)/obj -f $(PACKETIZER_BUILD)/files.f $(PACKETIZER_C) \
-	  rtl/common/common.vlt rtl/ctrl/ctrl.vlt -o tb
-	@for seed in $(PACKETIZER_SEEDS); do \
-	  $(PACKETIZER_BUILD)/obj/tb +seed=$$seed +verilator+coverage+file+$(PACKETIZER_BUILD)/coverage_$$seed.dat \
-	    | tee $(PACKETIZER_BUILD)/verilator_$$seed.log | grep -E 'passed|FAIL' || exit 1; \
-	  grep -q ' 0 failed' $(PACKETIZER_BUILD)/verilator_$$seed.log || exit 1; \
-	done
-	@for seed in $(PACKETIZER_SEEDS); do \
-	  $(call sim_run,$(PACKETIZER_BUILD)/files.f,tb,$$seed,$(PACKETIZER_C) +seed=$$seed) || exit 1; \
-	done
+	  cat rtl/macros/macros.f dv/packetizer/tb.f; } >$@
+
+$(PACKETIZER_BUILD)/tb: $(PACKETIZER_BUILD)/files.f $(LMJ_RTL) $(PACKETIZER_C) \
+  $(wildcard dv/packetizer/*.sv dv/common/*.sv)
+	$(call verilator_build,$@,--coverage-line --top-module tb -f $< $(abspath $(PACKETIZER_C)) \
+	  rtl/common/common.vlt rtl/ctrl/ctrl.vlt)
+
+test-packetizer-build: $(PACKETIZER_BUILD)/tb
+
+define packetizer_seed
+.PHONY: test-packetizer-verilator-$(1) test-packetizer-sim-$(1)
+test-packetizer-verilator-$(1): $(PACKETIZER_BUILD)/tb
+	$$(call run_check,packetizer-$(1),$$< +seed=$(1) +verilator+coverage+file+$(PACKETIZER_BUILD)/coverage_$(1).dat)
+
+test-packetizer-sim-$(1): $(PACKETIZER_BUILD)/files.f
+	$$(call run_check,packetizer-sim-$(1),$$(call sim_command,$$<,tb,$(1),$(PACKETIZER_C) +seed=$(1)))
+endef
+
+$(foreach seed,$(PACKETIZER_SEEDS),$(eval $(call packetizer_seed,$(seed))))
+
+test-packetizer: $(foreach seed,$(PACKETIZER_SEEDS),test-packetizer-verilator-$(seed) test-packetizer-sim-$(seed))
