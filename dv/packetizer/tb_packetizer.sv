@@ -221,7 +221,8 @@ module tb;
     logic [127:0] first;
     ax = write_addresses.pop_front();
     beats = write_bursts.pop_front();
-    if (beats != int'(ax.len) + 1 || ax.size != AxiSize16 || ax.burst != AxiBurstIncr) begin
+    // a writes-only master never pairs exclusive accesses, so every burst is a normal access
+    if (beats != int'(ax.len) + 1 || ax.size != AxiSize16 || ax.burst != AxiBurstIncr || ax.lock != 1'b0) begin
       bad_bursts++;
     end
     if ((ax.addr & 32'hfff) + beats * 16 > 4096) bad_bursts++;
