@@ -11,10 +11,16 @@ module lmj_rr_arbiter #(
 );
 
   localparam logic [IndexWidth-1:0] LastIndex = IndexWidth'(Count - 1);
+  localparam int unsigned PaddedCount = 2 ** IndexWidth;
 
+  logic [PaddedCount-1:0] request_padded;
   logic [IndexWidth-1:0] last_q;
   logic [IndexWidth-1:0] candidate[Count];
   logic found;
+
+  // Requests are padded to a power of two, so an index from a last winner that
+  // reset cannot produce still reads a defined zero.
+  assign request_padded = PaddedCount'(request_i);
 
   // search starts after the last winner
   for (genvar offset = 0; offset < Count; offset++) begin : gen_candidate
@@ -30,7 +36,7 @@ module lmj_rr_arbiter #(
     found = 1'b0;
     grant_index_o = '0;
     for (int unsigned offset = 0; offset < Count; offset++) begin
-      if (!found && request_i[candidate[offset]]) begin
+      if (!found && request_padded[candidate[offset]]) begin
         found = 1'b1;
         grant_index_o = candidate[offset];
       end

@@ -30,6 +30,8 @@ module lmj_cube_writer
   localparam int unsigned DataCountWidth = $clog2(DataDepth + 1);
   localparam int unsigned LocalIdWidth = AxiIdWidth - 2;
   localparam int unsigned LocalIds = 2 ** LocalIdWidth;
+  localparam int unsigned SourceSlots = 2 ** SourceWidth;
+  localparam int unsigned BeatSlots = 2 ** BeatCountWidth;
 
   // level gatherers
   logic [Levels-1:0] saturated_valid;
@@ -39,7 +41,7 @@ module lmj_cube_writer
   logic [Levels-1:0] level_idle;
   logic [Sources-1:0] source_valid;
   logic [Sources-1:0] source_ready;
-  run_t source_run[Sources];
+  run_t source_run[SourceSlots];
 
   // issue queue and address channel
   logic [Sources-1:0] grant;
@@ -64,6 +66,8 @@ module lmj_cube_writer
   logic data_valid;
   write_data_t data_head;
   logic [DataCountWidth-1:0] data_count;
+  logic [BeatSlots*AxiDataWidth-1:0] w_window_data;
+  logic [BeatSlots*AxiStrbWidth-1:0] w_window_strb;
   logic [BeatCountWidth-1:0] w_beat_q;
   logic w_fire;
   logic w_last_of_run;
@@ -121,6 +125,11 @@ module lmj_cube_writer
     assign source_run[2*level+1] = level_run[1];
   end
 
+  // slots past the six collectors are never granted
+  for (genvar slot = Sources; slot < SourceSlots; slot++) begin : gen_spare_slot
+    assign source_run[slot] = '0;
+  end
+
   // one run a clock from the six row collectors
   lmj_rr_arbiter #(
       .Count(Sources)
@@ -173,6 +182,10 @@ module lmj_cube_writer
     end
   end
 
+  // the beat count can name a fourth beat, which reads zeros
+  assign w_window_data = (BeatSlots * AxiDataWidth)'(data_head.data);
+  assign w_window_strb = (BeatSlots * AxiStrbWidth)'(data_head.strb);
+
   always_comb begin
     axi_req_o = '0;
     axi_req_o.aw.id = AxiIdWidth'(aw_id_q);
@@ -183,8 +196,8 @@ module lmj_cube_writer
     axi_req_o.aw.size = AxiSize16;
     axi_req_o.aw.burst = AxiBurstIncr;
     axi_req_o.aw_valid = issue_valid && head_writes && aw_allowed;
-    axi_req_o.w.data = data_head.data[w_beat_q*AxiDataWidth+:AxiDataWidth];
-    axi_req_o.w.strb = data_head.strb[w_beat_q*AxiStrbWidth+:AxiStrbWidth];
+    axi_req_o.w.data = w_window_data[w_beat_q*AxiDataWidth+:AxiDataWidth];
+    axi_req_o.w.strb = w_window_strb[w_beat_q*AxiStrbWidth+:AxiStrbWidth];
     axi_req_o.w.last = w_last_of_run || ((w_beat_q + 1'b1) == data_head.first_beats);
     axi_req_o.w_valid = data_valid && !w_wait_second;
     axi_req_o.b_ready = 1'b1;
