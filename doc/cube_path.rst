@@ -100,9 +100,11 @@ The writer does not meet the rate of the specification at write response
 latencies of 40 to 300 clocks. Every stage must take one sample per clock,
 so the along-track stage of level 1 emits one pair (two coefficients) per
 clock for the duration of every other line, and a stalled pair stalls the
-transform input. The writer takes about 700 such pairs per 1,000 clocks
-alone and 544 with levels 2 and 3 mixed in, which holds the transform input
-to 705 samples per 1,000 clocks.
+transform input. The writer takes about 690 such pairs per 1,000 clocks
+alone and 542 with levels 2 and 3 mixed in, which holds the transform input
+to 703 samples per 1,000 clocks. The specification gives the LPDDR read
+latency and the write back-pressure but no write response latency, and the
+testbench takes the read latency range for it.
 
 The testbench model of LPDDR asserts AW and W ready in 75 % of clocks and
 returns each write response 40 to 300 clocks after its last beat, uniformly
@@ -130,9 +132,9 @@ clocks on which a level-1 pair was offered. The testbench parameter
      - 1,000
    * - 40 to 300
      - 16
-     - 696
-     - 544
-     - 705
+     - 693
+     - 542
+     - 703
    * - 40 to 300
      - 32
      - 1,000

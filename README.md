@@ -63,7 +63,7 @@ it.
 | lane size | 36,193 cells, 10,339 registers, 3.32 Mbit of macros | `make synth-lane` |
 | engine at 3.0 ns, slow corner (synthesis estimate) | -4 ps worst slack (packetizer CRC input) | `make synth` |
 | engine size | 308,199 cells, 34.1 Mbit of macros | `make synth` |
-| cube writer, levels mixed, 40 to 300 cycle write latency | 705 input samples per 1,000 clocks | `make test-cube-writer` |
+| cube writer, levels mixed, 40 to 300 cycle write latency | 703 input samples per 1,000 clocks | `make test-cube-writer` |
 | cube loader, back-to-back cubes | 4,682 clocks per cube | `make test-cube-loader` |
 | formal proofs (FIFOs, arbiters, LPDDR port) | 28 proved, all unbounded | `make formal` |
 | line and branch coverage (last full run, see known issues) | 94.6% and 90.8% in total | `make coverage` |
@@ -90,7 +90,7 @@ Each line is a missed target, a failing test or a feature not yet built.
   the cube writer's fix for runs split at a 4 KB page, and neither fault was
   seen in them, but `descriptor_error` and the 192-band jobs have not been
   run on this tree.
-- The cube writer sustains 705 input samples per 1,000 clocks with 40 to
+- The cube writer sustains 703 input samples per 1,000 clocks with 40 to
   300 cycle write latency, below the one sample per clock that every stage
   must sustain, because the specification's limit of 16 writes outstanding
   bounds it (`make test-cube-writer`).
