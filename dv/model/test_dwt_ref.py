@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Self-test of dwt_ref.py against a scalar transcription of the lifting equations."""
+"""Self-test of dwt_ref.py against scalar transcriptions of the lifting equations."""
 import os
 import subprocess
 import sys
@@ -44,7 +44,25 @@ def scalar_lift(seq):
     return low + high
 
 
-def scalar_level(data, level):
+def round14(v):
+    return (v + 8192) // 16384
+
+
+def scalar_lift97(seq):
+    count = len(seq)
+    half = count // 2
+
+    def x(i):
+        return seq[2 * (count - 1) - i] if i >= count else seq[i]
+
+    d1 = [x(2 * i + 1) + round14(dwt_ref.CA * (x(2 * i) + x(2 * i + 2))) for i in range(half)]
+    s1 = [x(2 * i) + round14(dwt_ref.CB * (d1[max(i - 1, 0)] + d1[i])) for i in range(half)]
+    d2 = [d1[i] + round14(dwt_ref.CG * (s1[i] + s1[min(i + 1, half - 1)])) for i in range(half)]
+    s2 = [s1[i] + round14(dwt_ref.CD * (d2[max(i - 1, 0)] + d2[i])) for i in range(half)]
+    return [round14(dwt_ref.CL * v) for v in s2] + [round14(dwt_ref.CH * v) for v in d2]
+
+
+def scalar_level(data, level, scalar_lift=scalar_lift):
     lines, bands, pixels = data.shape
     width = dwt_ref.segment_bands(level)
     out = [[[int(data[y, b, p]) for p in range(pixels)] for b in range(bands)] for y in range(lines)]
@@ -136,6 +154,95 @@ def test_float(rng):
     check("float_close", np.abs(approx - exact).max() < 8.0, str(np.abs(approx - exact).max()))
 
 
+def test_known_vector97():
+    # constant 100: D1 = 100 + r(-25987*200) = -217, S1 = 100 + r(-868*-434) = 123,
+    # D2 = -217 + r(14466*246) = 0, S2 = 123, L = r(13318*123) = 100, H = 0
+    got = [int(v) for v in dwt_ref.lift97_int(np.full(8, 100))]
+    check("known_vector97", got == [100] * 4 + [0] * 4, str(got))
+    seq = [-3, 4, -5, 6, -7, 8, 900, -900]
+    got = [int(v) for v in dwt_ref.lift97_int(np.array(seq))]
+    check("negative_vector97", got == scalar_lift97(seq), "%s vs %s" % (got, scalar_lift97(seq)))
+
+
+def test_scalar_match97(rng):
+    for length in (2, 4, 8, 16, 32, 64, 128):
+        for _ in range(20):
+            seq = [int(v) for v in rng.integers(-(1 << 18), 1 << 18, size=length)]
+            got = [int(v) for v in dwt_ref.lift97_int(np.array(seq))]
+            check("scalar97_1d_%d" % length, got == scalar_lift97(seq))
+
+
+def test_levels97():
+    bands = 16
+    for level in (1, 2, 3):
+        data = dwt_ref.generate(bands, level, 200 + level, dwt_ref.lift97_int)
+        want = scalar_level(data, level, scalar_lift97)
+        got = dwt_ref.transform_level(data, level, dwt_ref.lift97_int)
+        check("level97_%d" % level, np.array_equal(got, want))
+
+
+def test_gains97():
+    flat = dwt_ref.lift97_float(np.full(16, 1000.0))
+    check("dc_gain97", np.abs(flat[:8] - 1000).max() < 1e-3 and np.abs(flat[8:]).max() < 1e-3)
+    alternating = dwt_ref.lift97_float(np.array([1000.0, -1000.0] * 8))
+    check("nyquist_gain97", np.abs(alternating[:8]).max() < 1e-3
+          and np.abs(np.abs(alternating[8:]) - 2000).max() < 1e-3)
+
+
+def test_reconstruction97():
+    for bands in (16, 48):
+        data = dwt_ref.generate(bands, 1, 31 + bands)
+        full = dwt_ref.transform_all(data, lift=dwt_ref.lift97_float)
+        back = dwt_ref.inverse_all(full, unlift=dwt_ref.unlift97_float)
+        error = np.abs(back - data).max()
+        check("inverse97_%d" % bands, error < 1e-6, str(error))
+        level = dwt_ref.inverse_level(dwt_ref.transform_level(data, 1, dwt_ref.lift97_float), 1,
+                                      dwt_ref.unlift97_float)
+        check("inverse97_level_%d" % bands, np.abs(level - data).max() < 1e-6)
+
+
+def test_integer_vs_float97():
+    # a single pass stays within 4 of the float pass
+    for level in (1, 2, 3):
+        data = dwt_ref.generate(32, level, 300 + level, dwt_ref.lift97_int)
+        for stage in dwt_ref.STAGES:
+            exact = dwt_ref.run_stage(data, level, stage, dwt_ref.lift97_int)
+            approx = dwt_ref.run_stage(data, level, stage, dwt_ref.lift97_float)
+            error = np.abs(exact - approx)
+            bound = dwt_ref.tolerance97_map(data, level, stage)
+            check("bound97_%d_%s" % (level, stage), np.all(error <= bound),
+                  "%.3f over %.3f" % ((error - bound).max(), bound.max()))
+            if stage in ("spectral", "cross", "along"):
+                check("pass97_%d_%s" % (level, stage), error.max() <= 4.0, "%.3f" % error.max())
+                check("pass_bound97_%d_%s" % (level, stage), bound.max() <= 4.0, "%.3f" % bound.max())
+
+    # extremes drive the high-pass outputs hardest
+    shape = dwt_ref.level_shape(16, 1)
+    lines, bands, pixels = np.indices(shape)
+    for pattern in range(1, 8):
+        sign = (-1) ** (((pattern >> 0) & 1) * lines + ((pattern >> 1) & 1) * bands
+                        + ((pattern >> 2) & 1) * pixels)
+        data = np.where(sign > 0, dwt_ref.SAMPLE_MAX, dwt_ref.SAMPLE_MIN).astype(np.int64)
+        exact = dwt_ref.transform_all(data, lift=dwt_ref.lift97_int)
+        approx = dwt_ref.transform_all(data, lift=dwt_ref.lift97_float)
+        bound = dwt_ref.tolerance97_map(data, 1, "all")
+        check("extreme97_%d" % pattern, np.all(np.abs(exact - approx) <= bound))
+
+
+def test_bound_tracks_faults():
+    # the bound must be tight enough to see a truncating rounding in one step
+    data = dwt_ref.generate(16, 1, 9, dwt_ref.lift97_int)
+    saved = dwt_ref.round14
+    try:
+        dwt_ref.round14 = lambda v: v >> 14
+        faulty = dwt_ref.run_stage(data, 1, "cross", dwt_ref.lift97_int)
+    finally:
+        dwt_ref.round14 = saved
+    approx = dwt_ref.run_stage(data, 1, "cross", dwt_ref.lift97_float)
+    bound = dwt_ref.tolerance97_map(data, 1, "cross")
+    check("bound97_sees_truncation", np.any(np.abs(faulty - approx) > bound))
+
+
 def test_command_line():
     script = os.path.join(os.path.dirname(os.path.abspath(__file__)), "dwt_ref.py")
     with tempfile.TemporaryDirectory() as work:
@@ -159,6 +266,29 @@ def test_command_line():
                                 stderr=subprocess.DEVNULL)
         check("cli_wrong_shape", result.returncode != 0)
 
+        for level, stage in ((2, "cross"), (2, "along"), (3, "all")):
+            common = [sys.executable, script, "--bands", "32", "--level", str(level), "--filter", "97"]
+            result = subprocess.run(common + ["--gen", "8", "--out", source])
+            check("cli97_gen_%d" % level, result.returncode == 0)
+            data = dwt_ref.read_text(source, dwt_ref.level_shape(32, level))
+            want = dwt_ref.generate(32, level, 8, dwt_ref.lift97_int)
+            check("cli97_gen_data_%d" % level, np.array_equal(data, want))
+            result = subprocess.run(common + ["--stage", stage, "--in", source, "--out", target])
+            check("cli97_run_%d" % level, result.returncode == 0)
+            out = dwt_ref.read_text(target, data.shape)
+            check("cli97_result_%d" % level,
+                  np.array_equal(out, dwt_ref.run_stage(data, level, stage, dwt_ref.lift97_int)))
+            result = subprocess.run(common + ["--stage", stage, "--in", source, "--out", target,
+                                              "--float"])
+            with open(target) as handle:
+                values = np.array([float(v) for v in handle.read().split()[3:]])
+            approx = dwt_ref.run_stage(data, level, stage, dwt_ref.lift97_float).reshape(-1)
+            check("cli97_float_%d" % level, result.returncode == 0 and np.array_equal(values, approx))
+            result = subprocess.run(common + ["--stage", stage, "--in", source, "--tolerance"],
+                                    capture_output=True, text=True)
+            check("cli97_tolerance_%d" % level, result.returncode == 0 and abs(
+                float(result.stdout) - dwt_ref.tolerance97(data, level, stage)) < 1e-5, result.stdout)
+
 
 def main():
     rng = np.random.default_rng(2024)
@@ -169,6 +299,13 @@ def main():
     test_reconstruction(rng)
     test_range()
     test_float(rng)
+    test_known_vector97()
+    test_scalar_match97(rng)
+    test_levels97()
+    test_gains97()
+    test_reconstruction97()
+    test_integer_vs_float97()
+    test_bound_tracks_faults()
     test_command_line()
     print("%d passed, %d failed" % (results["passed"], results["failed"]))
     return 1 if results["failed"] else 0
