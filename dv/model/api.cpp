@@ -135,7 +135,22 @@ int lmj_scene(uint32_t seed, uint32_t bands, uint32_t lines, uint16_t *samples) 
 int lmj_run_job(const uint16_t *samples, uint32_t stripes, const lmj_job_params_t *job,
                 uint8_t *ring, uint32_t ring_capacity, uint32_t *ring_bytes, uint8_t *descriptors,
                 uint32_t descriptor_capacity, uint32_t *descriptor_count) {
+  return lmj_run_job_faults(samples, stripes, job, nullptr, 0, ring, ring_capacity, ring_bytes, descriptors,
+                            descriptor_capacity, descriptor_count);
+}
+
+int lmj_run_job_faults(const uint16_t *samples, uint32_t stripes, const lmj_job_params_t *job,
+                       const lmj_line_fault_t *faults, uint32_t fault_count, uint8_t *ring,
+                       uint32_t ring_capacity, uint32_t *ring_bytes, uint8_t *descriptors,
+                       uint32_t descriptor_capacity, uint32_t *descriptor_count) {
   if (!samples || !job || !stripes || job->bands % 16 || job->bands < 16 || job->bands > 256) return -1;
+  if (fault_count && !faults) return -1;
+  std::vector<LineFault> line_faults;
+  for (uint32_t i = 0; i < fault_count; i++) {
+    const LineFault f{faults[i].kind, faults[i].line, faults[i].band, faults[i].length};
+    if (!fault_valid(f, job->bands, stripes * kStripeLines)) return -1;
+    line_faults.push_back(f);
+  }
   JobParams p;
   p.bands = job->bands;
   p.mode = job->mode;
@@ -149,7 +164,7 @@ int lmj_run_job(const uint16_t *samples, uint32_t stripes, const lmj_job_params_
   const size_t count = size_t(stripes) * kStripeLines * job->bands * kStripPixels;
   JobOutput out;
   try {
-    out = run_job(std::vector<uint16_t>(samples, samples + count), stripes, p);
+    out = run_job(std::vector<uint16_t>(samples, samples + count), stripes, p, line_faults);
   } catch (const std::exception &) {
     return -3;
   }

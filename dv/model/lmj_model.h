@@ -110,6 +110,30 @@ int lmj_run_job(const uint16_t *samples, uint32_t stripes, const lmj_job_params_
                 uint8_t *ring, uint32_t ring_capacity, uint32_t *ring_bytes, uint8_t *descriptors,
                 uint32_t descriptor_capacity, uint32_t *descriptor_count);
 
+/* line faults, as sent by the sensor */
+#define LMJ_FAULT_SHORT 1u         /* band-line band ends after length samples */
+#define LMJ_FAULT_LONG 2u          /* band-line band has length extra samples */
+#define LMJ_FAULT_MISSING_BANDS 3u /* tuser after band band-lines; length unused */
+#define LMJ_FAULT_EXTRA_BANDS 4u   /* length band-lines after the line's last; band unused */
+#define LMJ_FAULT_TRUNCATED 5u     /* line ends after length samples of band-line band */
+
+typedef struct {
+  uint32_t kind;
+  uint32_t line; /* line in the job */
+  uint32_t band;
+  uint32_t length;
+} lmj_line_fault_t;
+
+/*
+ * The same job with line faults. samples holds the sensor's value at every
+ * position; the model fills what ingest fills and sets the header's fill and
+ * overlong flags. Returns -1 for a fault outside the job or the line.
+ */
+int lmj_run_job_faults(const uint16_t *samples, uint32_t stripes, const lmj_job_params_t *job,
+                       const lmj_line_fault_t *faults, uint32_t fault_count, uint8_t *ring,
+                       uint32_t ring_capacity, uint32_t *ring_bytes, uint8_t *descriptors,
+                       uint32_t descriptor_capacity, uint32_t *descriptor_count);
+
 /* IEEE 802.3 CRC-32. */
 uint32_t lmj_crc32(const uint8_t *bytes, uint32_t length);
 

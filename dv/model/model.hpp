@@ -194,8 +194,38 @@ struct JobOutput {
   std::vector<uint8_t> descriptors;  // 16 bytes each
 };
 
-// samples are [stripe][line][band][pixel], 14-bit
-JobOutput run_job(const std::vector<uint16_t> &samples, uint32_t stripes, const JobParams &job);
+// line faults as the sensor sends them, numbered as in lmj_model.h
+enum FaultKind : uint32_t {
+  kFaultShort = 1,
+  kFaultLong = 2,
+  kFaultMissingBands = 3,
+  kFaultExtraBands = 4,
+  kFaultTruncated = 5
+};
+
+struct LineFault {
+  uint32_t kind;
+  uint32_t line;  // in the job
+  uint32_t band;
+  uint32_t length;
+};
+
+struct StripeFlags {
+  bool fill = false;
+  bool overlong = false;
+  bool extra_bands = false;
+  uint16_t fill_segments = 0;
+  uint16_t fill_columns = 0;
+};
+
+bool fault_valid(const LineFault &fault, uint32_t bands, uint32_t lines);
+std::vector<StripeFlags> repair_lines(std::vector<uint16_t> &samples, uint32_t stripes, uint32_t bands,
+                                      const std::vector<LineFault> &faults);
+uint32_t line_fault_flags(const StripeFlags &flags, uint32_t cube);
+
+// samples are [stripe][line][band][pixel], 14-bit, as sent at every position
+JobOutput run_job(const std::vector<uint16_t> &samples, uint32_t stripes, const JobParams &job,
+                  const std::vector<LineFault> &faults = {});
 
 // scenes
 std::vector<uint16_t> scene(uint32_t seed, uint32_t bands, uint32_t lines);

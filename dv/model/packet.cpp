@@ -68,9 +68,80 @@ std::vector<uint8_t> make_packet(const JobParams &job, uint32_t stripe, uint32_t
   return p;
 }
 
-JobOutput run_job(const std::vector<uint16_t> &samples, uint32_t stripes, const JobParams &job) {
+bool fault_valid(const LineFault &fault, uint32_t bands, uint32_t lines) {
+  if (fault.line >= lines) return false;
+  switch (fault.kind) {
+    case kFaultShort:
+      return fault.band < bands && fault.length >= 1 && fault.length < uint32_t(kStripPixels);
+    case kFaultLong:
+      return fault.band < bands && fault.length >= 1;
+    case kFaultMissingBands:
+      return fault.band >= 1 && fault.band < bands;
+    case kFaultExtraBands:
+      return fault.length >= 1;
+    case kFaultTruncated:
+      return fault.band < bands && fault.length < uint32_t(kStripPixels) && (fault.band || fault.length);
+    default:
+      return false;
+  }
+}
+
+std::vector<StripeFlags> repair_lines(std::vector<uint16_t> &samples, uint32_t stripes, uint32_t bands,
+                                      const std::vector<LineFault> &faults) {
+  std::vector<StripeFlags> flags(stripes);
+  const uint32_t lines = stripes * kStripeLines;
+
+  // positions [first, end) of one line, counted over its band-lines
+  auto fill = [&](uint32_t line, uint32_t first, uint32_t end) {
+    StripeFlags &f = flags[line / kStripeLines];
+    for (uint32_t position = first; position < end; position++) {
+      const uint32_t band = position / kStripPixels;
+      const uint32_t pixel = position % kStripPixels;
+      samples[(size_t(line) * bands + band) * kStripPixels + pixel] = uint16_t(kSampleOffset);
+      f.fill = true;
+      f.fill_segments |= uint16_t(1u << (band / kSegmentBands));
+      f.fill_columns |= uint16_t(1u << (pixel / 32));
+    }
+  };
+
+  for (const LineFault &fault : faults) {
+    if (!fault_valid(fault, bands, lines)) throw std::invalid_argument("line fault out of range");
+    const uint32_t line_end = bands * kStripPixels;
+    StripeFlags &f = flags[fault.line / kStripeLines];
+    switch (fault.kind) {
+      case kFaultShort:
+        fill(fault.line, fault.band * kStripPixels + fault.length, (fault.band + 1) * kStripPixels);
+        break;
+      case kFaultLong:
+        f.overlong = true;
+        break;
+      case kFaultMissingBands:
+        fill(fault.line, fault.band * kStripPixels, line_end);
+        break;
+      case kFaultExtraBands:
+        f.extra_bands = true;
+        break;
+      case kFaultTruncated:
+        fill(fault.line, fault.band * kStripPixels + fault.length, line_end);
+        break;
+    }
+  }
+  return flags;
+}
+
+uint32_t line_fault_flags(const StripeFlags &flags, uint32_t cube) {
+  const uint32_t segment = cube / 16;
+  const uint32_t column = cube % 16;
+  const bool filled = flags.fill && ((flags.fill_segments >> segment) & 1) && ((flags.fill_columns >> column) & 1);
+  return (filled ? 1u : 0u) | (flags.overlong || flags.extra_bands ? 2u : 0u);
+}
+
+JobOutput run_job(const std::vector<uint16_t> &sent, uint32_t stripes, const JobParams &job,
+                  const std::vector<LineFault> &faults) {
   const size_t stripe_samples = size_t(kStripeLines) * job.bands * kStripPixels;
-  if (samples.size() < stripe_samples * stripes) throw std::invalid_argument("too few samples");
+  if (sent.size() < stripe_samples * stripes) throw std::invalid_argument("too few samples");
+  std::vector<uint16_t> samples(sent.begin(), sent.begin() + stripe_samples * stripes);
+  const std::vector<StripeFlags> line_flags = repair_lines(samples, stripes, job.bands, faults);
   JobOutput out;
   const Allocation alloc = allocate(job);
   uint32_t ring_written = 0;
@@ -94,7 +165,8 @@ JobOutput run_job(const std::vector<uint16_t> &samples, uint32_t stripes, const 
 
       const uint32_t payload =
           job.mode == kFixedRate ? std::min(r.stream_bytes, alloc.limit) : r.stream_bytes;
-      const uint32_t header_flags = (saturated ? 4u : 0u) | (r.slot_overflow ? 8u : 0u) |
+      const uint32_t header_flags = line_fault_flags(line_flags[s], c) | (saturated ? 4u : 0u) |
+                                    (r.slot_overflow ? 8u : 0u) |
                                     (job.mode == kFixedRate && alloc.over_budget ? 16u : 0u);
       const std::vector<uint8_t> packet = make_packet(job, s, c, r, payload, header_flags, 0);
 

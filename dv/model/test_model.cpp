@@ -443,6 +443,129 @@ void test_job(uint32_t mode, uint32_t budget, const std::string &name) {
   check(decoded_ok, name + "_payload_decodes");
 }
 
+// header byte 28 of every packet of a job, in ring order
+std::vector<uint8_t> header_flags(const JobOutput &out) {
+  std::vector<uint8_t> flags;
+  for (size_t n = 0; n < out.descriptors.size() / 16; n++) flags.push_back(out.ring[get32(&out.descriptors[16 * n]) + 28]);
+  return flags;
+}
+
+// same packets apart from the flags byte and the CRC over it
+bool same_apart_from_flags(const JobOutput &a, const JobOutput &b) {
+  if (a.ring.size() != b.ring.size() || a.descriptors != b.descriptors) return false;
+  for (size_t n = 0; n < a.descriptors.size() / 16; n++) {
+    const uint32_t at = get32(&a.descriptors[16 * n]);
+    const uint32_t length = get32(&a.descriptors[16 * n + 4]);
+    for (uint32_t i = 0; i < length - 4; i++)
+      if (i != 28 && a.ring[at + i] != b.ring[at + i]) return false;
+    if (get32(&a.ring[at + length - 4]) != crc32(&a.ring[at], length - 4)) return false;
+  }
+  return true;
+}
+
+struct FaultCase {
+  std::string name;
+  uint32_t bands;
+  LineFault fault;
+  std::vector<uint32_t> fill_cubes;  // of the faulty stripe
+  bool overlong;
+};
+
+void test_line_faults() {
+  // cube c covers segment c / 16 and columns 32 (c % 16) to 32 (c % 16) + 31
+  std::vector<uint32_t> cubes_9_to_15, cubes_16_to_31, cubes_16_to_47, all_32;
+  for (uint32_t c = 9; c < 16; c++) cubes_9_to_15.push_back(c);
+  for (uint32_t c = 16; c < 32; c++) cubes_16_to_31.push_back(c);
+  for (uint32_t c = 16; c < 48; c++) cubes_16_to_47.push_back(c);
+  for (uint32_t c = 0; c < 32; c++) all_32.push_back(c);
+  const std::vector<FaultCase> cases = {
+      // 300 samples of 512: pixels 300 to 511 filled, columns 9 to 15
+      {"short", 16, {kFaultShort, 13, 5, 300}, cubes_9_to_15, false},
+      // band 20 is in segment 1
+      {"short_segment_1", 32, {kFaultShort, 13, 20, 300}, {25, 26, 27, 28, 29, 30, 31}, false},
+      {"short_last_sample", 16, {kFaultShort, 0, 15, 511}, {15}, false},
+      {"long", 16, {kFaultLong, 13, 5, 40}, {}, true},
+      // band-lines 20 to 47 filled whole: segments 1 and 2, every column
+      {"missing_bands", 48, {kFaultMissingBands, 13, 20, 40}, cubes_16_to_47, false},
+      {"missing_last_band", 32, {kFaultMissingBands, 31, 31, 0}, cubes_16_to_31, false},
+      {"extra_bands", 16, {kFaultExtraBands, 7, 0, 2}, {}, true},
+      // from band 3 pixel 100 to the line end: segments 0 and 1, every column
+      {"truncated", 32, {kFaultTruncated, 2, 3, 100}, all_32, false},
+      // band 31 from pixel 480: segment 1, column 15 only
+      {"truncated_last_column", 32, {kFaultTruncated, 2, 31, 480}, {31}, false},
+      // band 25 from pixel 300, then band-lines 26 to 31 whole: segment 1, every column
+      {"truncated_segment_1", 32, {kFaultTruncated, 30, 25, 300}, cubes_16_to_31, false},
+  };
+
+  for (const FaultCase &fc : cases) {
+    for (uint32_t stripe = 0; stripe < 2; stripe++) {
+      const std::string name = "fault_" + fc.name + "_stripe_" + std::to_string(stripe);
+      JobParams job;
+      job.bands = fc.bands;
+      job.mode = kLossless;
+      job.job_id = 3;
+      LineFault fault = fc.fault;
+      fault.line += stripe * kStripeLines;
+      const std::vector<uint16_t> sent = scene(40 + fc.bands, fc.bands, 2 * kStripeLines);
+
+      // what ingest makes of the line, written out from the fault table
+      std::vector<uint16_t> repaired = sent;
+      const uint32_t line_end = fc.bands * kStripPixels;
+      uint32_t first = line_end;
+      if (fault.kind == kFaultShort) first = fault.band * kStripPixels + fault.length;
+      if (fault.kind == kFaultMissingBands) first = fault.band * kStripPixels;
+      if (fault.kind == kFaultTruncated) first = fault.band * kStripPixels + fault.length;
+      const uint32_t last = fault.kind == kFaultShort ? (fault.band + 1) * kStripPixels : line_end;
+      for (uint32_t position = first; position < last; position++)
+        repaired[size_t(fault.line) * line_end + position] = 8192;
+
+      const JobOutput faulty = run_job(sent, 2, job, {fault});
+      const JobOutput clean = run_job(repaired, 2, job);
+      check(same_apart_from_flags(faulty, clean), name + "_packets");
+
+      const std::vector<uint8_t> flags = header_flags(faulty);
+      bool ok = flags.size() == 2 * fc.bands;
+      for (uint32_t n = 0; ok && n < flags.size(); n++) {
+        const bool own = n / fc.bands == stripe;
+        const uint32_t c = n % fc.bands;
+        const bool fill = own && std::count(fc.fill_cubes.begin(), fc.fill_cubes.end(), c);
+        const uint32_t want = (fill ? 1u : 0u) | (own && fc.overlong ? 2u : 0u);
+        ok = (flags[n] & 3u) == want && (header_flags(clean)[n] & 3u) == 0;
+      }
+      check(ok, name + "_flags");
+    }
+  }
+
+  // two faults in one stripe add up
+  JobParams job;
+  job.bands = 16;
+  const std::vector<uint16_t> sent = scene(5, 16, kStripeLines);
+  const JobOutput both = run_job(sent, 1, job, {{kFaultShort, 4, 2, 64}, {kFaultLong, 9, 0, 1}});
+  const std::vector<uint8_t> flags = header_flags(both);
+  bool ok = true;
+  for (uint32_t c = 0; c < 16; c++) ok = ok && flags[c] == (c >= 2 ? 3u : 2u);
+  check(ok, "fault_short_and_long");
+
+  // repair_lines on its own: masks of a short band-line
+  std::vector<uint16_t> samples(size_t(kStripeLines) * 32 * kStripPixels, 100);
+  const std::vector<StripeFlags> record = repair_lines(samples, 1, 32, {{kFaultShort, 1, 17, 33}});
+  check(record[0].fill && record[0].fill_segments == 0x0002 && record[0].fill_columns == 0xFFFE &&
+            !record[0].overlong && !record[0].extra_bands,
+        "fault_record_masks");
+  check(std::count(samples.begin(), samples.end(), 8192) == 512 - 33, "fault_filled_count");
+
+  // bad faults are refused
+  const uint32_t lines = kStripeLines;
+  check(!fault_valid({kFaultShort, 0, 0, 0}, 16, lines) && !fault_valid({kFaultShort, 0, 0, 512}, 16, lines) &&
+            !fault_valid({kFaultShort, 0, 16, 10}, 16, lines) && !fault_valid({kFaultShort, 32, 0, 10}, 16, lines) &&
+            !fault_valid({kFaultMissingBands, 0, 0, 0}, 16, lines) &&
+            !fault_valid({kFaultMissingBands, 0, 16, 0}, 16, lines) &&
+            !fault_valid({kFaultTruncated, 0, 0, 0}, 16, lines) && !fault_valid({kFaultExtraBands, 0, 0, 0}, 16, lines) &&
+            !fault_valid({kFaultLong, 0, 0, 0}, 16, lines) && !fault_valid({0, 0, 0, 1}, 16, lines) &&
+            !fault_valid({6, 0, 0, 1}, 16, lines),
+        "fault_refused");
+}
+
 void test_api() {
   const std::vector<int32_t> c = scene_cube(3, 7);
   lmj_cube_params_t p{LMJ_MODE_LOSSLESS, 0xFFFFFFFFu, 0, 409600, 0, 0};
@@ -515,6 +638,22 @@ void test_api() {
   check(lmj_run_job(samples.data(), 1, &job, ring.data(), 16, &ring_bytes, descriptors.data(), 64,
                     &descriptor_count) == -2,
         "api_run_job_small_ring");
+
+  // line faults through the C interface
+  const lmj_line_fault_t faults[2] = {{LMJ_FAULT_SHORT, 13, 5, 300}, {LMJ_FAULT_EXTRA_BANDS, 20, 0, 1}};
+  const int fault_status = lmj_run_job_faults(samples.data(), 1, &job, faults, 2, ring.data(), uint32_t(ring.size()),
+                                              &ring_bytes, descriptors.data(), 64, &descriptor_count);
+  const JobOutput faulty = run_job(samples, 1, cpp, {{kFaultShort, 13, 5, 300}, {kFaultExtraBands, 20, 0, 1}});
+  check(fault_status == 0 && ring_bytes == faulty.ring.size() &&
+            std::equal(faulty.ring.begin(), faulty.ring.end(), ring.begin()) &&
+            std::equal(faulty.descriptors.begin(), faulty.descriptors.end(), descriptors.begin()),
+        "api_run_job_faults");
+  const lmj_line_fault_t outside = {LMJ_FAULT_SHORT, 32, 5, 300};
+  check(lmj_run_job_faults(samples.data(), 1, &job, &outside, 1, ring.data(), uint32_t(ring.size()), &ring_bytes,
+                           descriptors.data(), 64, &descriptor_count) == -1 &&
+            lmj_run_job_faults(samples.data(), 1, &job, nullptr, 1, ring.data(), uint32_t(ring.size()), &ring_bytes,
+                               descriptors.data(), 64, &descriptor_count) == -1,
+        "api_run_job_faults_refused");
 }
 
 }  // namespace
@@ -529,6 +668,7 @@ int main() {
   test_job(kFixedRate, 16 * 4000, "job_fixed_rate");
   test_job(kFixedRate, 16 * 40, "job_under_headers");
   test_job(kFixedQuality, 0, "job_fixed_quality");
+  test_line_faults();
   test_api();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
