@@ -176,6 +176,36 @@ int lmj_run_job_faults(const uint16_t *samples, uint32_t stripes, const lmj_job_
   return 0;
 }
 
+int lmj_allocate_stripe(const uint8_t *hull_records, uint32_t cubes, uint32_t budget, lmj_alloc_result_t *result,
+                        uint32_t *payloads, uint64_t *histogram) {
+  if (!hull_records || !cubes || !result) return -1;
+  auto get32 = [](const uint8_t *b) { return uint32_t(b[0] | b[1] << 8 | b[2] << 16 | uint32_t(b[3]) << 24); };
+  std::vector<CutPoints> points;
+  try {
+    for (uint32_t c = 0; c < cubes; c++) {
+      const uint8_t *record = hull_records + size_t(c) * kHullRecordBytes;
+      const uint32_t count = record[4];
+      if (get32(record) != kHullMagic || !count || 16 + 16 * count > uint32_t(kHullRecordBytes)) return -1;
+      std::vector<HullPoint> hull;
+      for (uint32_t h = 0; h < count; h++) {
+        const uint8_t *point = record + 16 + 16 * h;
+        hull.push_back(HullPoint{get32(point), point[4], get32(point + 8) | uint64_t(get32(point + 12)) << 32});
+      }
+      points.push_back(cut_points(hull, get32(record + 8)));
+    }
+  } catch (const std::exception &) {
+    return -1;
+  }
+  const RateAllocation a = allocate_stripe(points, budget);
+  result->threshold = a.threshold;
+  result->leftover = uint32_t(a.leftover);
+  result->over_budget = a.over_budget ? 1 : 0;
+  result->written = uint32_t(a.written);
+  if (payloads) std::copy(a.payload.begin(), a.payload.end(), payloads);
+  if (histogram) std::copy(a.histogram.begin(), a.histogram.end(), histogram);
+  return 0;
+}
+
 uint32_t lmj_crc32(const uint8_t *bytes, uint32_t length) { return crc32(bytes, length); }
 
 }  // extern "C"

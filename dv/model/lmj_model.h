@@ -134,6 +134,21 @@ int lmj_run_job_faults(const uint16_t *samples, uint32_t stripes, const lmj_job_
                        uint32_t ring_capacity, uint32_t *ring_bytes, uint8_t *descriptors,
                        uint32_t descriptor_capacity, uint32_t *descriptor_count);
 
+typedef struct {
+  uint32_t threshold; /* T, 0 to 768 */
+  uint32_t leftover;  /* R */
+  uint32_t over_budget;
+  uint32_t written; /* data ring bytes of the stripe's packets */
+} lmj_alloc_result_t;
+
+/*
+ * Rate allocation of one fixed-rate stripe from its cubes' hull records, in
+ * cube order, LMJ_HULL_RECORD_BYTES apart. payloads receives one length per
+ * cube and histogram, when given, the 768 bins before the scan.
+ */
+int lmj_allocate_stripe(const uint8_t *hull_records, uint32_t cubes, uint32_t budget, lmj_alloc_result_t *result,
+                        uint32_t *payloads, uint64_t *histogram);
+
 /* IEEE 802.3 CRC-32. */
 uint32_t lmj_crc32(const uint8_t *bytes, uint32_t length);
 

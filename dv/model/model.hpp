@@ -170,14 +170,41 @@ struct JobParams {
   uint32_t engine_id = kEngineId;
 };
 
-struct Allocation {
+// fixed-rate cap of every cube of a stripe
+struct Share {
   uint32_t share;
   uint32_t limit;
   uint32_t cap_bytes;
-  bool over_budget;
 };
 
-Allocation allocate(const JobParams &job);
+Share stripe_share(const JobParams &job);
+
+// rate allocation of a fixed-rate stripe
+constexpr int kSlopeBins = 768;
+constexpr int kEveryBin = kSlopeBins;
+
+int quantized_log2(uint64_t x);
+uint64_t padded(uint64_t length);
+
+struct CutPoints {
+  std::vector<uint32_t> lengths;  // P_0 to P_K, the tail point last when there is one
+  std::vector<int> bins;          // running-minimum bin of the segment ending at each point
+};
+
+CutPoints cut_points(const std::vector<HullPoint> &hull, uint32_t stream_bytes);
+
+struct RateAllocation {
+  std::vector<uint64_t> histogram;
+  uint32_t threshold = 0;
+  uint64_t leftover = 0;
+  bool over_budget = false;
+  std::vector<uint32_t> base;
+  std::vector<uint32_t> extent;
+  std::vector<uint32_t> payload;
+  uint64_t written = 0;  // data ring bytes of the stripe's packets
+};
+
+RateAllocation allocate_stripe(const std::vector<CutPoints> &cubes, uint32_t budget);
 
 struct PacketInfo {
   std::vector<uint8_t> header;

@@ -27,12 +27,85 @@ uint32_t crc32(const uint8_t *bytes, size_t length, uint32_t crc) {
   return ~crc;
 }
 
-Allocation allocate(const JobParams &job) {
-  Allocation a{};
+Share stripe_share(const JobParams &job) {
+  Share a{};
   a.share = (job.budget / job.bands) & ~15u;
-  a.over_budget = a.share < 48;
-  a.limit = a.over_budget ? 0 : a.share - 48;
-  a.cap_bytes = uint32_t((uint64_t(job.cube_cap) * a.limit) / 4);
+  a.limit = a.share < 48 ? 0 : a.share - 48;
+  a.cap_bytes = uint32_t(std::min<uint64_t>((uint64_t(job.cube_cap) * a.limit) / 4, 0xFFFFFFFFu));
+  return a;
+}
+
+int quantized_log2(uint64_t x) {
+  if (!x) throw std::invalid_argument("quantized log of zero");
+  const int lead = 63 - __builtin_clzll(x);
+  const uint64_t mantissa = lead >= 3 ? x >> (lead - 3) : x << (3 - lead);
+  return 8 * lead + int(mantissa) - 8;
+}
+
+uint64_t padded(uint64_t length) { return (length + 15) & ~uint64_t(15); }
+
+CutPoints cut_points(const std::vector<HullPoint> &hull, uint32_t stream_bytes) {
+  if (hull.empty() || hull[0].length || hull[0].distortion) throw std::invalid_argument("hull without its start point");
+  CutPoints points;
+  points.lengths.push_back(0);
+  points.bins.push_back(kEveryBin);
+
+  int running = kEveryBin;
+  for (size_t h = 1; h < hull.size(); h++) {
+    if (hull[h].length <= hull[h - 1].length || hull[h].distortion <= hull[h - 1].distortion)
+      throw std::invalid_argument("hull points must rise");
+    const int bin = quantized_log2(hull[h].distortion - hull[h - 1].distortion) -
+                    quantized_log2(hull[h].length - hull[h - 1].length) + 256;
+    running = std::min(running, bin);
+    points.lengths.push_back(hull[h].length);
+    points.bins.push_back(running);
+  }
+
+  // tail segment
+  if (stream_bytes > hull.back().length) {
+    points.lengths.push_back(stream_bytes);
+    points.bins.push_back(0);
+  }
+  return points;
+}
+
+RateAllocation allocate_stripe(const std::vector<CutPoints> &cubes, uint32_t budget) {
+  RateAllocation a;
+  const uint64_t count = cubes.size();
+  a.histogram.assign(kSlopeBins, 0);
+
+  // histogram of padded segment bytes
+  for (const CutPoints &cube : cubes)
+    for (size_t h = 1; h < cube.lengths.size(); h++)
+      a.histogram[cube.bins[h]] += padded(cube.lengths[h]) - padded(cube.lengths[h - 1]);
+
+  // threshold: smallest k with 48N + C(k) <= G
+  std::vector<uint64_t> above(kSlopeBins + 1, 0);
+  for (int k = kSlopeBins - 1; k >= 0; k--) above[k] = above[k + 1] + a.histogram[k];
+  a.over_budget = 48 * count > budget;
+  a.threshold = kSlopeBins;
+  if (!a.over_budget) {
+    for (int k = kSlopeBins; k >= 0 && 48 * count + above[k] <= budget; k--) a.threshold = uint32_t(k);
+    a.leftover = budget - 48 * count - above[a.threshold];
+  }
+
+  // base and extent of every cube, then the leftover in cube order
+  const int threshold = int(a.threshold);
+  uint64_t leftover = a.leftover;
+  for (const CutPoints &cube : cubes) {
+    uint32_t base = 0;
+    uint32_t extent = 0;
+    for (size_t h = 0; h < cube.lengths.size(); h++) {
+      if (cube.bins[h] >= threshold) base = cube.lengths[h];
+      if (cube.bins[h] >= threshold - 1) extent = cube.lengths[h];
+    }
+    const uint64_t payload = std::min<uint64_t>(extent, padded(base) + 16 * (leftover / 16));
+    leftover -= padded(payload) - padded(base);
+    a.base.push_back(base);
+    a.extent.push_back(extent);
+    a.payload.push_back(uint32_t(payload));
+    a.written += 48 + padded(payload);
+  }
   return a;
 }
 
@@ -143,7 +216,7 @@ JobOutput run_job(const std::vector<uint16_t> &sent, uint32_t stripes, const Job
   std::vector<uint16_t> samples(sent.begin(), sent.begin() + stripe_samples * stripes);
   const std::vector<StripeFlags> line_flags = repair_lines(samples, stripes, job.bands, faults);
   JobOutput out;
-  const Allocation alloc = allocate(job);
+  const Share share = stripe_share(job);
   uint32_t ring_written = 0;
 
   for (uint32_t s = 0; s < stripes; s++) {
@@ -152,22 +225,36 @@ JobOutput run_job(const std::vector<uint16_t> &sent, uint32_t stripes, const Job
       v.data[i] = int64_t(samples[s * stripe_samples + i] & 0x3FFF) - kSampleOffset;
     transform_all(v);
 
+    // code every cube of the stripe before any is cut
+    std::vector<CubeResult> results;
+    std::vector<bool> saturated(job.bands, false);
+    std::vector<CutPoints> points;
     for (uint32_t c = 0; c < job.bands; c++) {
-      bool saturated = false;
-      const std::vector<int32_t> coefs = extract_cube(v, int(c), saturated);
+      bool clipped = false;
+      const std::vector<int32_t> coefs = extract_cube(v, int(c), clipped);
       CubeParams params;
       params.mode = job.mode;
-      params.cap_bytes = job.mode == kFixedRate ? alloc.cap_bytes : 0xFFFFFFFFu;
+      params.cap_bytes = job.mode == kFixedRate ? share.cap_bytes : 0xFFFFFFFFu;
       params.quality_plane = job.quality_plane;
       params.slot_bytes = job.slot_bytes;
-      params.saturated = saturated;
-      const CubeResult r = encode_cube(coefs, params);
+      params.saturated = clipped;
+      CubeResult r = encode_cube(coefs, params);
+      r.decisions.clear();
+      r.decisions.shrink_to_fit();
+      r.lsp.clear();
+      r.lsp.shrink_to_fit();
+      saturated[c] = clipped;
+      points.push_back(cut_points(r.hull, r.stream_bytes));
+      results.push_back(std::move(r));
+    }
+    const bool fixed_rate = job.mode == kFixedRate;
+    const RateAllocation alloc = fixed_rate ? allocate_stripe(points, job.budget) : RateAllocation();
 
-      const uint32_t payload =
-          job.mode == kFixedRate ? std::min(r.stream_bytes, alloc.limit) : r.stream_bytes;
-      const uint32_t header_flags = line_fault_flags(line_flags[s], c) | (saturated ? 4u : 0u) |
-                                    (r.slot_overflow ? 8u : 0u) |
-                                    (job.mode == kFixedRate && alloc.over_budget ? 16u : 0u);
+    for (uint32_t c = 0; c < job.bands; c++) {
+      const CubeResult &r = results[c];
+      const uint32_t payload = fixed_rate ? alloc.payload[c] : r.stream_bytes;
+      const uint32_t header_flags = line_fault_flags(line_flags[s], c) | (saturated[c] ? 4u : 0u) |
+                                    (r.slot_overflow ? 8u : 0u) | (fixed_rate && alloc.over_budget ? 16u : 0u);
       const std::vector<uint8_t> packet = make_packet(job, s, c, r, payload, header_flags, 0);
 
       std::vector<uint8_t> d(16, 0);

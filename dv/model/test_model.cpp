@@ -407,7 +407,7 @@ void test_job(uint32_t mode, uint32_t budget, const std::string &name) {
   const uint32_t stripes = 2;
   std::vector<uint16_t> samples = scene(12, job.bands, kStripeLines * stripes);
   const JobOutput out = run_job(samples, stripes, job);
-  const Allocation alloc = allocate(job);
+  const bool over_budget = mode == kFixedRate && budget < 48 * job.bands;
   check(out.descriptors.size() == 16 * job.bands * stripes, name + "_descriptor_count");
 
   bool ok = true;
@@ -423,8 +423,8 @@ void test_job(uint32_t mode, uint32_t budget, const std::string &name) {
     const uint32_t padded = (payload + 15) & ~15u;
     ok = ok && get32(p) == kPacketMagic && length == 48 + padded && length % 16 == 0;
     ok = ok && get32(p + 32 + padded + 12) == crc32(p, 32 + padded + 12) && get32(p + 32 + padded + 4) == payload;
-    if (mode == kFixedRate) ok = ok && payload <= alloc.limit && payload <= get32(p + 24);
-    if (mode == kFixedRate && alloc.over_budget) ok = ok && (p[28] & 16) && payload == 0;
+    if (mode == kFixedRate) ok = ok && payload <= get32(p + 24) && bool(p[28] & 16) == over_budget;
+    if (over_budget) ok = ok && payload == 0;
     if (mode != kFixedRate) ok = ok && payload == get32(p + 24);
 
     // the payload decodes to the cube, exactly when lossless
@@ -566,6 +566,137 @@ void test_line_faults() {
         "fault_refused");
 }
 
+void test_quantized_log() {
+  check(quantized_log2(1) == 0 && quantized_log2(2) == 8 && quantized_log2(3) == 12 && quantized_log2(12) == 28 &&
+            quantized_log2(1000) == 79 && quantized_log2(0xFFFFFFFFu) == 255 && quantized_log2(~uint64_t(0)) == 511,
+        "alloc_quantized_log");
+}
+
+std::vector<HullPoint> hull_of(const std::vector<std::pair<uint32_t, uint64_t>> &points) {
+  std::vector<HullPoint> hull;
+  for (const auto &p : points) hull.push_back(HullPoint{p.first, 0, p.second});
+  return hull;
+}
+
+void test_allocation_by_hand() {
+  // cube 0: segments (100, 6400) and (200, 1600) give bins 100 - 52 + 256 = 304 and 84 - 60 + 256 = 280,
+  // then a tail to S = 350 in bin 0
+  // cube 1: (50, 400) and (40, 100) give bins 68 - 44 + 256 = 280 and 52 - 42 + 256 = 266, no tail
+  const CutPoints cube0 = cut_points(hull_of({{0, 0}, {100, 6400}, {300, 8000}}), 350);
+  const CutPoints cube1 = cut_points(hull_of({{0, 0}, {50, 400}, {90, 500}}), 90);
+  check(cube0.bins == std::vector<int>({kEveryBin, 304, 280, 0}) &&
+            cube0.lengths == std::vector<uint32_t>({0, 100, 300, 350}),
+        "alloc_points_tail");
+  check(cube1.bins == std::vector<int>({kEveryBin, 280, 266}) && cube1.lengths == std::vector<uint32_t>({0, 50, 90}),
+        "alloc_points");
+
+  // a steeper later segment keeps the earlier bin: (100, 400) is 272, (100, 99600) would be 336
+  const CutPoints rising = cut_points(hull_of({{0, 0}, {100, 400}, {200, 100000}}), 200);
+  check(rising.bins == std::vector<int>({kEveryBin, 272, 272}), "alloc_running_minimum");
+
+  // histogram: padded steps 112 (304), 192 + 64 (280), 32 (266), 48 (0)
+  // C(k) is 448 for k = 0, 400 up to 266, 368 up to 280, 112 up to 304, then 0
+  struct Want {
+    uint32_t budget;
+    uint32_t threshold;
+    uint64_t leftover;
+    std::vector<uint32_t> payload;
+    uint64_t written;
+    bool over;
+  };
+  const std::vector<Want> wants = {
+      {544, 0, 0, {350, 90}, 544, false},           // everything fits exactly
+      {600, 0, 56, {350, 90}, 544, false},          // room to spare
+      {516, 1, 20, {320, 90}, 512, false},          // tail of cube 0 cut at 304 + 16
+      {296, 281, 88, {192, 0}, 288, false},         // 112 + 80 of 88, 8 left for cube 1
+      {248, 281, 40, {144, 0}, 240, false},         // 112 + 32
+      {96, 305, 0, {0, 0}, 96, false},              // headers only
+      {95, 768, 0, {0, 0}, 96, true},               // over budget
+  };
+  for (const Want &w : wants) {
+    const RateAllocation a = allocate_stripe({cube0, cube1}, w.budget);
+    const std::string name = "alloc_budget_" + std::to_string(w.budget);
+    check(a.histogram[304] == 112 && a.histogram[280] == 256 && a.histogram[266] == 32 && a.histogram[0] == 48,
+          name + "_histogram");
+    check(a.threshold == w.threshold && a.leftover == w.leftover && a.payload == w.payload && a.written == w.written &&
+              a.over_budget == w.over,
+          name, "T " + std::to_string(a.threshold) + " R " + std::to_string(a.leftover) + " p " +
+                    std::to_string(a.payload[0]) + " " + std::to_string(a.payload[1]));
+  }
+
+  // a cube with no stream takes nothing: C(k) is 64 up to 280, so T = 281 and R = 40
+  const CutPoints empty = cut_points(hull_of({{0, 0}}), 0);
+  const RateAllocation a = allocate_stripe({empty, cube1}, 96 + 40);
+  check(a.threshold == 281 && a.payload == std::vector<uint32_t>({0, 32}) && a.written == 96 + 32, "alloc_empty_cube");
+}
+
+// fixed-rate stripes over the synthetic scenes against the allocation invariants
+void test_allocation_jobs() {
+  struct Run {
+    uint32_t bands;
+    uint32_t budget;
+    uint32_t cube_cap;
+    uint32_t seed;
+    bool exceeds;  // the streams hold more than the budget
+  };
+  const std::vector<Run> runs = {
+      {16, 2048 * 16 / 2, 16, 31, true},   // 0.5 bits per sample
+      {16, 2048 * 16, 16, 32, true},       // 1 bit per sample
+      {32, 2048 * 32 / 4, 16, 33, true},   // 0.25 bits per sample
+      {16, 2048 * 16, 1, 34, false},       // cap of a quarter share
+      {16, 16 * 48, 16, 35, true},         // headers only
+      {16, 16 * 48 + 10, 16, 36, true},    // headers and 10 bytes
+      {16, 16 * 48 - 1, 16, 37, true},     // over budget
+  };
+  for (const Run &run : runs) {
+    JobParams job;
+    job.bands = run.bands;
+    job.mode = kFixedRate;
+    job.budget = run.budget;
+    job.cube_cap = run.cube_cap;
+    const uint32_t stripes = 2;
+    const std::vector<uint16_t> samples = scene(run.seed, run.bands, kStripeLines * stripes);
+    const JobOutput out = run_job(samples, stripes, job);
+    const std::string name = "alloc_job_" + std::to_string(run.bands) + "_" + std::to_string(run.budget);
+    const bool over = run.budget < 48 * run.bands;
+
+    bool ok = out.descriptors.size() == 16 * run.bands * stripes;
+    bool decodes = true;
+    for (uint32_t s = 0; ok && s < stripes; s++) {
+      uint64_t written = 0;
+      uint64_t content = 0;
+      bool whole = true;
+      for (uint32_t c = 0; c < run.bands; c++) {
+        const uint8_t *d = &out.descriptors[16 * (s * run.bands + c)];
+        const uint8_t *p = &out.ring[get32(d)];
+        const uint32_t payload = get32(p + 20);
+        const uint32_t stream = get32(p + 24);
+        written += get32(d + 4);
+        content += 48 + padded(stream);
+        whole = whole && payload == stream;
+        ok = ok && payload <= stream && bool(p[28] & 16) == over && (!over || payload == 0);
+        const DecodeResult r = decode_prefix(p + 32, payload, p[13], p[14]);
+        decodes = decodes && r.passes <= p[14];
+      }
+      ok = ok && (content > run.budget) == run.exceeds;
+      if (over) {
+        ok = ok && written == 48 * run.bands;
+      } else if (content > run.budget) {
+        // the specification's fill: at least G - 15 bytes and never more than G
+        ok = ok && written <= run.budget && written + 15 >= run.budget;
+        if (run.budget >= 500) ok = ok && written >= 0.97 * run.budget;
+      } else {
+        ok = ok && whole && written == content;
+      }
+      if (!ok)
+        std::printf("  %s stripe %u: budget %u, content %llu, written %llu\n", name.c_str(), s, run.budget,
+                    (unsigned long long)content, (unsigned long long)written);
+    }
+    check(ok, name);
+    check(decodes, name + "_decodes");
+  }
+}
+
 void test_api() {
   const std::vector<int32_t> c = scene_cube(3, 7);
   lmj_cube_params_t p{LMJ_MODE_LOSSLESS, 0xFFFFFFFFu, 0, 409600, 0, 0};
@@ -648,6 +779,33 @@ void test_api() {
             std::equal(faulty.ring.begin(), faulty.ring.end(), ring.begin()) &&
             std::equal(faulty.descriptors.begin(), faulty.descriptors.end(), descriptors.begin()),
         "api_run_job_faults");
+  // the allocation from hull records matches the job's payloads
+  std::vector<uint8_t> records(size_t(bands) * LMJ_HULL_RECORD_BYTES, 0);
+  std::vector<CutPoints> points;
+  const Share share = stripe_share(cpp);
+  for (uint32_t c = 0; c < bands; c++) {
+    bool clipped = false;
+    CubeParams params;
+    params.mode = kFixedRate;
+    params.cap_bytes = share.cap_bytes;
+    params.slot_bytes = cpp.slot_bytes;
+    const CubeResult r = encode_cube(extract_cube(v, int(c), clipped), params);
+    std::copy(r.hull_record.begin(), r.hull_record.end(), records.begin() + size_t(c) * LMJ_HULL_RECORD_BYTES);
+    points.push_back(cut_points(r.hull, r.stream_bytes));
+  }
+  lmj_alloc_result_t alloc{};
+  std::vector<uint32_t> payloads(bands);
+  std::vector<uint64_t> histogram(kSlopeBins);
+  const RateAllocation direct = allocate_stripe(points, cpp.budget);
+  bool same = lmj_allocate_stripe(records.data(), bands, cpp.budget, &alloc, payloads.data(), histogram.data()) == 0 &&
+              alloc.threshold == direct.threshold && alloc.leftover == direct.leftover && !alloc.over_budget &&
+              payloads == direct.payload && histogram == direct.histogram && alloc.written == direct.written;
+  for (uint32_t c = 0; c < bands; c++) same = same && get32(&out.ring[get32(&out.descriptors[16 * c]) + 20]) == payloads[c];
+  check(same, "api_allocate_stripe");
+  records[4] = 0;
+  check(lmj_allocate_stripe(records.data(), bands, cpp.budget, &alloc, payloads.data(), nullptr) == -1,
+        "api_allocate_stripe_refused");
+
   const lmj_line_fault_t outside = {LMJ_FAULT_SHORT, 32, 5, 300};
   check(lmj_run_job_faults(samples.data(), 1, &job, &outside, 1, ring.data(), uint32_t(ring.size()), &ring_bytes,
                            descriptors.data(), 64, &descriptor_count) == -1 &&
@@ -669,6 +827,9 @@ int main() {
   test_job(kFixedRate, 16 * 40, "job_under_headers");
   test_job(kFixedQuality, 0, "job_fixed_quality");
   test_line_faults();
+  test_quantized_log();
+  test_allocation_by_hand();
+  test_allocation_jobs();
   test_api();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
