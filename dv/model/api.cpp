@@ -113,6 +113,33 @@ int lmj_transform_stripe(const int32_t *samples, uint32_t bands, int32_t *mallat
   return 0;
 }
 
+int lmj_transform_stripe_filter(const int32_t *samples, uint32_t bands, uint32_t filter, int32_t *mallat) {
+  if (!samples || !mallat || bands % 16 || bands < 16 || bands > 256 || filter > LMJ_FILTER_97) return -1;
+  Volume v(kStripeLines, int(bands), kStripPixels);
+  for (size_t i = 0; i < v.data.size(); i++) v.data[i] = samples[i];
+  transform_all(v, 1, Filter(filter));
+  for (size_t i = 0; i < v.data.size(); i++) mallat[i] = int32_t(v.data[i]);
+  return 0;
+}
+
+int lmj_inverse_stripe(const int32_t *mallat, uint32_t bands, uint32_t filter, int32_t *samples) {
+  if (!samples || !mallat || bands % 16 || bands < 16 || bands > 256 || filter > LMJ_FILTER_97) return -1;
+  const size_t count = size_t(kStripeLines) * bands * kStripPixels;
+  if (filter == LMJ_FILTER_53) {
+    Volume v(kStripeLines, int(bands), kStripPixels);
+    for (size_t i = 0; i < count; i++) v.data[i] = mallat[i];
+    inverse_all(v);
+    for (size_t i = 0; i < count; i++) samples[i] = int32_t(v.data[i]);
+    return 0;
+  }
+  RealVolume v(kStripeLines, int(bands), kStripPixels);
+  for (size_t i = 0; i < count; i++) v.data[i] = mallat[i];
+  inverse_all_real(v);
+  const Volume back = rounded(v);
+  for (size_t i = 0; i < count; i++) samples[i] = int32_t(back.data[i]);
+  return 0;
+}
+
 int lmj_extract_cube(const int32_t *mallat, uint32_t bands, uint32_t cube, int32_t *coefs,
                      uint32_t *saturated) {
   if (!mallat || !coefs || bands % 16 || bands < 16 || bands > 256 || cube >= bands) return -1;
@@ -145,6 +172,7 @@ int lmj_run_job_faults(const uint16_t *samples, uint32_t stripes, const lmj_job_
                        uint32_t descriptor_capacity, uint32_t *descriptor_count) {
   if (!samples || !job || !stripes || job->bands % 16 || job->bands < 16 || job->bands > 256) return -1;
   if (fault_count && !faults) return -1;
+  if (job->filter > LMJ_FILTER_97 || (job->filter == LMJ_FILTER_97 && job->mode == LMJ_MODE_LOSSLESS)) return -1;
   std::vector<LineFault> line_faults;
   for (uint32_t i = 0; i < fault_count; i++) {
     const LineFault f{faults[i].kind, faults[i].line, faults[i].band, faults[i].length};

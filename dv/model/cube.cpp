@@ -34,10 +34,13 @@ int64_t from_store(uint32_t word) {
   return (word >> 19) & 1 ? -magnitude : magnitude;
 }
 
-std::vector<int32_t> extract_cube(const Volume &stripe, int cube, bool &saturated) {
+namespace {
+
+// visits every coefficient of a cube with its layout index and its place in the stripe
+template <typename Visit>
+void for_each_coef(int cube, Visit visit) {
   const int segment = cube / 16;
   const int column = cube % 16;
-  std::vector<int32_t> coefs(kCubeCoefs);
   for (int t = 0; t < kSubbands; t++) {
     const SubbandShape shape = subband_shape(t);
     const int n = kSegmentBands >> (shape.level - 1);
@@ -50,20 +53,34 @@ std::vector<int32_t> extract_cube(const Volume &stripe, int cube, bool &saturate
       for (int y = 0; y < shape.lines; y++)
         for (int x = 0; x < shape.pixels; x++) {
           const int band = segment * n + sigma * (n / 2) + s;
+          const int stripe_band = (band / n) * kSegmentBands + band % n;
           const int pixel = chi * (width / 2) + column * shape.pixels + x;
           const int line = alpha * (lines / 2) + y;
-          int64_t value = mallat_coef(stripe, shape.level, band, pixel, line);
-          if (value > int64_t(kMagnitudeMax)) {
-            value = kMagnitudeMax;
-            saturated = true;
-          } else if (value < -int64_t(kMagnitudeMax)) {
-            value = -int64_t(kMagnitudeMax);
-            saturated = true;
-          }
-          coefs[shape.base + (s * shape.lines + y) * shape.pixels + x] = int32_t(value);
+          visit(shape.base + (s * shape.lines + y) * shape.pixels + x, line, stripe_band, pixel);
         }
   }
+}
+
+}  // namespace
+
+std::vector<int32_t> extract_cube(const Volume &stripe, int cube, bool &saturated) {
+  std::vector<int32_t> coefs(kCubeCoefs);
+  for_each_coef(cube, [&](int index, int line, int band, int pixel) {
+    int64_t value = stripe.at(line, band, pixel);
+    if (value > int64_t(kMagnitudeMax)) {
+      value = kMagnitudeMax;
+      saturated = true;
+    } else if (value < -int64_t(kMagnitudeMax)) {
+      value = -int64_t(kMagnitudeMax);
+      saturated = true;
+    }
+    coefs[index] = int32_t(value);
+  });
   return coefs;
+}
+
+void insert_cube(Volume &stripe, int cube, const std::vector<int32_t> &coefs) {
+  for_each_coef(cube, [&](int index, int line, int band, int pixel) { stripe.at(line, band, pixel) = coefs[index]; });
 }
 
 std::vector<uint8_t> cube_to_layout(const std::vector<int32_t> &coefs, bool &saturated) {

@@ -82,6 +82,20 @@ int lmj_decode_prefix(const uint8_t *bytes, uint32_t length, uint32_t top_planes
 /* Transform of one stripe, [32][bands][512] in, full Mallat array of the same shape out. */
 int lmj_transform_stripe(const int32_t *samples, uint32_t bands, int32_t *mallat);
 
+/* filters, as in JOB_MODE bit 4 */
+#define LMJ_FILTER_53 0u
+#define LMJ_FILTER_97 1u
+
+/* The same with either filter; 9/7 is the fixed-point lifting. */
+int lmj_transform_stripe_filter(const int32_t *samples, uint32_t bands, uint32_t filter, int32_t *mallat);
+
+/*
+ * Inverse of a whole Mallat array. 5/3 is exact; 9/7 runs in double
+ * precision with the real constants and rounds each sample to the nearest
+ * integer.
+ */
+int lmj_inverse_stripe(const int32_t *mallat, uint32_t bands, uint32_t filter, int32_t *samples);
+
 /* Cube c of a transformed stripe, in cube order. */
 int lmj_extract_cube(const int32_t *mallat, uint32_t bands, uint32_t cube, int32_t *coefs,
                      uint32_t *saturated);
@@ -104,7 +118,8 @@ typedef struct {
 /*
  * Whole job: samples [stripes][32][bands][512] in, the data ring's packets
  * back to back and the 16-byte descriptors out. Returns -2 when a buffer is
- * too small; the needed sizes are still written.
+ * too small; the needed sizes are still written. A lossless 9/7 job is
+ * refused with -1, as START refuses it.
  */
 int lmj_run_job(const uint16_t *samples, uint32_t stripes, const lmj_job_params_t *job,
                 uint8_t *ring, uint32_t ring_capacity, uint32_t *ring_bytes, uint8_t *descriptors,

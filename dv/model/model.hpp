@@ -41,21 +41,48 @@ SubbandShape subband_shape(int t);
 int plane_count(uint32_t magnitude);
 
 // transform, arrays indexed [line][band][pixel]
-struct Volume {
+template <typename T>
+struct Grid {
   int lines = 0;
   int bands = 0;
   int pixels = 0;
-  std::vector<int64_t> data;
-  Volume() = default;
-  Volume(int y, int b, int w) : lines(y), bands(b), pixels(w), data(size_t(y) * b * w, 0) {}
-  int64_t &at(int y, int b, int x) { return data[(size_t(y) * bands + b) * pixels + x]; }
-  int64_t at(int y, int b, int x) const { return data[(size_t(y) * bands + b) * pixels + x]; }
+  std::vector<T> data;
+  Grid() = default;
+  Grid(int y, int b, int w) : lines(y), bands(b), pixels(w), data(size_t(y) * b * w, 0) {}
+  T &at(int y, int b, int x) { return data[(size_t(y) * bands + b) * pixels + x]; }
+  T at(int y, int b, int x) const { return data[(size_t(y) * bands + b) * pixels + x]; }
 };
 
+using Volume = Grid<int64_t>;
+using RealVolume = Grid<double>;
+
+enum Filter : uint32_t { kFilter53 = 0, kFilter97 = 1 };
+
+// 9/7 constants in units of 2^-14, and their real values
+constexpr int64_t kCA = -25987;
+constexpr int64_t kCB = -868;
+constexpr int64_t kCG = 14466;
+constexpr int64_t kCD = 7266;
+constexpr int64_t kCL = 13318;
+constexpr int64_t kCH = 20155;
+constexpr double kAlpha = -1.586134342;
+constexpr double kBeta = -0.052980119;
+constexpr double kGamma = 0.882911076;
+constexpr double kDelta = 0.443506852;
+constexpr double kScale97 = 1.230174105;
+
 void lift53(std::vector<int64_t> &seq);
-void transform_level(Volume &v, int level);
-void transform_all(Volume &v, int first_level = 1);
-int64_t mallat_coef(const Volume &stripe, int level, int band, int pixel, int line);
+void unlift53(std::vector<int64_t> &seq);
+void lift97(std::vector<int64_t> &seq);
+void lift97_real(std::vector<double> &seq);
+// quantized: with the fixed-point constants, the inverse matched to lift97
+void unlift97_real(std::vector<double> &seq, bool quantized = false);
+void transform_level(Volume &v, int level, Filter filter = kFilter53);
+void transform_all(Volume &v, int first_level = 1, Filter filter = kFilter53);
+void transform_all_real(RealVolume &v, int first_level = 1);
+Volume rounded(const RealVolume &v);
+void inverse_all(Volume &v);
+void inverse_all_real(RealVolume &v, bool quantized = false);
 
 // cube
 struct CubeWords {
@@ -68,6 +95,7 @@ struct CubeWords {
 uint32_t to_store(int64_t value, bool &saturated);
 int64_t from_store(uint32_t word);
 std::vector<int32_t> extract_cube(const Volume &stripe, int cube, bool &saturated);
+void insert_cube(Volume &stripe, int cube, const std::vector<int32_t> &coefs);
 std::vector<uint8_t> cube_to_layout(const std::vector<int32_t> &coefs, bool &saturated);
 std::vector<int32_t> layout_to_cube(const uint8_t *bytes);
 CubeWords cube_words(const std::vector<int32_t> &coefs);
@@ -168,6 +196,7 @@ struct JobParams {
   uint32_t job_id = 0;
   uint32_t slot_bytes = 409600;
   uint32_t engine_id = kEngineId;
+  bool real_transform = false;  // 9/7 in double precision, rounded at the output
 };
 
 // fixed-rate cap of every cube of a stripe
@@ -249,6 +278,8 @@ bool fault_valid(const LineFault &fault, uint32_t bands, uint32_t lines);
 std::vector<StripeFlags> repair_lines(std::vector<uint16_t> &samples, uint32_t stripes, uint32_t bands,
                                       const std::vector<LineFault> &faults);
 uint32_t line_fault_flags(const StripeFlags &flags, uint32_t cube);
+
+Volume transform_stripe(const std::vector<uint16_t> &samples, size_t first, const JobParams &job);
 
 // samples are [stripe][line][band][pixel], 14-bit, as sent at every position
 JobOutput run_job(const std::vector<uint16_t> &samples, uint32_t stripes, const JobParams &job,

@@ -209,8 +209,26 @@ uint32_t line_fault_flags(const StripeFlags &flags, uint32_t cube) {
   return (filled ? 1u : 0u) | (flags.overlong || flags.extra_bands ? 2u : 0u);
 }
 
+Volume transform_stripe(const std::vector<uint16_t> &samples, size_t first, const JobParams &job) {
+  Volume v(kStripeLines, int(job.bands), kStripPixels);
+  for (size_t i = 0; i < v.data.size(); i++) v.data[i] = int64_t(samples[first + i] & 0x3FFF) - kSampleOffset;
+  if (job.filter != kFilter97) {
+    transform_all(v);
+  } else if (job.real_transform) {
+    RealVolume real(v.lines, v.bands, v.pixels);
+    for (size_t i = 0; i < v.data.size(); i++) real.data[i] = double(v.data[i]);
+    transform_all_real(real);
+    v = rounded(real);
+  } else {
+    transform_all(v, 1, kFilter97);
+  }
+  return v;
+}
+
 JobOutput run_job(const std::vector<uint16_t> &sent, uint32_t stripes, const JobParams &job,
                   const std::vector<LineFault> &faults) {
+  if (job.filter > kFilter97) throw std::invalid_argument("unknown filter");
+  if (job.filter == kFilter97 && job.mode == kLossless) throw std::invalid_argument("lossless 9/7 is refused at START");
   const size_t stripe_samples = size_t(kStripeLines) * job.bands * kStripPixels;
   if (sent.size() < stripe_samples * stripes) throw std::invalid_argument("too few samples");
   std::vector<uint16_t> samples(sent.begin(), sent.begin() + stripe_samples * stripes);
@@ -220,10 +238,7 @@ JobOutput run_job(const std::vector<uint16_t> &sent, uint32_t stripes, const Job
   uint32_t ring_written = 0;
 
   for (uint32_t s = 0; s < stripes; s++) {
-    Volume v(kStripeLines, int(job.bands), kStripPixels);
-    for (size_t i = 0; i < stripe_samples; i++)
-      v.data[i] = int64_t(samples[s * stripe_samples + i] & 0x3FFF) - kSampleOffset;
-    transform_all(v);
+    const Volume v = transform_stripe(samples, s * stripe_samples, job);
 
     // code every cube of the stripe before any is cut
     std::vector<CubeResult> results;

@@ -10,13 +10,21 @@ MODEL_CXXFLAGS := -std=c++17 -O2 -Wall -Wextra
 MODEL_SOURCES := $(addprefix $(MODEL_DIR)/,transform.cpp cube.cpp coder.cpp packet.cpp scene.cpp api.cpp)
 MODEL_HEADERS := $(addprefix $(MODEL_DIR)/,model.hpp lmj_model.h lmj_tables.h)
 
-UNIT_TESTS += test-model
+UNIT_TESTS += test-model test-psnr
 
-.PHONY: test-model test-dwt-ref
+.PHONY: test-model test-dwt-ref test-psnr
 
 $(MODEL_BUILD)/test_model: $(MODEL_SOURCES) $(MODEL_DIR)/test_model.cpp $(MODEL_HEADERS)
 	@mkdir -p $(@D)
 	$(MODEL_CXX) $(MODEL_CXXFLAGS) -o $@ $(MODEL_SOURCES) $(MODEL_DIR)/test_model.cpp
+
+$(MODEL_BUILD)/test_psnr: $(MODEL_SOURCES) $(MODEL_DIR)/test_psnr.cpp $(MODEL_HEADERS)
+	@mkdir -p $(@D)
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) -o $@ $(MODEL_SOURCES) $(MODEL_DIR)/test_psnr.cpp
+
+# fixed-point against double-precision 9/7 at 0.5 and 1 bit per sample
+test-psnr: $(MODEL_BUILD)/test_psnr
+	$(MODEL_BUILD)/test_psnr
 
 test-dwt-ref:
 	$(PYTHON) $(MODEL_DIR)/test_dwt_ref.py

@@ -243,6 +243,59 @@ def test_bound_tracks_faults():
     check("bound97_sees_truncation", np.any(np.abs(faulty - approx) > bound))
 
 
+def level_rows(length, lift):
+    """Equivalent 1-D filters of the low and high outputs of every level, one column per output."""
+    rows = {}
+    signal = np.eye(length)
+    for level in range(1, dwt_ref.LEVELS + 1):
+        size = signal.shape[1]
+        out = lift(signal)
+        rows[(level, 0)] = out[:, :size // 2]
+        rows[(level, 1)] = out[:, size // 2:]
+        signal = out[:, :size // 2]
+    return rows
+
+
+def worst_case(lift, lengths):
+    """8192 times the largest product of the three axes' L1 norms over the subbands, and where it is."""
+    axes = [level_rows(length, lift) for length in lengths]
+    best = (0.0, None)
+    for level in range(1, dwt_ref.LEVELS + 1):
+        for tau in range(1 if level < dwt_ref.LEVELS else 0, 8):
+            halves = ((tau >> 2) & 1, (tau >> 1) & 1, tau & 1)
+            norm = 1.0
+            for rows, half in zip(axes, halves):
+                norm *= np.abs(rows[(level, half)]).sum(axis=0).max()
+            best = max(best, (8192 * norm, (level, tau)))
+    return best
+
+
+def test_range97():
+    # long axes give the interior filters, the way the 5/3 figure of 170,368 was found
+    interior53, _ = worst_case(dwt_ref.lift53_float, (1024, 1024, 1024))
+    check("range53_interior", abs(interior53 - 170368) < 1e-6, "%.3f" % interior53)
+    interior97, where97 = worst_case(dwt_ref.lift97_float, (1024, 1024, 1024))
+    edges97, edge_where = worst_case(dwt_ref.lift97_float, (16, 512, 32))
+    print("9/7 worst case: %.1f with interior filters (level %d type %d), %.1f with the stripe's edges"
+          % (interior97, where97[0], where97[1], edges97))
+    check("range97_below_19_bits", interior97 < 524287 and edges97 < 524287)
+
+    # the sign pattern of the worst coefficient, run through the integer transform
+    level, tau = edge_where
+    halves = ((tau >> 2) & 1, (tau >> 1) & 1, tau & 1)
+    columns = []
+    for length, half in zip((16, 512, 32), halves):
+        rows = level_rows(length, dwt_ref.lift97_float)[(level, half)]
+        columns.append(rows[:, np.abs(rows).sum(axis=0).argmax()])
+    weights = np.einsum("a,s,c->asc", columns[2], columns[0], columns[1])
+    data = np.where(weights > 0, dwt_ref.SAMPLE_MAX, dwt_ref.SAMPLE_MIN).astype(np.int64)
+    reached = int(np.abs(dwt_ref.transform_all(data, lift=dwt_ref.lift97_int)).max())
+    bound = dwt_ref.tolerance97(data, 1, "all")
+    print("9/7 extreme input reaches %d in the integer transform" % reached)
+    check("range97_reached", edges97 * 8191 / 8192 - bound <= reached <= edges97 + bound,
+          "%d against %.1f" % (reached, edges97))
+
+
 def test_command_line():
     script = os.path.join(os.path.dirname(os.path.abspath(__file__)), "dwt_ref.py")
     with tempfile.TemporaryDirectory() as work:
@@ -306,6 +359,7 @@ def main():
     test_reconstruction97()
     test_integer_vs_float97()
     test_bound_tracks_faults()
+    test_range97()
     test_command_line()
     print("%d passed, %d failed" % (results["passed"], results["failed"]))
     return 1 if results["failed"] else 0

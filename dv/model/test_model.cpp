@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <cmath>
 #include <cstdio>
 #include <cstdlib>
 #include <fstream>
@@ -146,6 +147,92 @@ bool read_volume(const std::string &path, Volume &v) {
   for (auto &value : v.data)
     if (!(in >> value)) return false;
   return true;
+}
+
+bool read_real_volume(const std::string &path, RealVolume &v) {
+  std::ifstream in(path);
+  int y, b, w;
+  if (!(in >> y >> b >> w)) return false;
+  v = RealVolume(y, b, w);
+  for (auto &value : v.data)
+    if (!(in >> value)) return false;
+  return true;
+}
+
+void test_transform97() {
+  for (int level = 1; level <= 3; level++) {
+    const int bands = 32;
+    Rng rng(600 + level);
+    Volume v(kStripeLines >> (level - 1), bands >> (level - 1), kStripPixels >> (level - 1));
+    for (auto &value : v.data) value = rng.range(-8192, 8191);
+    const std::string in = work_dir() + "/dwt97_in.txt";
+    const std::string out = work_dir() + "/dwt97_out.txt";
+    write_volume(in, v);
+    const std::string cmd = "python3 " + model_dir() + "/dwt_ref.py --filter 97 --bands " + std::to_string(bands) +
+                            " --level " + std::to_string(level) + " --in " + in + " --out " + out + " --stage ";
+    for (const char *stage : {"level", "all"}) {
+      Volume expected;
+      const bool ran = std::system((cmd + stage).c_str()) == 0 && read_volume(out, expected);
+      Volume got = v;
+      if (std::string(stage) == "level")
+        transform_level(got, level, kFilter97);
+      else
+        transform_all(got, level, kFilter97);
+      check(ran && expected.data == got.data, std::string("transform97_vs_dwt_ref_") + stage + "_" + std::to_string(level));
+    }
+
+    RealVolume expected;
+    const bool ran = std::system((cmd + "all --float").c_str()) == 0 && read_real_volume(out, expected);
+    RealVolume got(v.lines, v.bands, v.pixels);
+    for (size_t i = 0; i < v.data.size(); i++) got.data[i] = double(v.data[i]);
+    transform_all_real(got, level);
+    double error = 0;
+    for (size_t i = 0; ran && i < got.data.size(); i++) error = std::max(error, std::fabs(got.data[i] - expected.data[i]));
+    check(ran && error < 1e-6, "transform97_real_vs_dwt_ref_" + std::to_string(level), std::to_string(error));
+  }
+
+  // constant 100 by hand: D1 = -217, S1 = 123, D2 = 0, S2 = 123, L = r(13318 * 123) = 100, H = 0
+  std::vector<int64_t> flat(8, 100);
+  lift97(flat);
+  check(flat == std::vector<int64_t>({100, 100, 100, 100, 0, 0, 0, 0}), "lift97_known_vector");
+}
+
+void test_inverse() {
+  const uint32_t bands = 32;
+  const std::vector<uint16_t> s = scene(8, bands, kStripeLines);
+  Volume v(kStripeLines, int(bands), kStripPixels);
+  for (size_t i = 0; i < s.size(); i++) v.data[i] = int64_t(s[i]) - kSampleOffset;
+
+  Volume exact = v;
+  transform_all(exact);
+  inverse_all(exact);
+  check(exact.data == v.data, "inverse53_exact");
+
+  RealVolume real(v.lines, v.bands, v.pixels);
+  for (size_t i = 0; i < v.data.size(); i++) real.data[i] = double(v.data[i]);
+  transform_all_real(real);
+  inverse_all_real(real);
+  double error = 0;
+  for (size_t i = 0; i < v.data.size(); i++) error = std::max(error, std::fabs(real.data[i] - double(v.data[i])));
+  check(error < 1e-6, "inverse97_real", std::to_string(error));
+
+  // the fixed-point transform undone in double precision, with either set of constants
+  Volume fixed = v;
+  transform_all(fixed, 1, kFilter97);
+  for (const bool quantized : {false, true}) {
+    RealVolume back(v.lines, v.bands, v.pixels);
+    for (size_t i = 0; i < v.data.size(); i++) back.data[i] = double(fixed.data[i]);
+    inverse_all_real(back, quantized);
+    double worst = 0;
+    double sum = 0;
+    for (size_t i = 0; i < v.data.size(); i++) {
+      const double e = std::fabs(back.data[i] - double(v.data[i]));
+      worst = std::max(worst, e);
+      sum += e;
+    }
+    std::printf("  fixed-point 9/7 undone with %s constants: mean error %.4f, largest %.4f\n",
+                quantized ? "fixed-point" : "real", sum / double(v.data.size()), worst);
+  }
 }
 
 void test_transform() {
@@ -396,9 +483,10 @@ void test_crc() {
   check(crc32(reinterpret_cast<const uint8_t *>(text), 9) == 0xCBF43926u, "crc_check_value");
 }
 
-void test_job(uint32_t mode, uint32_t budget, const std::string &name) {
+void test_job(uint32_t mode, uint32_t budget, const std::string &name, Filter filter = kFilter53) {
   JobParams job;
   job.bands = 16;
+  job.filter = filter;
   job.mode = mode;
   job.budget = budget;
   job.cube_cap = 6;
@@ -428,10 +516,7 @@ void test_job(uint32_t mode, uint32_t budget, const std::string &name) {
     if (mode != kFixedRate) ok = ok && payload == get32(p + 24);
 
     // the payload decodes to the cube, exactly when lossless
-    Volume v(kStripeLines, 16, kStripPixels);
-    const size_t base = size_t(n / 16) * kStripeLines * 16 * kStripPixels;
-    for (size_t i = 0; i < v.data.size(); i++) v.data[i] = int64_t(samples[base + i]) - kSampleOffset;
-    transform_all(v);
+    const Volume v = transform_stripe(samples, size_t(n / 16) * kStripeLines * 16 * kStripPixels, job);
     bool saturated = false;
     const std::vector<int32_t> cube = extract_cube(v, int(n % 16), saturated);
     const DecodeResult r = decode_prefix(p + 32, payload, p[13], p[14]);
@@ -697,6 +782,52 @@ void test_allocation_jobs() {
   }
 }
 
+void test_jobs97() {
+  test_job(kFixedRate, 16 * 4000, "job97_fixed_rate", kFilter97);
+  test_job(kFixedRate, 16 * 40, "job97_under_headers", kFilter97);
+  test_job(kFixedQuality, 0, "job97_fixed_quality", kFilter97);
+
+  // lossless 9/7 is refused, as START refuses it
+  JobParams job;
+  job.filter = kFilter97;
+  const std::vector<uint16_t> samples = scene(4, 16, kStripeLines);
+  bool refused = false;
+  try {
+    run_job(samples, 1, job);
+  } catch (const std::invalid_argument &) {
+    refused = true;
+  }
+  check(refused, "job97_lossless_refused");
+
+  // the fixed-point and the double-precision transform give nearly the same coefficients
+  job.mode = kFixedRate;
+  const Volume fixed = transform_stripe(samples, 0, job);
+  job.real_transform = true;
+  const Volume real = transform_stripe(samples, 0, job);
+  int64_t worst = 0;
+  for (size_t i = 0; i < fixed.data.size(); i++) worst = std::max(worst, std::abs(fixed.data[i] - real.data[i]));
+
+  // within the NumPy reference's bound for this input, plus the output rounding of the double path
+  Volume shifted(kStripeLines, 16, kStripPixels);
+  for (size_t i = 0; i < shifted.data.size(); i++) shifted.data[i] = int64_t(samples[i]) - kSampleOffset;
+  const std::string in = work_dir() + "/dwt97_scene.txt";
+  write_volume(in, shifted);
+  const std::string cmd = "python3 " + model_dir() + "/dwt_ref.py --filter 97 --bands 16 --stage all --tolerance --in " + in;
+  double bound = -1;
+  if (FILE *pipe = popen(cmd.c_str(), "r")) {
+    if (std::fscanf(pipe, "%lf", &bound) != 1) bound = -1;
+    if (pclose(pipe) != 0) bound = -1;
+  }
+  std::printf("  fixed-point against double-precision 9/7 coefficients: largest difference %lld, bound %.1f\n",
+              (long long)worst, bound);
+  check(bound > 0 && worst > 0 && double(worst) <= bound + 0.5, "job97_real_transform", std::to_string(worst));
+
+  // 9/7 coefficients stay far below the 19-bit magnitude, so no cube saturates
+  int64_t peak = 0;
+  for (int64_t value : fixed.data) peak = std::max(peak, std::abs(value));
+  check(peak < int64_t(kMagnitudeMax) / 2, "job97_magnitude", std::to_string(peak));
+}
+
 void test_api() {
   const std::vector<int32_t> c = scene_cube(3, 7);
   lmj_cube_params_t p{LMJ_MODE_LOSSLESS, 0xFFFFFFFFu, 0, 409600, 0, 0};
@@ -770,6 +901,38 @@ void test_api() {
                     &descriptor_count) == -2,
         "api_run_job_small_ring");
 
+  // 9/7 through the C interface
+  std::vector<int32_t> mallat97(samples.size()), restored(samples.size());
+  check(lmj_transform_stripe_filter(shifted.data(), bands, LMJ_FILTER_97, mallat97.data()) == 0, "api_transform97");
+  Volume v97(kStripeLines, int(bands), kStripPixels);
+  for (size_t i = 0; i < samples.size(); i++) v97.data[i] = shifted[i];
+  transform_all(v97, 1, kFilter97);
+  check(std::equal(v97.data.begin(), v97.data.end(), mallat97.begin()), "api_transform97_matches");
+  check(lmj_inverse_stripe(mallat.data(), bands, LMJ_FILTER_53, restored.data()) == 0 && restored == shifted,
+        "api_inverse53");
+  lmj_inverse_stripe(mallat97.data(), bands, LMJ_FILTER_97, restored.data());
+  int32_t worst = 0;
+  for (size_t i = 0; i < restored.size(); i++) worst = std::max(worst, std::abs(restored[i] - shifted[i]));
+  check(worst <= 32, "api_inverse97", std::to_string(worst));
+  check(lmj_transform_stripe_filter(shifted.data(), bands, 2, mallat97.data()) == -1 &&
+            lmj_inverse_stripe(mallat97.data(), bands, 2, restored.data()) == -1,
+        "api_filter_refused");
+
+  lmj_job_params_t job97 = job;
+  job97.filter = LMJ_FILTER_97;
+  JobParams cpp97 = cpp;
+  cpp97.filter = kFilter97;
+  const JobOutput out97 = run_job(samples, 1, cpp97);
+  check(lmj_run_job(samples.data(), 1, &job97, ring.data(), uint32_t(ring.size()), &ring_bytes, descriptors.data(), 64,
+                    &descriptor_count) == 0 &&
+            ring_bytes == out97.ring.size() && std::equal(out97.ring.begin(), out97.ring.end(), ring.begin()) &&
+            out97.ring != out.ring,
+        "api_run_job97");
+  job97.mode = LMJ_MODE_LOSSLESS;
+  check(lmj_run_job(samples.data(), 1, &job97, ring.data(), uint32_t(ring.size()), &ring_bytes, descriptors.data(), 64,
+                    &descriptor_count) == -1,
+        "api_run_job97_lossless_refused");
+
   // line faults through the C interface
   const lmj_line_fault_t faults[2] = {{LMJ_FAULT_SHORT, 13, 5, 300}, {LMJ_FAULT_EXTRA_BANDS, 20, 0, 1}};
   const int fault_status = lmj_run_job_faults(samples.data(), 1, &job, faults, 2, ring.data(), uint32_t(ring.size()),
@@ -819,6 +982,8 @@ void test_api() {
 int main() {
   test_geometry();
   test_transform();
+  test_transform97();
+  test_inverse();
   test_hull_rule();
   test_crc();
   test_coder();
@@ -826,6 +991,7 @@ int main() {
   test_job(kFixedRate, 16 * 4000, "job_fixed_rate");
   test_job(kFixedRate, 16 * 40, "job_under_headers");
   test_job(kFixedQuality, 0, "job_fixed_quality");
+  test_jobs97();
   test_line_faults();
   test_quantized_log();
   test_allocation_by_hand();
