@@ -828,6 +828,85 @@ void test_jobs97() {
   check(peak < int64_t(kMagnitudeMax) / 2, "job97_magnitude", std::to_string(peak));
 }
 
+// what planes Q and above of a cube decode to: low bits cleared, sign kept where anything is left
+std::vector<int32_t> planes_from(const std::vector<int32_t> &cube, int quality) {
+  std::vector<int32_t> out(cube.size());
+  for (size_t i = 0; i < cube.size(); i++) {
+    const int32_t magnitude = (std::abs(cube[i]) >> quality) << quality;
+    out[i] = cube[i] < 0 ? -magnitude : magnitude;
+  }
+  return out;
+}
+
+void test_fixed_quality() {
+  const std::vector<std::pair<std::string, std::vector<int32_t>>> cubes = {
+      {"scene", scene_cube(11, 5)}, {"random", random_cube(12, 12)}, {"sparse", sparse_cube(13)}};
+  for (const auto &named : cubes) {
+    const std::vector<int32_t> &cube = named.second;
+    CubeParams lossless;
+    const CubeResult whole = encode_cube(cube, lossless);
+    const int top = whole.top;
+    for (const int quality : {top + 4, top, top - 1, top / 2, 1, 0}) {
+      const std::string name = "quality_" + named.first + "_" + std::to_string(quality);
+      CubeParams params;
+      params.mode = kFixedQuality;
+      params.quality_plane = uint32_t(quality);
+      const CubeResult r = encode_cube(cube, params);
+      const uint32_t planes = uint32_t(std::max(0, top - quality));
+
+      // coding ends after the refinement pass of the quality plane, or never starts
+      check(r.finished && r.passes == 2 * planes && r.top == top, name + "_passes", std::to_string(r.passes));
+      if (!planes) {
+        check(r.stream_bytes == 0 && r.hull.size() == 1, name + "_empty");
+        continue;
+      }
+
+      // the same pass ends as the lossless run, up to the last coded pass
+      bool same = r.points.size() == 2 * planes + 1 && whole.points.size() > r.points.size() - 1;
+      for (size_t i = 0; same && i < r.points.size(); i++)
+        same = r.points[i].length == whole.points[i].length && r.points[i].distortion == whole.points[i].distortion;
+      check(same, name + "_points");
+      check(r.stream_bytes == r.points.back().length, name + "_stream_length");
+
+      const DecodeResult d = decode_prefix(r.emitted.data(), r.stream_bytes, top, r.passes);
+      check(d.passes == r.passes && d.coefs == planes_from(cube, quality), name + "_decodes");
+      if (quality == 0) check(r.emitted == whole.emitted && d.coefs == cube, name + "_lossless");
+    }
+  }
+
+  // whole jobs, 5/3 and 9/7, with the quality plane at the top, in the middle and at 0
+  for (const Filter filter : {kFilter53, kFilter97}) {
+    JobParams job;
+    job.bands = 16;
+    job.mode = kFixedQuality;
+    job.filter = filter;
+    const std::vector<uint16_t> samples = scene(14, job.bands, kStripeLines);
+    const Volume v = transform_stripe(samples, 0, job);
+    int top = 0;
+    std::vector<std::vector<int32_t>> truth;
+    for (uint32_t c = 0; c < job.bands; c++) {
+      bool saturated = false;
+      truth.push_back(extract_cube(v, int(c), saturated));
+      top = std::max(top, encode_cube(truth.back(), CubeParams()).top);
+    }
+    for (const int quality : {top, top - 1, top / 2, 0}) {
+      job.quality_plane = uint32_t(quality);
+      const JobOutput out = run_job(samples, 1, job);
+      bool ok = out.descriptors.size() == 16 * job.bands;
+      for (uint32_t c = 0; ok && c < job.bands; c++) {
+        const uint8_t *p = &out.ring[get32(&out.descriptors[16 * c])];
+        const uint32_t payload = get32(p + 20);
+        const int cube_top = p[13];
+        ok = payload == get32(p + 24) && p[14] == 2 * std::max(0, cube_top - quality) && (p[12] & 3) == kFixedQuality &&
+             ((p[12] >> 4) & 1) == filter;
+        const DecodeResult d = decode_prefix(p + 32, payload, cube_top, p[14]);
+        ok = ok && d.coefs == planes_from(truth[c], quality);
+      }
+      check(ok, "quality_job_" + std::string(filter == kFilter97 ? "97_" : "53_") + std::to_string(quality));
+    }
+  }
+}
+
 void test_api() {
   const std::vector<int32_t> c = scene_cube(3, 7);
   lmj_cube_params_t p{LMJ_MODE_LOSSLESS, 0xFFFFFFFFu, 0, 409600, 0, 0};
@@ -992,6 +1071,7 @@ int main() {
   test_job(kFixedRate, 16 * 40, "job_under_headers");
   test_job(kFixedQuality, 0, "job_fixed_quality");
   test_jobs97();
+  test_fixed_quality();
   test_line_faults();
   test_quantized_log();
   test_allocation_by_hand();
