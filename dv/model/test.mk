@@ -10,7 +10,7 @@ MODEL_HEADERS := $(addprefix $(MODEL_DIR)/,model.hpp lmj_model.h lmj_tables.h)
 
 UNIT_TESTS += test-model
 
-.PHONY: test-model test-model-build test-model-cpp test-dwt-ref
+.PHONY: test-model test-model-build test-model-cpp test-dwt-ref test-psnr
 
 MODEL_OBJECTS := $(patsubst $(MODEL_DIR)/%.cpp,$(MODEL_BUILD)/%.o,$(MODEL_SOURCES) $(MODEL_DIR)/test_model.cpp)
 
@@ -22,6 +22,15 @@ $(MODEL_BUILD)/test_model: $(MODEL_OBJECTS)
 	$(MODEL_CXX) -o $@ $^
 
 test-model-build: $(MODEL_BUILD)/test_model
+
+$(MODEL_BUILD)/test_psnr: $(MODEL_SOURCES) $(MODEL_DIR)/test_psnr.cpp $(MODEL_HEADERS)
+	@mkdir -p $(@D)
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) -o $@ $(MODEL_SOURCES) $(MODEL_DIR)/test_psnr.cpp
+
+# fixed-point against double-precision 9/7 at 0.5 and 1 bit per sample, every scene
+# judged alone; it misses on two scenes and stays out of CI as a known issue
+test-psnr: $(MODEL_BUILD)/test_psnr
+	$(call run_check,psnr,$(MODEL_BUILD)/test_psnr)
 
 test-dwt-ref:
 	$(call run_check,model-dwt-ref,$(PYTHON) $(MODEL_DIR)/test_dwt_ref.py)
