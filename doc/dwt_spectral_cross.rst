@@ -51,8 +51,38 @@ positions.
 Lifting unit
 ------------
 
-``lmj_lift`` computes one 5/3 predict and update pair with one register
-between them, so that each half is two carry-propagate additions.
+``lmj_lift`` computes one predict and update pair of lifting steps with one
+register between the two halves. Its parameter ``Step`` selects the pair.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Step
+     - Filter
+     - high (predict)
+     - low (update)
+   * - 0
+     - 5/3
+     - H = x1 - floor((x0 + x2) / 2)
+     - L = x0 + floor((Hl + H + 2) / 4)
+   * - 0
+     - 9/7
+     - D1 = x1 + r(CA * (x0 + x2))
+     - S1 = x0 + r(CB * (Hl + D1))
+   * - 1
+     - 9/7
+     - D2 = x1 + r(CG * (x0 + x2))
+     - S2 = x0 + r(CD * (Hl + D2))
+
+Here x0, x1 and x2 are ``even_i``, ``odd_i`` and ``next_even_i``, Hl is the
+left neighbour's high result, and r and the constants are those of the
+algorithm chapter. Step 1 has no 5/3 pair. A 5/3 pair given to it raises
+``unsupported_o`` and both results are zero.
+
+The ports and their timing are the same for both steps. The predict operands
+are taken in clock t and the results are valid in clock t+1
+(``lmj_pkg::LiftLatency``). ``low_o`` is combinational from ``high_prev_i``,
+so the caller registers it.
 
 .. list-table::
    :header-rows: 1
@@ -60,34 +90,70 @@ between them, so that each half is two carry-propagate additions.
    * - Port
      - Clock
      - Description
+   * - Step
+     - parameter
+     - 0 for the first pair, 1 for the second 9/7 pair
    * - enable_i, filter_i
      - t
      - load the predict register, filter of the stripe
    * - even_i, odd_i, next_even_i
      - t
-     - x[2i], x[2i+1] and x[2i+2]
+     - x0, x1 and x2 of pair i
    * - mirror_i
      - t
-     - first pair of a sequence, H[-1] is taken as H[0]
+     - first pair of a sequence, Hl is taken as the pair's own high
    * - high_prev_i
      - t+1
-     - H[i-1]
+     - Hl, the high result of pair i-1
    * - high_o, low_o
      - t+1
-     - H[i] and L[i], combinational from the register
+     - high and low results of pair i
    * - unsupported_o
      - t+1
-     - the filter is 9/7, both results are zero
+     - a 5/3 pair reached step 1, both results are zero
 
-The right edge is handled by the caller, which passes x[N-2] as
-``next_even_i`` for the last pair. H[i-1] enters one clock after the predict
-operands because in the cross-track stage it is the predict result of the
-previous pair, which is only ready then. The 9/7 filter will reuse the same
-operand pattern (a centre and two neighbours per step) for its two
-predict and update pairs, with the constants selected by the filter and a
-scaling step after the second pair. Until then START refuses 9/7 jobs and
-both stages assert that ``unsupported_o`` is never raised for a beat they
-use.
+The right edge is handled by the caller, which passes x0 again as
+``next_even_i`` for the last pair of a sequence. This gives x[N] = x[N-2] at
+step 0 and S1[N/2] = S1[N/2-1] at step 1. ``mirror_i`` gives H[-1] = H[0],
+D1[-1] = D1[0] and D2[-1] = D2[0].
+
+Hl enters one clock after the predict operands because it may be the high
+result of the pair issued one clock earlier, which is only ready then. Pairs
+can be issued on every clock. Note that ``high_o`` holds the result of a
+pair only until the next enabled clock, so a caller that issues pairs on
+consecutive clocks registers ``high_o`` and feeds the register back as
+``high_prev_i``.
+
+A 9/7 sequence passes through a step 0 lift, a step 1 lift and the scaling
+unit ``lmj_lift_scale`` in that order. The step 1 lift sees S1 and D1 as its
+even and odd samples, so its pair i is issued once S1[i+1] is known, one step
+0 pair later. At the end of a sequence the last step 0 pair releases the last
+two step 1 pairs, and the second of them repeats S1[N/2-1] as
+``next_even_i``.
+
+``lmj_lift_scale`` computes L = r(CL * S2) and H = r(CH * D2) with one
+register. It is not used for 5/3.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Clock
+     - Description
+   * - enable_i
+     - t
+     - load the result registers
+   * - low_i, high_i
+     - t
+     - S2[i] and D2[i]
+   * - low_o, high_o
+     - t+1
+     - L[i] and H[i], registered (``lmj_pkg::LiftScaleLatency``)
+
+Every 9/7 step is one sum of the scaled centre sample, the constant times
+the two neighbours and the rounding half, followed by an arithmetic shift by
+14 (``lmj_pkg::LiftFracBits``). Both modules assert that every result fits
+in a coefficient.
 
 Rate and output slots
 ---------------------

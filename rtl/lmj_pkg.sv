@@ -53,6 +53,11 @@ package lmj_pkg;
   localparam int unsigned LengthWidth = 32;
   localparam int signed SampleOffset = 8192;
 
+  // lifting unit, latencies in clocks from the predict operands
+  localparam int unsigned LiftFracBits = 14;
+  localparam int unsigned LiftLatency = 1;
+  localparam int unsigned LiftScaleLatency = 1;
+
   // cube geometry
   localparam int unsigned CubeCoefs = 16384;
   localparam int unsigned CubeBytes = 40960;

@@ -621,6 +621,10 @@ module lmj_dwt_spectral #(
   logic unused_ecc;
   assign unused_ecc = ^{column_ecc_single, column_ecc_double, tail_ecc_single, tail_ecc_double};
 
+  // step 0 serves both filters
+  logic unused_status;
+  assign unused_status = lift_unsupported;
+
 `ifndef SYNTHESIS
   assert_push_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) push |-> fifo_in_ready)
@@ -659,7 +663,7 @@ module lmj_dwt_spectral #(
   else $error("column store read on two clocks in a row");
 
   assert_supported :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lane_q[3].valid |-> !lift_unsupported)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) lift_enable |-> (lane_q[2].filter == Filter53))
   else $error("9/7 stripe reached the spectral stage");
 
   assert_in_stable :
