@@ -33,3 +33,23 @@ test-dwt-cross-sim:
 	    > $(DWT_SIM_BUILD)/cross.log 2>&1; status=$$?; \
 	$(DWT_STAGE_RUN) --stage cross --build $(DWT_SIM_BUILD) --case $(DWT_SIM_CASE) \
 	    --check $(DWT_SIM_BUILD)/cross.log && test $$status -eq 0
+
+# lifting unit: both steps and the scaling unit against the reference's one-dimensional lifts
+DWT_LIFT_RUN = $(PYTHON) dv/dwt_spectral/run_lift.py
+DWT_LIFT_BUILD = $(BUILD)/dwt_lift
+DWT_LIFT_SIM_CASE = gaps
+
+UNIT_TESTS += test-dwt-lift test-dwt-lift-sim
+
+.PHONY: test-dwt-lift test-dwt-lift-sim
+
+test-dwt-lift:
+	$(DWT_LIFT_RUN) --build $(DWT_LIFT_BUILD)
+
+test-dwt-lift-sim:
+	arguments=$$($(DWT_LIFT_RUN) --build $(DWT_LIFT_BUILD) --case $(DWT_LIFT_SIM_CASE) --prepare) \
+	  || exit 1; rm -f $(DWT_LIFT_BUILD)/lift.log; \
+	( $(call sim_run,dv/dwt_spectral/lift.f,tb_lift,5,$$arguments) ) \
+	    > $(DWT_LIFT_BUILD)/lift.log 2>&1; status=$$?; \
+	$(DWT_LIFT_RUN) --build $(DWT_LIFT_BUILD) --case $(DWT_LIFT_SIM_CASE) \
+	    --check $(DWT_LIFT_BUILD)/lift.log && test $$status -eq 0
