@@ -7,12 +7,14 @@ SYNTH_LANE_LISTS := rtl/common/common.f rtl/lane/lane.f
 SYNTH_LANE_SDC := syn/lane.sdc
 SYNTH_ENGINE_LISTS := rtl/lmj_engine.f
 SYNTH_ENGINE_SDC := syn/unit.sdc
+SYNTH_LIFT_LISTS := rtl/common/common.f rtl/dwt/dwt.f
+SYNTH_LIFT_SDC := syn/unit.sdc
 
 # the coder's interval register, which must close on itself in one clock
 SYNTH_LANE_LOOPS := u_coder.u_coder.range_q*
 SYNTH_ENGINE_LOOPS := g_lane*.u_lane.u_coder.u_coder.range_q*
 
-.PHONY: synth-lane synth
+.PHONY: synth-lane synth synth-lift
 
 # Flip-flops and macro bits by instance, down to the given depth. Generate
 # scopes (g_ and gen_ prefixes) add no depth.
@@ -71,6 +73,12 @@ endef
 
 synth-lane:
 	$(call synth_block,lane,$(SYNTH_LANE_LISTS),lmj_lane,$(SYNTH_LANE_SDC),$(SYNTH_LANE_LOOPS),2)
+
+# both lifting steps and the scaling unit, each alone
+synth-lift:
+	$(call synth_block,lift_step0,$(SYNTH_LIFT_LISTS),lmj_lift,$(SYNTH_LIFT_SDC),,1)
+	$(call synth_block,lift_step1,$(SYNTH_LIFT_LISTS) syn/lift_step1.f,lmj_lift,$(SYNTH_LIFT_SDC),,1)
+	$(call synth_block,lift_scale,$(SYNTH_LIFT_LISTS),lmj_lift_scale,$(SYNTH_LIFT_SDC),,1)
 
 synth:
 	$(call synth_block,engine,$(SYNTH_ENGINE_LISTS),lmj_engine,$(SYNTH_ENGINE_SDC),$(SYNTH_ENGINE_LOOPS),1)

@@ -1,0 +1,1 @@
+-G Step=1
