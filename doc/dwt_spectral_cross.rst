@@ -7,7 +7,8 @@ n = 16 >> (l-1) bands of every segment, separately for each pixel of each
 line. The cross-track stage lifts along the W = 512 >> (l-1) pixels of every
 band-line. Both take one ``dwt_beat_t`` per clock in the order line, band,
 pixel and emit one beat per clock with the transformed axis renumbered to
-Mallat order. Both use the shared lifting unit ``lmj_lift``.
+Mallat order. Both use the shared lifting unit ``lmj_lift``, once for the
+5/3 filter and in a cascade of two steps and a scaling unit for 9/7.
 
 Ports
 -----
@@ -42,8 +43,8 @@ The two stages have the same ports and parameters.
      - out
      - no data of any stripe is held
 
-The band count B is taken from ``records_i[tag].bands`` on the first beat of
-a stripe. A stripe at level l has Y = 32 >> (l-1) lines of NB = B >> (l-1)
+The band count B and the filter are taken from ``records_i[tag]`` on the
+first beat of a stripe and kept for the rest of it. A stripe at level l has Y = 32 >> (l-1) lines of NB = B >> (l-1)
 band-lines. The position fields of every input beat are checked against the
 stage's own counters by assertions, and the counters alone decide the output
 positions.
@@ -160,20 +161,28 @@ Rate and output slots
 
 A stage accepts an input beat whenever an output slot can be reserved.
 Reservations count every beat issued into the pipeline and not yet popped
-from the 8-entry output queue, so ``in_ready_o`` is high whenever
-``out_ready_i`` is high. With ``out_ready_i`` held high the input is never
-stalled, including across segment, line and stripe boundaries. Valid never
-depends on ready. ``in_ready_o`` depends combinationally on ``out_ready_i``
-and on ``in_i.abort`` (see Abort).
+from the output queue, so ``in_ready_o`` is high whenever ``out_ready_i`` is
+high. With ``out_ready_i`` held high the input is never stalled, across
+segment, line and stripe boundaries, except where a 5/3 stripe follows a 9/7
+stripe (see Filter changes). Valid never depends on ready. ``in_ready_o``
+depends combinationally on ``out_ready_i`` and on ``in_i.abort`` (see
+Abort).
 
 Every input beat either produces its own output or leaves its slot free.
-Lifting finishes two coefficients when the last pair of a sequence arrives,
-so that pair (the tail) is deferred and sent in the free slots of the next
-sequence's first two band-lines or pixels. When no input follows, the tail
-is sent alone, so a stripe drains without further input. An input beat that
-needs its own slot waits while a tail is still pending. This never happens
-while the output is accepted, because each beat of the first two band-lines
-(or pixels) sends one tail beat in the same clock.
+The last coefficients of a sequence are finished only by its last pair, so
+they (the tail) are deferred and sent in the free slots of the next
+sequence's first band-lines or pixels. The 5/3 tail holds the last pair (2
+coefficients), and the 9/7 tail the last two pairs (4 coefficients), because
+the second 9/7 step trails the first by one pair. When no input follows, the
+tail is sent alone, so a stripe drains without further input. An input beat
+that needs its own slot waits while a tail is still pending. This never
+happens while the output is accepted and the filter stays the same, because
+each beat of the first 2 (5/3) or 4 (9/7) band-lines or pixels sends one
+tail beat in the same clock.
+
+Every result takes the same number of clocks from its slot to the output
+queue, whatever the filter. The 5/3 results wait in a delay line while the
+9/7 steps run, so stripes of both filters leave in order.
 
 Spectral stage
 --------------
@@ -183,41 +192,50 @@ Output order
 
 For each segment k of a line, band-line b of the segment (b = 0 to n-1)
 gives the following outputs, one per pixel in pixel order. Output bands are
-k*n + s with s the Mallat index.
+k*n + s with s the Mallat index, M = n/2 is the number of pairs.
 
 .. list-table::
    :header-rows: 1
 
    * - Input band-line b
-     - Output
-     - Mallat index s
+     - 5/3 output (Mallat index)
+     - 9/7 output (Mallat index)
    * - 0
-     - tail L of the previous segment
-     - n/2 - 1
+     - tail L[M-1] (M-1)
+     - tail L[M-2] (M-2)
    * - 1
-     - tail H of the previous segment
-     - n - 1
-   * - 2i + 2, i = 0 to n/2 - 2
-     - L[i]
-     - i
-   * - 2i + 3, i = 0 to n/2 - 2
-     - H[i]
-     - n/2 + i
+     - tail H[M-1] (n-1)
+     - tail H[M-2] (n-2)
+   * - 2
+     - L[0] (0)
+     - tail L[M-1] (M-1)
+   * - 3
+     - H[0] (M)
+     - tail H[M-1] (n-1)
+   * - 2i + 2, i = 1 to M-2
+     - L[i] (i)
+     - L[i-1] (i-1)
+   * - 2i + 3, i = 1 to M-2
+     - H[i] (M+i)
+     - H[i-1] (M+i-1)
    * - after the stripe's last beat
-     - tail L, then tail H of the last segment
-     - n/2 - 1, n - 1
+     - the tail in the order above
+     - the tail in the order above
 
-The previous segment of segment 0 is the last segment of the previous line,
-or of the previous stripe, whose tail carries its own tag, line and ``last``
-marker. ``first`` is set on L[0] of pixel 0 of segment 0 of line 0, and
-``last`` on tail H of pixel W-1 of the stripe's last segment, which is the
-stripe's final output beat. Outputs of one stripe are never interleaved with
-those of another.
+A tail beat is sent in a band-line only while the previous segment has a
+tail pending. The previous segment of segment 0 is the last segment of the
+previous line, or of the previous stripe, whose tail carries its own tag,
+line and ``last`` marker. ``first`` is set on L[0] of pixel 0 of segment 0
+of line 0 and ``last`` on the final tail beat of pixel W-1 of the stripe's
+last segment, which is the stripe's final output beat. A 9/7 segment of four
+bands (level 3) has no own outputs, so all four of its coefficients leave as
+its tail during the next segment, and the stripe's first beat is a tail
+beat. Outputs of one stripe are never interleaved with those of another.
 
 Stores
 ~~~~~~
 
-Two stores hold the state between band-lines. Each word holds two
+Two single-port stores hold the state between band-lines. Each word holds two
 neighbouring pixels, so that a read on an even pixel and a write after the
 odd pixel give at most one access per clock.
 
@@ -229,15 +247,17 @@ odd pixel give at most one access per clock.
      - Depth
      - Width
    * - column
-     - x even, x odd, H previous
+     - x even, x odd, Hl (H[i-1] or D1[i-1]), S1[i-1], D2[i-2]
      - W/2
-     - 144
+     - 240
    * - tail
-     - L, H of the segment's last pair
+     - 5/3: L[M-1], H[M-1]; 9/7: S2[M-2], D2[M-2], S2[M-1], D2[M-1]
      - W/2
-     - 96
+     - 192
 
-The access of each band-line at pixel pair (2m, 2m+1) is:
+The 9/7 tail is stored before scaling, and every 9/7 output is scaled on its
+way to the output queue. This needs one scaling unit, because one output
+leaves per clock. The access of each band-line at pixel pair (2m, 2m+1) is:
 
 .. list-table::
    :header-rows: 1
@@ -247,78 +267,123 @@ The access of each band-line at pixel pair (2m, 2m+1) is:
      - Tail store
      - Lifting
    * - 0
-     - write {x, 0, 0}
-     - read for tail L
+     - write {x, 0, 0, 0, 0}
+     - read for tail beat 0
      - none
    * - 1
      - read, write x odd
-     - read for tail H
+     - read for tail beat 1
      - none
-   * - 2i + 2
-     - read, write {x, -, H[i]}
+   * - 2
+     - read, write {x, -, Hl, S1, -}
+     - 9/7: read for tail beat 2
+     - step 0 pair 0
+   * - 3 (not last)
+     - read, write x odd
+     - 9/7: read for tail beat 3
      - none
-     - predict and update
+   * - 2i + 2, i >= 1
+     - read, write {x, -, Hl, S1, D2}
+     - none
+     - step 0 pair i, 9/7 step 1 pair i-1
    * - 2i + 3 (not last)
      - read, write x odd
      - none
      - none
    * - n - 1
      - read
-     - write {L, H}
-     - last pair, x[n] = x[n-2]
+     - write the tail
+     - last step 0 pair with x[n] = x[n-2], 9/7 step 1 pairs M-2 and M-1
 
-Reads are issued one clock after the even pixel is accepted, so they never
-fall on two clocks in a row. The pair's write is formed after the odd pixel
-leaves the pipeline. When it meets a read it is held in a one-entry register
-and written on the next clock, which is always free of reads. A word is next
-read one band-line later, at least 128 clocks after its write, so no bypass
-is needed. The tail store is read by the tail beats of the next segment,
-which start after the segment's last input beat and end before its band-line
-2, and written only in band-line n-1.
+Reads are issued one clock after the even pixel is accepted, and tail reads
+one clock after the tail beat of an even pixel is issued, so neither store
+is read on two clocks in a row. The pair's write is formed after the odd
+pixel leaves stage seven. When it meets a read it is held in a one-entry
+register and written on the next clock, which is always free of reads. A
+column word is next read one band-line later, at least 128 clocks after its
+write, so no bypass is needed. A tail word is read by the next segment's
+tail beats, which are never issued behind that segment's input beats, so
+the read of a word always comes before the write of the next tail into it.
+In a 9/7 segment of four bands the next tail is written in band-line 3 while
+the previous tail's last beats are read. The last tail beat may then leave
+in the clock in which the next tail starts.
+
+The last 9/7 pair of a segment runs its two step 1 pairs in the same clock
+on two step 1 units, the second taking D2[M-2] from the first as its left
+neighbour, so the lifting (``lmj_dwt_spectral_lift``) holds a step 0 and two
+step 1 units.
 
 Latency
 ~~~~~~~
 
-The pipeline has five registered stages: store read, operand capture,
-predict, update, and result with the store write. An output leaves the
-output queue 6 clocks after the input beat that produces it is accepted,
-when the queue is empty. At one beat per clock the first output of a stripe
-(L[0] of pixel 0) appears 2W + 6 clocks after its first beat, and the last
-tail beat 2W + 6 clocks after its last beat.
+The pipeline has eight registered stages: store read, operand capture, step
+0 predict, step 0 update, step 1 predict (5/3 results), step 1 update,
+scaling with the store writes, and the output. An output leaves the output
+queue 9 clocks after the input beat that produces it is accepted, when the
+queue is empty. At one beat per clock the first output of a stripe appears
+2W + 9 clocks (5/3) or 4W + 9 clocks (9/7) after its first beat, and the
+last tail beat 2W + 9 or 4W + 9 clocks after its last beat.
+
+The stage is split along its pipeline into ``lmj_dwt_spectral_front``
+(positions, slot arbitration, tail and abort bookkeeping),
+``lmj_dwt_spectral_store`` (one store with its write holding register),
+``lmj_dwt_spectral_lift`` (the lifting steps) and the top, which holds the
+pipeline registers, results and output queue.
 
 Cross-track stage
 -----------------
 
 The cross-track stage has the same structure with the band-line as the
 sequence and registers in place of stores. It keeps x[2i], x[2i+1] and
-H[i-1] of the current band-line, and the tail of the previous one.
+H[i-1] (D1[i-1]) of the current band-line, S1 and D1 of the last two pairs,
+D2 of the last step 1 pair, and the tail of the previous band-line. Step 1
+runs on one unit, so the last pair of a band-line is run one clock after
+the pair before it.
 
 .. list-table::
    :header-rows: 1
 
    * - Input pixel p
-     - Output
-     - Output pixel
+     - 5/3 output (pixel)
+     - 9/7 output (pixel)
    * - 0
-     - tail L of the previous band-line
-     - W/2 - 1
+     - tail L[W/2-1] (W/2-1)
+     - tail L[W/2-2] (W/2-2)
    * - 1
-     - tail H of the previous band-line
-     - W - 1
-   * - 2i + 2, i = 0 to W/2 - 2
-     - L[i]
-     - i
-   * - 2i + 3, i = 0 to W/2 - 2
-     - H[i]
-     - W/2 + i
+     - tail H[W/2-1] (W-1)
+     - tail H[W/2-2] (W-2)
+   * - 2
+     - L[0] (0)
+     - tail L[W/2-1] (W/2-1)
+   * - 3
+     - H[0] (W/2)
+     - tail H[W/2-1] (W-1)
+   * - 2i + 2, i = 1 to W/2-2
+     - L[i] (i)
+     - L[i-1] (i-1)
+   * - 2i + 3, i = 1 to W/2-2
+     - H[i] (W/2+i)
+     - H[i-1] (W/2+i-1)
    * - after the stripe's last beat
-     - tail L, then tail H of the last band-line
-     - W/2 - 1, W - 1
+     - the tail in the order above
+     - the tail in the order above
 
 Band and line are unchanged. ``first`` is set on L[0] of band-line 0 of
-line 0 and ``last`` on tail H of the stripe's last band-line. The pipeline
-has three registered stages (predict, update, result), so an output leaves
-the queue 4 clocks after its input beat is accepted.
+line 0 and ``last`` on the final tail beat of the stripe's last band-line.
+The pipeline has seven registered stages (step 0 predict, step 0 update and
+5/3 results, step 1 predict, step 1 update, scaling, result, output), so an
+output leaves the queue 8 clocks after its input beat is accepted.
+
+Filter changes
+--------------
+
+Each stage reads the filter of a stripe from its record and every beat
+carries it down the pipeline, so consecutive stripes may differ in filter
+and band count. A 5/3 stripe that follows a 9/7 stripe at once must wait
+for the longer 9/7 tail in its first segment or band-line: ``in_ready_o`` is
+low for 2W clocks in the spectral stage and for 2 clocks in the cross-track
+stage, at the start of its band-line (or pixel) 2. No other change of filter
+or band count stalls the input.
 
 Abort
 -----
@@ -329,8 +394,9 @@ tail of the aborted stripe. A pending tail of an earlier, complete stripe is
 kept and sent first. The marker waits in a register and is passed on as the
 next output after that tail, with the stripe's tag and ``abort`` set. Beats
 of the aborted stripe already in the pipeline leave ahead of the marker.
-Input beats of the next stripe are taken meanwhile, because its first two
-band-lines (or pixels) leave enough free slots for the tail and the marker.
+Input beats of the next stripe are taken meanwhile, because its first
+band-lines (or pixels) without own outputs leave enough free slots for the
+tail and the marker.
 Only a second marker arriving while the first still waits is held off.
 
 The stores need no clearing, because every word is written in band-line 0
@@ -347,33 +413,103 @@ Verification
 ------------
 
 The testbench (``dv/dwt_spectral``, ``dv/dwt_cross``) drives stripes made by
-the reference model, collects the output beats into an array by their
-position fields and writes it. A check compares every stripe with the
-reference model's output of the same stage. The testbench also checks that
-every position is written exactly once, the ``first`` and ``last`` markers,
-stripe order, the abort marker, ``idle_o`` at the end and, at full rate, that
-``in_ready_o`` never falls.
+the reference model (``dv/model/dwt_ref.py``), collects the output beats
+into an array by their position fields and writes it. A check compares every
+stripe bit for bit with the reference model's integer output of the same
+stage and filter. A 9/7 stripe is also compared with the reference's
+floating-point lifting, and no coefficient may differ from it by more than
+the bound that the reference computes for the stage and its input
+(``dwt_ref.py --tolerance``). The testbench also checks that every position
+is written exactly once, the ``first`` and ``last`` markers, stripe order,
+the abort marker, ``idle_o`` at the end and, at full rate, that
+``in_ready_o`` falls for no more clocks than Filter changes allows.
+
+Odd-numbered stripes of a case take the second band count, and the filters
+are taken in turn from the case's list.
 
 .. list-table::
    :header-rows: 1
 
    * - Cases at each level 1 to 3
-     - Stripes
+     - Filters
+     - Stripes (B)
      - Output ready low / input idle
    * - B = 16, full rate
-     - 2
+     - 5/3
+     - 2 (16)
      - 0 / 0 %
    * - B = 16, back-pressure
-     - 2
+     - 5/3
+     - 2 (16)
      - 30 / 20 %
    * - B = 256, full rate
-     - 1
+     - 5/3
+     - 1 (256)
      - 0 / 0 %
    * - B = 256, back-pressure
-     - 1
+     - 5/3
+     - 1 (256)
+     - 30 / 20 %
+   * - the four cases above
+     - 9/7
+     - as above
+     - as above
+   * - mixed, full rate
+     - 9/7, 5/3, 9/7
+     - 3 (32, 16, 32)
+     - 0 / 0 %
+   * - mixed, back-pressure
+     - 9/7, 5/3, 9/7
+     - 3 (32, 16, 32)
      - 30 / 20 %
 
-Two abort cases complete the set: level 2 at B = 16 with the second of three
-stripes cut after 20,000 beats under back-pressure, and level 3 at B = 32
-with the second of three stripes cut after 100 beats at full rate, while the
-first stripe's tail is still being sent.
+Four abort cases complete the set: level 2 at B = 16 with the second of
+three stripes cut after 20,000 beats under back-pressure, in 5/3 and in 9/7,
+and level 3 at B = 32 with the second of three stripes cut after 100 beats
+at full rate, while the first stripe's tail is still being sent, in 5/3 and
+with the filters 9/7, 5/3, 9/7.
+
+``make test-dwt-spectral`` and ``make test-dwt-cross`` run the cases in
+Verilator. ``make test-dwt-spectral-sim`` and ``make test-dwt-cross-sim``
+run one 5/3 case in the simulator.
+
+The lifting unit has a testbench of its own (``dv/dwt_spectral/tb_lift.sv``,
+``make test-dwt-lift``). It passes random sequences of 4 to 512 samples,
+70 % of them 9/7, through a step 0 lift, a step 1 lift and the scaling unit
+wired as a stage would wire them, with pairs on consecutive clocks or with
+random idle clocks, and compares every sequence bit for bit with the
+reference's one-dimensional lifting. The three cases use inputs up to 2^13
+and 2^18 in magnitude. ``make test-dwt-lift-sim`` runs one case in the
+simulator.
+
+Synthesis of the lifting unit
+-----------------------------
+
+``make synth-lift`` synthesizes step 0, step 1 and the scaling unit, each on
+its own, at the slow corner with the 3,000 ps clock of ``syn/unit.sdc``. The
+inputs arrive and the outputs are due a fifth of the period from the clock
+edge, so the path from ``high_prev_i`` to ``low_o`` gets 1,800 ps.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Block
+     - Cells
+     - Estimated worst slack
+     - Latest path, netlist as written
+   * - step 0
+     - 1,106
+     - +28 ps
+     - ``even_i`` to ``high_q``, -76 ps
+   * - step 1
+     - 1,016
+     - +17 ps
+     - ``high_prev_i`` to ``low_o``, +14 ps
+   * - scaling
+     - 453
+     - +1 ps
+     - ``high_i`` to ``high_q``, -52 ps
+
+The netlist as written is timed without the buffering that placement adds,
+so it is pessimistic on wide nets. The stages drive the lifting operands from
+registers, which leaves them the input delay of these runs in hand.

@@ -1,6 +1,7 @@
 #!/usr/bin/env python3
 """Builds the transform stage testbench, runs its cases and compares with the reference model."""
 import argparse
+import collections
 import concurrent.futures
 import os
 import re
@@ -21,19 +22,51 @@ FILE_LISTS = {
 SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed\s*$", re.M)
 
 
-# level, bands, stripes, stall and gap percent, seed, aborted stripe, beats before the marker
+# Odd stripes take other_bands; filters cycle per stripe ("5" is 5/3, "9" is 9/7).
+Case = collections.namedtuple("Case", "name level bands stripes stall gap seed aborted after filters "
+                                      "other_bands")
+
+
+def case(name, level, bands, stripes, stall, gap, seed, aborted=-1, after=0, filters="5",
+         other_bands=None):
+    return Case(name, level, bands, stripes, stall, gap, seed, aborted, after, filters,
+                bands if other_bands is None else other_bands)
+
+
 def cases(stage, scope):
     table = []
     for level in (1, 2, 3):
-        table.append(("l%d_b16_full" % level, level, 16, 2, 0, 0, 10 + level, -1, 0))
-        table.append(("l%d_b16_random" % level, level, 16, 2, 30, 20, 20 + level, -1, 0))
-        table.append(("l%d_b256_full" % level, level, 256, 1, 0, 0, 30 + level, -1, 0))
-        table.append(("l%d_b256_random" % level, level, 256, 1, 30, 20, 40 + level, -1, 0))
-    table.append(("l2_b16_abort", 2, 16, 3, 20, 10, 52, 1, 20000))
-    table.append(("l3_b32_abort_early", 3, 32, 3, 0, 0, 53, 1, 100))
+        table.append(case("l%d_b16_full" % level, level, 16, 2, 0, 0, 10 + level))
+        table.append(case("l%d_b16_random" % level, level, 16, 2, 30, 20, 20 + level))
+        table.append(case("l%d_b256_full" % level, level, 256, 1, 0, 0, 30 + level))
+        table.append(case("l%d_b256_random" % level, level, 256, 1, 30, 20, 40 + level))
+    table.append(case("l2_b16_abort", 2, 16, 3, 20, 10, 52, 1, 20000))
+    table.append(case("l3_b32_abort_early", 3, 32, 3, 0, 0, 53, 1, 100))
+    for level in (1, 2, 3):
+        table.append(case("l%d_b16_97_full" % level, level, 16, 2, 0, 0, 60 + level, filters="9"))
+        table.append(case("l%d_b16_97_random" % level, level, 16, 2, 30, 20, 70 + level,
+                          filters="9"))
+        table.append(case("l%d_b256_97_full" % level, level, 256, 1, 0, 0, 80 + level,
+                          filters="9"))
+        table.append(case("l%d_b256_97_random" % level, level, 256, 1, 30, 20, 90 + level,
+                          filters="9"))
+        table.append(case("l%d_mixed_full" % level, level, 32, 3, 0, 0, 100 + level,
+                          filters="95", other_bands=16))
+        table.append(case("l%d_mixed_random" % level, level, 32, 3, 30, 20, 110 + level,
+                          filters="95", other_bands=16))
+    table.append(case("l2_b16_97_abort", 2, 16, 3, 20, 10, 122, 1, 20000, filters="9"))
+    table.append(case("l3_b32_97_abort_early", 3, 32, 3, 0, 0, 123, 1, 100, filters="95"))
     if scope == "quick":
-        table = [row for row in table if row[2] != 256]
+        table = [row for row in table if row.bands != 256]
     return table
+
+
+def stripe_bands(row, stripe):
+    return row.other_bands if stripe % 2 else row.bands
+
+
+def stripe_filter(row, stripe):
+    return "97" if row.filters[stripe % len(row.filters)] == "9" else "53"
 
 
 def flat_list(path, package, seen=None):
@@ -73,29 +106,40 @@ def build(stage, level, build_dir, package, verilator, jobs):
 
 
 def reference(stage, row, work):
-    name, level, bands, stripes, stall, gap, seed, aborted, after = row
-    for stripe in range(stripes):
+    for stripe in range(row.stripes):
         stimulus = os.path.join(work, "in_%d.txt" % stripe)
         expected = os.path.join(work, "ref_%d.txt" % stripe)
-        subprocess.run([sys.executable, REFERENCE, "--bands", str(bands), "--level", str(level),
-                        "--gen", str(1000 * seed + stripe), "--out", stimulus], check=True)
-        subprocess.run([sys.executable, REFERENCE, "--bands", str(bands), "--level", str(level),
-                        "--stage", stage, "--in", stimulus, "--out", expected], check=True)
+        common = [sys.executable, REFERENCE, "--bands", str(stripe_bands(row, stripe)),
+                  "--level", str(row.level), "--filter", stripe_filter(row, stripe)]
+        subprocess.run(common + ["--gen", str(1000 * row.seed + stripe), "--out", stimulus],
+                       check=True)
+        subprocess.run(common + ["--stage", stage, "--in", stimulus, "--out", expected], check=True)
+        if stripe_filter(row, stripe) == "97":
+            subprocess.run(common + ["--stage", stage, "--in", stimulus, "--float", "--out",
+                                     os.path.join(work, "float_%d.txt" % stripe)], check=True)
+            bound = subprocess.run(common + ["--stage", stage, "--in", stimulus, "--tolerance"],
+                                   check=True, capture_output=True, text=True).stdout
+            with open(os.path.join(work, "bound_%d.txt" % stripe), "w") as handle:
+                handle.write(bound)
 
 
-def read_array(path):
+def read_array(path, kind=np.int64):
     with open(path) as handle:
         header = handle.readline().split()
-        body = np.array(handle.read().split(), dtype=np.int64)
+        body = np.array(handle.read().split(), dtype=kind)
     return [int(v) for v in header], body
 
 
 def compare(row, work):
-    """Checks every stripe's collected array against the reference output."""
-    name, level, bands, stripes, stall, gap, seed, aborted, after = row
+    """Checks every stripe's collected array against the reference output.
+
+    A 9/7 stripe is also checked against the floating-point lifting, within the bound that the
+    reference computes for the stage and its input.
+    """
+    name = row.name
     passed = failed = 0
-    for stripe in range(stripes):
-        if stripe == aborted:
+    for stripe in range(row.stripes):
+        if stripe == row.aborted:
             continue
         expected_path = os.path.join(work, "ref_%d.txt" % stripe)
         actual_path = os.path.join(work, "out_%d.txt" % stripe)
@@ -123,11 +167,35 @@ def compare(row, work):
             failed += 1
         else:
             passed += 1
+        if stripe_filter(row, stripe) != "97" or wrong.size:
+            continue
+        float_path = os.path.join(work, "float_%d.txt" % stripe)
+        bound_path = os.path.join(work, "bound_%d.txt" % stripe)
+        if not os.path.exists(float_path) or not os.path.exists(bound_path):
+            print("%s: stripe %d has no floating-point reference" % (name, stripe))
+            failed += 1
+            continue
+        _, exact = read_array(float_path, np.float64)
+        bound = float(open(bound_path).read())
+        deviation = float(np.abs(actual - exact).max())
+        if deviation <= bound:
+            passed += 1
+        else:
+            print("%s: stripe %d differs from the floating-point lifting by %.3f, bound %.3f"
+                  % (name, stripe, deviation, bound))
+            failed += 1
     return passed, failed
 
 
+def case_arguments(row):
+    return ["+bands=%d" % row.bands, "+other_bands=%d" % row.other_bands,
+            "+filters=%s" % row.filters, "+stripes=%d" % row.stripes, "+seed=%d" % row.seed,
+            "+stall=%d" % row.stall, "+gap=%d" % row.gap, "+abort_stripe=%d" % row.aborted,
+            "+abort_after=%d" % row.after]
+
+
 def run_case(stage, row, binary, build_dir, prepare_only=False):
-    name, level, bands, stripes, stall, gap, seed, aborted, after = row
+    name = row.name
     work = os.path.join(build_dir, stage, name)
     os.makedirs(work, exist_ok=True)
     for old in os.listdir(work):
@@ -137,10 +205,8 @@ def run_case(stage, row, binary, build_dir, prepare_only=False):
     reference(stage, row, work)
     if prepare_only:
         return name, 0, 0, "prepared", 0.0
-    arguments = ["+bands=%d" % bands, "+stripes=%d" % stripes, "+seed=%d" % seed,
-                 "+stall=%d" % stall, "+gap=%d" % gap, "+abort_stripe=%d" % aborted,
-                 "+abort_after=%d" % after, "+dir=%s" % work,
-                 "+verilator+coverage+file+%s" % os.path.join(work, "coverage.dat")]
+    arguments = case_arguments(row) + [
+        "+dir=%s" % work, "+verilator+coverage+file+%s" % os.path.join(work, "coverage.dat")]
     result = subprocess.run([binary] + arguments, capture_output=True, text=True)
     log = result.stdout + result.stderr
     with open(os.path.join(work, "sim.log"), "w") as handle:
@@ -170,7 +236,7 @@ def check_only(stage, table, build_dir, log_path):
         print("%s: no summary line" % log_path)
         total_failed += 1
     for row in table:
-        passed, failed = compare(row, os.path.join(build_dir, stage, row[0]))
+        passed, failed = compare(row, os.path.join(build_dir, stage, row.name))
         total_passed += passed
         total_failed += failed
     print("%d passed, %d failed" % (total_passed, total_failed))
@@ -195,15 +261,17 @@ def main():
     build_dir = os.path.abspath(args.build)
     table = cases(args.stage, args.scope)
     if args.case:
-        table = [row for row in table if row[0] in args.case]
+        table = [row for row in table if row.name in args.case]
     if args.prepare:
+        # prints each case's plusargs, for a run in another simulator
         for row in table:
             run_case(args.stage, row, None, build_dir, prepare_only=True)
+            print(" ".join(case_arguments(row)))
         return 0
     if args.check:
         return check_only(args.stage, table, build_dir, args.check)
 
-    levels = sorted({row[1] for row in table})
+    levels = sorted({row.level for row in table})
     binaries = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=len(levels)) as pool:
         futures = {level: pool.submit(build, args.stage, level, build_dir, args.package,
@@ -215,13 +283,13 @@ def main():
     total_passed = total_failed = 0
     runnable = []
     for row in table:
-        if binaries[row[1]] is None:
-            print("%s: build failed" % row[0])
+        if binaries[row.level] is None:
+            print("%s: build failed" % row.name)
             total_failed += 1
         else:
             runnable.append(row)
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs // 2)) as pool:
-        futures = [pool.submit(run_case, args.stage, row, binaries[row[1]], build_dir)
+        futures = [pool.submit(run_case, args.stage, row, binaries[row.level], build_dir)
                    for row in runnable]
         for future in futures:
             name, passed, failed, note, seconds = future.result()

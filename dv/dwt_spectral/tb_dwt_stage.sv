@@ -32,7 +32,13 @@ module tb;
 
   // run settings
   int unsigned bands;
-  int unsigned band_lines;
+  int unsigned other_bands;
+  string filters;
+  int unsigned band_lines[MaxStripes];
+  filter_e stripe_filter[MaxStripes];
+  int unsigned base[MaxStripes];
+  int unsigned total_beats;
+  int unsigned allowed_drops;
   int unsigned stripes;
   int unsigned seed;
   int unsigned stall_percent;
@@ -40,7 +46,7 @@ module tb;
   int abort_stripe;
   int unsigned abort_after;
   string data_dir;
-  int unsigned beats_per_stripe;
+  int unsigned beats_per_stripe[MaxStripes];
 
   // stimulus and collected results
   int stimulus[];
@@ -74,6 +80,8 @@ module tb;
     rst_n = 1'b0;
     setup_done = 1'b0;
     if (!$value$plusargs("bands=%d", bands)) bands = 16;
+    if (!$value$plusargs("other_bands=%d", other_bands)) other_bands = bands;
+    if (!$value$plusargs("filters=%s", filters)) filters = "5";
     if (!$value$plusargs("stripes=%d", stripes)) stripes = 2;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     if (!$value$plusargs("stall=%d", stall_percent)) stall_percent = 0;
@@ -82,14 +90,26 @@ module tb;
     if (!$value$plusargs("abort_after=%d", abort_after)) abort_after = 0;
     if (!$value$plusargs("dir=%s", data_dir)) data_dir = ".";
     if (stripes > MaxStripes) stripes = MaxStripes;
-    band_lines = bands >> (Level - 1);
-    beats_per_stripe = Lines * band_lines * Pixels;
+    // odd stripes take the other band count, filters cycle through the list
+    total_beats = 0;
+    allowed_drops = 0;
+    for (int unsigned stripe = 0; stripe < stripes; stripe++) begin
+      band_lines[stripe] = ((stripe % 2 == 1) ? other_bands : bands) >> (Level - 1);
+      stripe_filter[stripe] = (filters[stripe%filters.len()] == "9") ? Filter97 : Filter53;
+      beats_per_stripe[stripe] = Lines * band_lines[stripe] * Pixels;
+      base[stripe] = total_beats;
+      total_beats += beats_per_stripe[stripe];
+      if (stripe > 0 && stripe_filter[stripe-1] == Filter97 && stripe_filter[stripe] == Filter53
+          && int'(stripe - 1) != abort_stripe) begin
+        allowed_drops += Cross ? 2 : 2 * Pixels;
+      end
+    end
     input_random = new(seed);
     output_random = new(seed ^ 32'h5a5a_0f0f);
-    stimulus = new[stripes * beats_per_stripe];
-    collected = new[stripes * beats_per_stripe];
-    hits = new[stripes * beats_per_stripe];
-    for (int unsigned index = 0; index < stripes * beats_per_stripe; index++) begin
+    stimulus = new[total_beats];
+    collected = new[total_beats];
+    hits = new[total_beats];
+    for (int unsigned index = 0; index < total_beats; index++) begin
       hits[index] = 0;
       collected[index] = 0;
     end
@@ -97,10 +117,10 @@ module tb;
       read_stripe(stripe);
     end
     records = '0;
-    for (int unsigned slot = 0; slot < Slots; slot++) begin
-      records[slot].valid  = 1'b1;
-      records[slot].bands  = BandCountWidth'(bands);
-      records[slot].filter = Filter53;
+    for (int unsigned stripe = 0; stripe < stripes; stripe++) begin
+      records[stripe_tag(stripe)].valid = 1'b1;
+      records[stripe_tag(stripe)].bands = BandCountWidth'((stripe % 2 == 1) ? other_bands : bands);
+      records[stripe_tag(stripe)].filter = stripe_filter[stripe];
     end
     setup_done = 1'b1;
     repeat (3) @(posedge clk);
@@ -134,20 +154,20 @@ module tb;
       $finish;
     end
     count = $fscanf(handle, "%d %d %d", lines_read, bands_read, pixels_read);
-    if (count != 3 || lines_read != int'(Lines) || bands_read != int'(band_lines)
+    if (count != 3 || lines_read != int'(Lines) || bands_read != int'(band_lines[stripe])
         || pixels_read != int'(Pixels)) begin
       $display("stimulus %s has shape %0d %0d %0d", path, lines_read, bands_read, pixels_read);
       $display("0 passed, 1 failed");
       $finish;
     end
-    for (int unsigned index = 0; index < beats_per_stripe; index++) begin
+    for (int unsigned index = 0; index < beats_per_stripe[stripe]; index++) begin
       count = $fscanf(handle, "%d", value);
       if (count != 1) begin
         $display("stimulus %s ends early", path);
         $display("0 passed, 1 failed");
         $finish;
       end
-      stimulus[stripe*beats_per_stripe+index] = value;
+      stimulus[base[stripe]+index] = value;
     end
     $fclose(handle);
   endtask
@@ -157,12 +177,12 @@ module tb;
     string path;
     path   = $sformatf("%s/out_%0d.txt", data_dir, stripe);
     handle = $fopen(path, "w");
-    $fdisplay(handle, "%0d %0d %0d", Lines, band_lines, Pixels);
-    for (int unsigned row = 0; row < Lines * band_lines; row++) begin
+    $fdisplay(handle, "%0d %0d %0d", Lines, band_lines[stripe], Pixels);
+    for (int unsigned row = 0; row < Lines * band_lines[stripe]; row++) begin
       string text;
       text = "";
       for (int unsigned pixel = 0; pixel < Pixels; pixel++) begin
-        text = {text, $sformatf("%0d ", collected[stripe*beats_per_stripe+row*Pixels+pixel])};
+        text = {text, $sformatf("%0d ", collected[base[stripe]+row*Pixels+pixel])};
       end
       $fdisplay(handle, "%s", text);
     end
@@ -219,21 +239,21 @@ module tb;
       beat.abort = 1'b1;
       return beat;
     end
-    line = index / (band_lines * Pixels);
-    band = (index / Pixels) % band_lines;
+    line = index / (band_lines[stripe] * Pixels);
+    band = (index / Pixels) % band_lines[stripe];
     pixel = index % Pixels;
-    beat.data = coef_t'(stimulus[stripe*beats_per_stripe+index]);
+    beat.data = coef_t'(stimulus[base[stripe]+index]);
     beat.line = LineWidth'(line);
     beat.band = BandWidth'(band);
     beat.pixel = PixelWidth'(pixel);
     beat.first = (index == 0);
-    beat.last = (index == beats_per_stripe - 1);
+    beat.last = (index == beats_per_stripe[stripe] - 1);
     return beat;
   endfunction
 
   function automatic bit stripe_over(input int unsigned stripe, input int unsigned index);
     if (int'(stripe) == abort_stripe) return index > abort_after;
-    return index >= beats_per_stripe;
+    return index >= beats_per_stripe[stripe];
   endfunction
 
   always @(posedge clk or negedge rst_n) begin
@@ -311,21 +331,21 @@ module tb;
     if (marker_seen[stripe]) begin
       after_marker[stripe] = 1'b1;
     end
-    if (int'(beat.line) >= int'(Lines) || int'(beat.band) >= int'(band_lines)
+    if (int'(beat.line) >= int'(Lines) || int'(beat.band) >= int'(band_lines[stripe])
         || int'(beat.pixel) >= int'(Pixels)) begin
       stray_beats++;
       $display("output position out of range: line %0d band %0d pixel %0d", beat.line, beat.band,
                beat.pixel);
       return;
     end
-    index = (int'(beat.line) * band_lines + int'(beat.band)) * Pixels + int'(beat.pixel);
-    hits[stripe*beats_per_stripe+index]++;
-    collected[stripe*beats_per_stripe+index] = int'(beat.data);
+    index = (int'(beat.line) * band_lines[stripe] + int'(beat.band)) * Pixels + int'(beat.pixel);
+    hits[base[stripe]+index]++;
+    collected[base[stripe]+index] = int'(beat.data);
     if (beat.first != (seen[stripe] == 0)) begin
       first_ok[stripe] = 1'b0;
     end
     seen[stripe]++;
-    if (beat.last != (seen[stripe] == beats_per_stripe)) begin
+    if (beat.last != (seen[stripe] == beats_per_stripe[stripe])) begin
       last_ok[stripe] = 1'b0;
     end
   endtask
@@ -364,7 +384,7 @@ module tb;
       @(posedge clk);
       cycles++;
       quiet = (driver_done && idle && !out_valid) ? quiet + 1 : 0;
-      if (quiet == 16 || cycles > longint'(stripes) * beats_per_stripe * 8 + 100000) begin
+      if (quiet == 16 || cycles > longint'(total_beats) * 8 + 100000) begin
         break;
       end
     end
@@ -381,25 +401,27 @@ module tb;
         continue;
       end
       complete = 1'b1;
-      for (int unsigned index = 0; index < beats_per_stripe; index++) begin
-        if (hits[stripe*beats_per_stripe+index] != 1) begin
+      for (int unsigned index = 0; index < beats_per_stripe[stripe]; index++) begin
+        if (hits[base[stripe]+index] != 1) begin
           if (complete) begin
             $display("stripe %0d position %0d written %0d times", stripe, index,
-                     hits[stripe*beats_per_stripe+index]);
+                     hits[base[stripe]+index]);
           end
           complete = 1'b0;
         end
       end
       check(complete, $sformatf("stripe %0d every position written exactly once", stripe));
       check(first_ok[stripe] && seen[stripe] != 0, $sformatf("stripe %0d first flag", stripe));
-      check(last_ok[stripe] && seen[stripe] == beats_per_stripe, $sformatf(
+      check(last_ok[stripe] && seen[stripe] == beats_per_stripe[stripe], $sformatf(
             "stripe %0d last flag", stripe));
       write_stripe(stripe);
     end
     check(stray_beats == 0, "no beat of unknown stripe or position");
     check(order_faults == 0, "stripes leave in order");
     if (stall_percent == 0 && gap_percent == 0) begin
-      check(ready_drops == 0, "in_ready stayed high at full rate");
+      if (ready_drops != 0) $display("in_ready low for %0d clocks", ready_drops);
+      check(ready_drops <= allowed_drops, $sformatf(
+            "in_ready stayed high at full rate but for %0d clocks of filter change", allowed_drops));
     end
     $display("cycles %0d", cycles);
     $display("%0d passed, %0d failed", passed, failed);

@@ -22,8 +22,13 @@ module lmj_dwt_cross #(
   localparam int unsigned HalfPixels = Pixels / 2;
   localparam int unsigned PixelShift = $clog2(Pixels);
 
-  // pipeline and output queue
-  localparam int unsigned Stages = 3;
+  // Every output leaves the same number of clocks after its slot is issued.
+  // The 5/3 results wait in a delay line for the 9/7 cascade, so stripes of
+  // either filter can follow each other without reordering.
+  localparam int unsigned Stages = 7;
+  localparam int unsigned LaneStages = 3;
+  localparam int unsigned ResultStage = Stages - 2;
+  localparam int unsigned NarrowDelay = ResultStage - 1;
   localparam int unsigned OutDepth = 8;
   localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
 
@@ -31,7 +36,15 @@ module lmj_dwt_cross #(
   localparam logic [PixelShift-1:0] SecondPixel = PixelShift'(1);
   localparam logic [PixelShift-1:0] ThirdPixel = PixelShift'(2);
   localparam logic [PixelShift-1:0] FourthPixel = PixelShift'(3);
+  localparam logic [PixelShift-1:0] FifthPixel = PixelShift'(4);
+  localparam logic [PixelShift-1:0] SixthPixel = PixelShift'(5);
   localparam logic [PixelShift-1:0] LastLowPixel = PixelShift'(HalfPixels - 1);
+  localparam logic [PixelShift-1:0] LastPixelButOne = PixelShift'(Pixels - 2);
+  localparam logic [PixelShift-1:0] LowPixelButOne = PixelShift'(HalfPixels - 2);
+
+  // pairs by which an own output trails the input pair of its slot
+  localparam logic [PixelShift-1:0] NarrowLag = PixelShift'(1);
+  localparam logic [PixelShift-1:0] WideLag = PixelShift'(2);
   localparam logic [PixelShift-1:0] FirstHighPixel = PixelShift'(HalfPixels);
   localparam logic [LineWidth-1:0] LastLine = LineWidth'(Lines - 1);
   localparam logic [OutCountWidth-1:0] FullReserve = OutCountWidth'(OutDepth);
@@ -57,10 +70,19 @@ module lmj_dwt_cross #(
     SourceMarker = 2'd2
   } source_e;
 
+  // what a 9/7 step 1 pair produces
+  typedef enum logic [1:0] {
+    PairNone = 2'd0,
+    PairOwn = 2'd1,
+    PairTailFirst = 2'd2,
+    PairTailSecond = 2'd3
+  } pair_e;
+
   typedef struct packed {
     logic valid;
     role_e role;
     logic mirror;
+    logic second;
     coef_t sample;
     filter_e filter;
   } lane_t;
@@ -69,6 +91,8 @@ module lmj_dwt_cross #(
     logic valid;
     source_e source;
     logic high;
+    logic [1:0] index;
+    logic wide;
     dwt_beat_t beat;
   } slot_t;
 
@@ -83,12 +107,17 @@ module lmj_dwt_cross #(
   logic band_end;
   logic stripe_end;
   logic [BandWidth-1:0] record_last_band;
+  filter_e stripe_filter_q;
+  filter_e beat_filter;
+  logic beat_wide;
   role_e role;
   logic own_next;
 
   // deferred tail of the last band-line
   logic tail_valid_q;
-  logic tail_count_q;
+  logic [1:0] tail_count_q;
+  logic tail_wide_q;
+  logic [1:0] tail_final;
   tag_t tail_tag_q;
   logic [BandWidth-1:0] tail_band_q;
   logic [LineWidth-1:0] tail_line_q;
@@ -117,19 +146,48 @@ module lmj_dwt_cross #(
   // pipeline
   lane_t lane_d;
   slot_t slot_d;
-  lane_t lane_q[Stages-1];
+  lane_t lane_q[LaneStages];
   slot_t slot_q[Stages];
   coef_t even_q;
   coef_t odd_q;
   coef_t high_keep_q;
   coef_t result_q;
   coef_t result_d;
+  coef_t narrow_d;
+  coef_t narrow_q[NarrowDelay];
+  coef_t wide_result;
   coef_t predict_odd;
   coef_t predict_next;
   logic lift_enable;
   coef_t lift_low;
   coef_t lift_high;
   logic lift_unsupported;
+
+  // 9/7 cascade
+  logic step0_done;
+  coef_t s1_q;
+  coef_t d1_q;
+  coef_t s1_prev_q;
+  coef_t d1_prev_q;
+  logic closing_q;
+  pair_e step1_pair;
+  logic step1_enable;
+  coef_t step1_even;
+  coef_t step1_odd;
+  coef_t step1_next;
+  logic step1_mirror;
+  coef_t step1_low;
+  coef_t step1_high;
+  logic step1_unsupported;
+  pair_e step1_pair_q;
+  coef_t s2_q;
+  coef_t d2_q;
+  pair_e scale_pair_q;
+  pair_e scaled_pair_q;
+  coef_t scaled_low;
+  coef_t scaled_high;
+  coef_t scaled_high_keep_q;
+  coef_t tail_values_q[4];
 
   // output queue
   logic push;
@@ -143,7 +201,9 @@ module lmj_dwt_cross #(
   assign band_end = pixel_end && (band_q == last_band_q);
   assign stripe_end = band_end && (line_q == LastLine);
   assign record_last_band = BandWidth'((records_i[in_i.tag].bands >> (Level - 1)) - 1'b1);
-  assign own_next = (pixel_q >= ThirdPixel);
+  assign beat_filter = active_q ? stripe_filter_q : records_i[in_i.tag].filter;
+  assign beat_wide = (beat_filter == Filter97);
+  assign own_next = (pixel_q >= (beat_wide ? FifthPixel : ThirdPixel));
 
   always_comb begin
     if (pixel_q == '0) begin
@@ -191,6 +251,7 @@ module lmj_dwt_cross #(
       last_band_q <= '0;
       line_q <= '0;
       stripe_tag_q <= '0;
+      stripe_filter_q <= Filter53;
     end else if (marker_accept) begin
       active_q <= 1'b0;
       pixel_q  <= '0;
@@ -198,8 +259,9 @@ module lmj_dwt_cross #(
       line_q   <= '0;
     end else if (data_fire) begin
       if (!active_q) begin
-        last_band_q  <= record_last_band;
+        last_band_q <= record_last_band;
         stripe_tag_q <= in_i.tag;
+        stripe_filter_q <= beat_filter;
       end
       active_q <= !stripe_end;
       pixel_q  <= pixel_q + 1'b1;
@@ -212,28 +274,32 @@ module lmj_dwt_cross #(
     end
   end
 
-  // tail bookkeeping
+  // tail bookkeeping, two beats for 5/3 and four for 9/7
+  assign tail_final = tail_wide_q ? 2'd3 : 2'd1;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       tail_valid_q <= 1'b0;
-      tail_count_q <= 1'b0;
+      tail_count_q <= '0;
+      tail_wide_q <= 1'b0;
       tail_tag_q <= '0;
       tail_band_q <= '0;
       tail_line_q <= '0;
       tail_stripe_end_q <= 1'b0;
     end else if (tail_start) begin
       tail_valid_q <= 1'b1;
-      tail_count_q <= 1'b0;
+      tail_count_q <= '0;
+      tail_wide_q <= beat_wide;
       tail_tag_q <= in_i.tag;
       tail_band_q <= in_i.band;
       tail_line_q <= line_q;
       tail_stripe_end_q <= stripe_end;
     end else if (tail_drop) begin
       tail_valid_q <= 1'b0;
-      tail_count_q <= 1'b0;
+      tail_count_q <= '0;
     end else if (tail_fire) begin
-      tail_valid_q <= !tail_count_q;
-      tail_count_q <= !tail_count_q;
+      tail_valid_q <= (tail_count_q != tail_final);
+      tail_count_q <= tail_count_q + 1'b1;
     end
   end
 
@@ -255,31 +321,42 @@ module lmj_dwt_cross #(
     lane_d.valid = data_fire;
     lane_d.role = role;
     lane_d.mirror = (pixel_q == ThirdPixel);
+    lane_d.second = (pixel_q == FifthPixel);
     lane_d.sample = in_i.data;
-    lane_d.filter = records_i[in_i.tag].filter;
+    lane_d.filter = beat_filter;
 
     slot_d = '0;
     slot_d.valid = slot_issue;
     if (own_fire) begin
       slot_d.source = SourceOwn;
-      slot_d.high   = (role != RoleEven);
+      slot_d.high = (role != RoleEven);
+      slot_d.wide = beat_wide;
       if (role == RoleEven) begin
-        slot_d.beat.pixel[PixelShift-1:0] = (pixel_q >> 1) - 1'b1;
+        slot_d.beat.pixel[PixelShift-1:0] = (pixel_q >> 1) - (beat_wide ? WideLag : NarrowLag);
       end else begin
-        slot_d.beat.pixel[PixelShift-1:0] = FirstHighPixel + ((pixel_q - FourthPixel) >> 1);
+        slot_d.beat.pixel[PixelShift-1:0] = FirstHighPixel
+            + ((pixel_q - (beat_wide ? SixthPixel : FourthPixel)) >> 1);
       end
-      slot_d.beat.band  = in_i.band;
-      slot_d.beat.line  = line_q;
-      slot_d.beat.tag   = in_i.tag;
-      slot_d.beat.first = (line_q == '0) && (band_q == '0) && (pixel_q == ThirdPixel);
+      slot_d.beat.band = in_i.band;
+      slot_d.beat.line = line_q;
+      slot_d.beat.tag = in_i.tag;
+      slot_d.beat.first = (line_q == '0) && (band_q == '0)
+                        && (pixel_q == (beat_wide ? FifthPixel : ThirdPixel));
     end else if (tail_fire) begin
       slot_d.source = SourceTail;
-      slot_d.high = tail_count_q;
-      slot_d.beat.pixel[PixelShift-1:0] = tail_count_q ? LastPixel : LastLowPixel;
+      slot_d.index = tail_count_q;
+      slot_d.wide = tail_wide_q;
+      case ({tail_wide_q, tail_count_q})
+        3'b0_00: slot_d.beat.pixel[PixelShift-1:0] = LastLowPixel;
+        3'b1_00: slot_d.beat.pixel[PixelShift-1:0] = LowPixelButOne;
+        3'b1_01: slot_d.beat.pixel[PixelShift-1:0] = LastPixelButOne;
+        3'b1_10: slot_d.beat.pixel[PixelShift-1:0] = LastLowPixel;
+        default: slot_d.beat.pixel[PixelShift-1:0] = LastPixel;
+      endcase
       slot_d.beat.band = tail_band_q;
       slot_d.beat.line = tail_line_q;
       slot_d.beat.tag = tail_tag_q;
-      slot_d.beat.last = tail_stripe_end_q && tail_count_q;
+      slot_d.beat.last = tail_stripe_end_q && (tail_count_q == tail_final);
     end else if (marker_fire) begin
       slot_d.source = SourceMarker;
       slot_d.beat.tag = marker_tag_q;
@@ -290,7 +367,7 @@ module lmj_dwt_cross #(
   // control shift register
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int unsigned stage = 0; stage < Stages - 1; stage++) begin
+      for (int unsigned stage = 0; stage < LaneStages; stage++) begin
         lane_q[stage] <= '0;
       end
       for (int unsigned stage = 0; stage < Stages; stage++) begin
@@ -299,7 +376,9 @@ module lmj_dwt_cross #(
     end else begin
       lane_q[0] <= lane_d;
       slot_q[0] <= slot_d;
-      lane_q[1] <= lane_q[0];
+      for (int unsigned stage = 1; stage < LaneStages; stage++) begin
+        lane_q[stage] <= lane_q[stage-1];
+      end
       for (int unsigned stage = 1; stage < Stages; stage++) begin
         slot_q[stage] <= slot_q[stage-1];
       end
@@ -337,7 +416,10 @@ module lmj_dwt_cross #(
       .unsupported_o(lift_unsupported)
   );
 
-  // stage two, update and results
+  // stage two, update and 5/3 results
+  assign step0_done = lane_q[1].valid && ((lane_q[1].role == RoleEven)
+                                       || (lane_q[1].role == RoleLast));
+
   always_ff @(posedge clk_i) begin
     if (lane_q[1].valid && (lane_q[1].role == RoleEven)) begin
       high_keep_q <= lift_high;
@@ -350,25 +432,136 @@ module lmj_dwt_cross #(
 
   always_comb begin
     case (slot_q[1].source)
-      SourceOwn: result_d = slot_q[1].high ? high_keep_q : lift_low;
-      SourceTail: result_d = slot_q[1].high ? tail_high_q : tail_low_q;
-      default: result_d = '0;
+      SourceOwn: narrow_d = slot_q[1].high ? high_keep_q : lift_low;
+      SourceTail: narrow_d = slot_q[1].index[0] ? tail_high_q : tail_low_q;
+      default: narrow_d = '0;
     endcase
   end
 
   always_ff @(posedge clk_i) begin
-    if (slot_q[1].valid) begin
+    narrow_q[0] <= narrow_d;
+    for (int unsigned stage = 1; stage < NarrowDelay; stage++) begin
+      narrow_q[stage] <= narrow_q[stage-1];
+    end
+  end
+
+  // 9/7 step 1, pair i-1 once S1[i] is known
+  always_ff @(posedge clk_i) begin
+    if (step0_done) begin
+      s1_q <= lift_low;
+      d1_q <= lift_high;
+      s1_prev_q <= s1_q;
+      d1_prev_q <= d1_q;
+    end
+  end
+
+  always_comb begin
+    step1_pair = PairNone;
+    if (closing_q) begin
+      step1_pair = PairTailSecond;
+    end else if (lane_q[2].valid && (lane_q[2].filter == Filter97)) begin
+      if (lane_q[2].role == RoleLast) begin
+        step1_pair = PairTailFirst;
+      end else if ((lane_q[2].role == RoleEven) && !lane_q[2].mirror) begin
+        step1_pair = PairOwn;
+      end
+    end
+  end
+
+  // the band-line's last pair repeats S1[N/2-1] on its right, one clock after
+  // the pair before it
+  assign step1_enable = (step1_pair != PairNone);
+  assign step1_even = closing_q ? s1_q : s1_prev_q;
+  assign step1_odd = closing_q ? d1_q : d1_prev_q;
+  assign step1_next = s1_q;
+  assign step1_mirror = !closing_q && lane_q[2].second;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      closing_q <= 1'b0;
+      step1_pair_q <= PairNone;
+      scale_pair_q <= PairNone;
+      scaled_pair_q <= PairNone;
+    end else begin
+      closing_q <= lane_q[2].valid && (lane_q[2].filter == Filter97) && (lane_q[2].role == RoleLast);
+      step1_pair_q <= step1_pair;
+      scale_pair_q <= step1_pair_q;
+      scaled_pair_q <= scale_pair_q;
+    end
+  end
+
+  lmj_lift #(
+      .Step(1)
+  ) u_lift_second (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .enable_i     (step1_enable),
+      .filter_i     (Filter97),
+      .even_i       (step1_even),
+      .odd_i        (step1_odd),
+      .next_even_i  (step1_next),
+      .mirror_i     (step1_mirror),
+      .high_prev_i  (d2_q),
+      .low_o        (step1_low),
+      .high_o       (step1_high),
+      .unsupported_o(step1_unsupported)
+  );
+
+  always_ff @(posedge clk_i) begin
+    if (step1_pair_q != PairNone) begin
+      s2_q <= step1_low;
+      d2_q <= step1_high;
+    end
+  end
+
+  lmj_lift_scale u_scale (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .enable_i(scale_pair_q != PairNone),
+      .low_i   (s2_q),
+      .high_i  (d2_q),
+      .low_o   (scaled_low),
+      .high_o  (scaled_high)
+  );
+
+  always_ff @(posedge clk_i) begin
+    case (scaled_pair_q)
+      PairOwn: scaled_high_keep_q <= scaled_high;
+      PairTailFirst: begin
+        tail_values_q[0] <= scaled_low;
+        tail_values_q[1] <= scaled_high;
+      end
+      PairTailSecond: begin
+        tail_values_q[2] <= scaled_low;
+        tail_values_q[3] <= scaled_high;
+      end
+      default: ;
+    endcase
+  end
+
+  // result stage, both filters meet here
+  always_comb begin
+    case (slot_q[ResultStage].source)
+      SourceOwn: wide_result = slot_q[ResultStage].high ? scaled_high_keep_q : scaled_low;
+      SourceTail: wide_result = tail_values_q[slot_q[ResultStage].index];
+      default: wide_result = '0;
+    endcase
+    result_d = slot_q[ResultStage].wide ? wide_result : narrow_q[NarrowDelay-1];
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (slot_q[ResultStage].valid) begin
       result_q <= result_d;
     end
   end
 
-  // stage three, output
+  // output
   always_comb begin
-    push_beat = slot_q[2].beat;
-    push_beat.data = (slot_q[2].source == SourceMarker) ? coef_t'(0) : result_q;
+    push_beat = slot_q[Stages-1].beat;
+    push_beat.data = (slot_q[Stages-1].source == SourceMarker) ? coef_t'(0) : result_q;
   end
 
-  assign push = slot_q[2].valid;
+  assign push = slot_q[Stages-1].valid;
 
   lmj_fifo #(
       .T    (dwt_beat_t),
@@ -388,7 +581,11 @@ module lmj_dwt_cross #(
 
   // idle
   always_comb begin
-    lanes_busy = lane_q[0].valid || lane_q[1].valid;
+    lanes_busy = closing_q || (step1_pair_q != PairNone) || (scale_pair_q != PairNone)
+               || (scaled_pair_q != PairNone);
+    for (int unsigned stage = 0; stage < LaneStages; stage++) begin
+      lanes_busy = lanes_busy || lane_q[stage].valid;
+    end
     for (int unsigned stage = 0; stage < Stages; stage++) begin
       lanes_busy = lanes_busy || slot_q[stage].valid;
     end
@@ -396,9 +593,9 @@ module lmj_dwt_cross #(
 
   assign idle_o = !active_q && !tail_valid_q && !marker_valid_q && (reserved_q == '0) && !lanes_busy;
 
-  // step 0 serves both filters
+  // step 0 serves both filters and step 1 sees 9/7 pairs only
   logic unused_status;
-  assign unused_status = lift_unsupported;
+  assign unused_status = lift_unsupported ^ step1_unsupported;
 
 `ifndef SYNTHESIS
   assert_push_room :
@@ -410,8 +607,11 @@ module lmj_dwt_cross #(
     reserved_q <= FullReserve && fifo_count <= reserved_q)
   else $error("output reservations out of step with the queue");
 
+  // a 5/3 stripe right after a 9/7 stripe waits while the longer tail drains
   assert_ready_with_output :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) out_ready_i && !(marker_valid_q && in_i.abort) |-> in_ready_o)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_ready_i && !(marker_valid_q && in_i.abort) && !(tail_valid_q && tail_wide_q && !beat_wide)
+    |-> in_ready_o)
   else $error("input stalled while the output is accepted");
 
   assert_single_slot :
@@ -424,9 +624,11 @@ module lmj_dwt_cross #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) tail_start |-> !tail_valid_q)
   else $error("band-line tail started while the previous one drains");
 
-  assert_supported :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lift_enable |-> (lane_q[0].filter == Filter53))
-  else $error("9/7 stripe reached the cross-track stage");
+  assert_closing_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    closing_q |-> !(lane_q[2].valid && (lane_q[2].filter == Filter97)
+                    && ((lane_q[2].role == RoleEven) || (lane_q[2].role == RoleLast))))
+  else $error("closing step 1 pair met another pair");
 
   assert_in_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

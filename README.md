@@ -102,7 +102,10 @@ Each line is a missed target, a failing test or a feature not yet built.
   because the top-level tests do not pass.
 - Fixed-rate stripes are cut at an equal share of the budget, so the 97 to
   100% budget fill needs the slope-threshold allocator, which is not built.
-- The 9/7 filter is not built, and START refuses a 9/7 job.
+- START refuses a 9/7 job. The lifting unit and the spectral and
+  cross-track stages carry the 9/7 filter and pass their 9/7 tests
+  (`make test-dwt-lift test-dwt-spectral test-dwt-cross`). The
+  along-track stage does not yet.
 - SECDED is not built. The RAM wrappers' ECC outputs are tied low and the
   ECC counters stay at zero.
 - Fixed-quality mode is coded by the lanes and tested in the sequencer's
@@ -114,7 +117,6 @@ Each line is a missed target, a failing test or a feature not yet built.
   with the spectral testbench's coverage switched on afterwards.
 - The reference model leaves the header's fill and overlong flags clear, so
   the top-level testbench masks them.
-- `rtl/dwt/lmj_dwt_spectral.sv` is 715 lines and not yet split.
 
 ## Building and testing
 
