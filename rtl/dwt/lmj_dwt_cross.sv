@@ -53,6 +53,11 @@ module lmj_dwt_cross #(
     $error("the cross-track stage needs at least eight pixels a band-line");
   end
 
+  // a slot is reserved from its issue until it is taken from the queue
+  if (OutDepth < Stages + 1) begin : gen_depth_check
+    $error("the output queue must cover the pipeline at full rate");
+  end
+
   typedef logic [PixelShift-1:0] pixel_t;
 
   // role of a pixel within its band-line
