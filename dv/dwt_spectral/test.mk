@@ -1,22 +1,26 @@
-# spectral and cross-track transform stages
+# spectral and cross-track transform stages, and the lifting unit
 
 DWT_JOBS ?= $(JOBS)
 DWT_STAGE_RUN = $(PYTHON) dv/dwt_spectral/run.py --jobs $(DWT_JOBS)
 DWT_STAGE_BUILD = $(BUILD)/dwt_stages
 DWT_SIM_BUILD = $(BUILD)/dwt_stages_sim
 DWT_SIM_CASE = l3_b16_full
+DWT_SIM97_CASE = l3_mixed_full
 DWT_PACKAGE_ARG = $(if $(DWT_PACKAGE),--package $(DWT_PACKAGE))
 DWT_SIM_ARGS = +bands=16 +stripes=2 +seed=13 +stall=0 +gap=0 +abort_stripe=-1 +abort_after=0
 DWT_STAGE_CASES = l1_b16_full l1_b16_random l1_b256_full l1_b256_random l2_b16_full l2_b16_random \
   l2_b256_full l2_b256_random l3_b16_full l3_b16_random l3_b256_full l3_b256_random l2_b16_abort \
-  l3_b32_abort_early
+  l3_b32_abort_early $(foreach level,1 2 3,l$(level)_b16_97_full l$(level)_b16_97_random \
+  l$(level)_b256_97_full l$(level)_b256_97_random l$(level)_mixed_full l$(level)_mixed_random) \
+  l2_b16_97_abort l3_b32_97_abort_early
 
-UNIT_TESTS += test-dwt-spectral test-dwt-cross test-dwt-spectral-sim test-dwt-cross-sim
+UNIT_TESTS += test-dwt-spectral test-dwt-cross test-dwt-spectral-sim test-dwt-cross-sim \
+  test-dwt-spectral-sim-97 test-dwt-cross-sim-97
 COVERAGE_DATA += $(foreach stage,spectral cross,\
   $(foreach case,$(DWT_STAGE_CASES),$(DWT_STAGE_BUILD)/$(stage)/$(case)/coverage.dat))
 
 .PHONY: test-dwt-spectral test-dwt-cross test-dwt-spectral-sim test-dwt-cross-sim \
-  test-dwt-spectral-build test-dwt-cross-build
+  test-dwt-spectral-sim-97 test-dwt-cross-sim-97 test-dwt-spectral-build test-dwt-cross-build
 
 test-dwt-spectral-build test-dwt-cross-build: test-dwt-%-build:
 	$(DWT_STAGE_RUN) --stage $* --build $(DWT_STAGE_BUILD) $(DWT_PACKAGE_ARG) --build-only
@@ -24,7 +28,7 @@ test-dwt-spectral-build test-dwt-cross-build: test-dwt-%-build:
 test-dwt-spectral test-dwt-cross: test-dwt-%:
 	$(call run_check,dwt-$*,$(DWT_STAGE_RUN) --stage $* --build $(DWT_STAGE_BUILD) $(DWT_PACKAGE_ARG))
 
-# one case of each stage in the simulator, judged by the same comparison
+# one 5/3 case of each stage in the simulator, judged by the same comparison
 test-dwt-spectral-sim test-dwt-cross-sim: test-dwt-%-sim:
 	$(DWT_STAGE_RUN) --stage $* --build $(DWT_SIM_BUILD) --case $(DWT_SIM_CASE) --prepare
 	@mkdir -p $(DWT_SIM_BUILD)/$*
@@ -33,3 +37,37 @@ test-dwt-spectral-sim test-dwt-cross-sim: test-dwt-%-sim:
 	  +dir=$(DWT_SIM_BUILD)/$*/$(DWT_SIM_CASE)) >$(DWT_SIM_BUILD)/$*.log 2>&1; status=$$?; \
 	  $(DWT_STAGE_RUN) --stage $* --build $(DWT_SIM_BUILD) --case $(DWT_SIM_CASE) \
 	    --check $(DWT_SIM_BUILD)/$*.log && exit $$status ))
+
+# one case with 9/7 and 5/3 stripes in turn, in the simulator
+test-dwt-spectral-sim-97 test-dwt-cross-sim-97: test-dwt-%-sim-97:
+	@mkdir -p $(DWT_SIM_BUILD)/$*_97
+	@cp dv/dwt_$*/tb.f $(DWT_SIM_BUILD)/$*_97/files.f
+	$(call run_check,dwt-$*-sim-97,( arguments=$$($(DWT_STAGE_RUN) --stage $* --build $(DWT_SIM_BUILD) \
+	  --case $(DWT_SIM97_CASE) --prepare | tail -n 1) || exit 1; \
+	  $(call sim_command,$(DWT_SIM_BUILD)/$*_97/files.f,tb,13,$$arguments \
+	  +dir=$(DWT_SIM_BUILD)/$*/$(DWT_SIM97_CASE)) >$(DWT_SIM_BUILD)/$*_97.log 2>&1; status=$$?; \
+	  $(DWT_STAGE_RUN) --stage $* --build $(DWT_SIM_BUILD) --case $(DWT_SIM97_CASE) \
+	    --check $(DWT_SIM_BUILD)/$*_97.log && exit $$status ))
+
+# lifting unit: both steps and the scaling unit against the reference's one-dimensional lifts
+DWT_LIFT_RUN = $(PYTHON) dv/dwt_spectral/run_lift.py
+DWT_LIFT_BUILD = $(BUILD)/dwt_lift
+DWT_LIFT_SIM_CASE = gaps
+
+UNIT_TESTS += test-dwt-lift test-dwt-lift-sim
+COVERAGE_DATA += $(foreach case,full_rate gaps wide,$(DWT_LIFT_BUILD)/lift/$(case)/coverage.dat)
+
+.PHONY: test-dwt-lift test-dwt-lift-sim
+
+test-dwt-lift:
+	$(call run_check,dwt-lift,$(DWT_LIFT_RUN) --build $(DWT_LIFT_BUILD))
+
+test-dwt-lift-sim:
+	@mkdir -p $(DWT_LIFT_BUILD)/sim
+	@cp dv/dwt_spectral/lift.f $(DWT_LIFT_BUILD)/sim/files.f
+	$(call run_check,dwt-lift-sim,( arguments=$$($(DWT_LIFT_RUN) --build $(DWT_LIFT_BUILD) \
+	  --case $(DWT_LIFT_SIM_CASE) --prepare) || exit 1; \
+	  $(call sim_command,$(DWT_LIFT_BUILD)/sim/files.f,tb_lift,5,$$arguments) \
+	    >$(DWT_LIFT_BUILD)/lift.log 2>&1; status=$$?; \
+	  $(DWT_LIFT_RUN) --build $(DWT_LIFT_BUILD) --case $(DWT_LIFT_SIM_CASE) \
+	    --check $(DWT_LIFT_BUILD)/lift.log && exit $$status ))
