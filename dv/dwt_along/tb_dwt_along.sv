@@ -27,6 +27,8 @@ module tb;
 
   // run settings
   int unsigned bands;
+  int unsigned stripe_bands[MaxStripes];
+  bit stripe97[MaxStripes];
   int unsigned stripes;
   int unsigned stall;
   int unsigned order;
@@ -34,11 +36,13 @@ module tb;
   string in_path[MaxStripes];
   string ref_path[MaxStripes];
   string out_path[MaxStripes];
+  string float_path[MaxStripes];
+  string tolerance_path[MaxStripes];
   int unsigned cut[MaxStripes];
 
   // stripe arrays, indexed line, band, pixel
   int unsigned lines;
-  int unsigned band_lines;
+  int unsigned band_lines[MaxStripes];
   int unsigned pixels;
   int stimulus[MaxStripes][];
   int expected[MaxStripes][];
@@ -62,6 +66,7 @@ module tb;
   bit next_done[MaxStripes];
 
   int unsigned ready_drops;
+  int unsigned allowed_drops;
   int unsigned bad_positions;
   int unsigned passed;
   int unsigned failed;
@@ -109,9 +114,9 @@ module tb;
     end
   endfunction
 
-  function automatic int unsigned index_of(input int unsigned line, input int unsigned band,
-                                           input int unsigned pixel);
-    return (line * band_lines + band) * pixels + pixel;
+  function automatic int unsigned index_of(input int unsigned stripe, input int unsigned line,
+                                           input int unsigned band, input int unsigned pixel);
+    return (line * band_lines[stripe] + band) * pixels + pixel;
   endfunction
 
   function automatic int tag_stripe(input tag_t tag);
@@ -122,7 +127,8 @@ module tb;
   endfunction
 
   // text array files: "Y NB W" and then the values
-  function automatic bit read_array(input string path, output int values[]);
+  function automatic bit read_array(input int unsigned stripe, input string path,
+                                    output int values[]);
     int fd;
     int code;
     int y;
@@ -134,13 +140,13 @@ module tb;
       return 1'b0;
     end
     code = $fscanf(fd, "%d %d %d", y, nb, w);
-    if (code != 3 || y != int'(lines) || nb != int'(band_lines) || w != int'(pixels)) begin
+    if (code != 3 || y != int'(lines) || nb != int'(band_lines[stripe]) || w != int'(pixels)) begin
       $display("FAIL %s: shape %0d %0d %0d, expected %0d %0d %0d", path, y, nb, w, lines,
-               band_lines, pixels);
+               band_lines[stripe], pixels);
       $fclose(fd);
       return 1'b0;
     end
-    values = new[lines * band_lines * pixels];
+    values = new[lines * band_lines[stripe] * pixels];
     foreach (values[index]) begin
       code = $fscanf(fd, "%d", values[index]);
       if (code != 1) begin
@@ -153,7 +159,79 @@ module tb;
     return 1'b1;
   endfunction
 
-  function automatic void write_array(input string path, input int values[]);
+  // the floating-point reference has the same layout with real values
+  function automatic bit read_real_array(input int unsigned stripe, input string path,
+                                         output real values[]);
+    int fd;
+    int code;
+    int y;
+    int nb;
+    int w;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("FAIL cannot open %s", path);
+      return 1'b0;
+    end
+    code = $fscanf(fd, "%d %d %d", y, nb, w);
+    if (code != 3 || y != int'(lines) || nb != int'(band_lines[stripe]) || w != int'(pixels)) begin
+      $display("FAIL %s: wrong shape", path);
+      $fclose(fd);
+      return 1'b0;
+    end
+    values = new[lines * band_lines[stripe] * pixels];
+    foreach (values[index]) begin
+      code = $fscanf(fd, "%f", values[index]);
+      if (code != 1) begin
+        $display("FAIL %s: short at value %0d", path, index);
+        $fclose(fd);
+        return 1'b0;
+      end
+    end
+    $fclose(fd);
+    return 1'b1;
+  endfunction
+
+  function automatic bit read_tolerance(input string path, output real tolerance);
+    int fd;
+    int code;
+    fd = $fopen(path, "r");
+    if (fd == 0) begin
+      $display("FAIL cannot open %s", path);
+      return 1'b0;
+    end
+    code = $fscanf(fd, "%f", tolerance);
+    $fclose(fd);
+    return code == 1;
+  endfunction
+
+  // a whole 9/7 stripe against the floating-point lifting without rounding
+  task automatic check_float(input int unsigned stripe);
+    real exact[];
+    real tolerance;
+    real difference;
+    real largest;
+    int unsigned outside;
+    bit ok;
+    ok = read_tolerance(tolerance_path[stripe], tolerance);
+    ok = ok && read_real_array(stripe, float_path[stripe], exact);
+    check(ok, $sformatf("stripe %0d floating-point reference read", stripe));
+    if (!ok) return;
+    largest = 0.0;
+    outside = 0;
+    foreach (exact[index]) begin
+      difference = real'(got[stripe][index]) - exact[index];
+      if (difference < 0.0) difference = -difference;
+      if (difference > largest) largest = difference;
+      if (difference > tolerance) outside++;
+    end
+    $display("stripe %0d: largest difference from the floating-point reference %0.3f, bound %0.3f",
+             stripe, largest, tolerance);
+    check(outside == 0, $sformatf(
+          "stripe %0d: %0d values outside the floating-point bound", stripe, outside));
+  endtask
+
+  function automatic void write_array(input int unsigned stripe, input string path,
+                                      input int values[]);
     int fd;
     fd = $fopen(path, "w");
     if (fd == 0) begin
@@ -161,8 +239,8 @@ module tb;
       failed++;
       return;
     end
-    $fdisplay(fd, "%0d %0d %0d", lines, band_lines, pixels);
-    for (int unsigned row = 0; row < lines * band_lines; row++) begin
+    $fdisplay(fd, "%0d %0d %0d", lines, band_lines[stripe], pixels);
+    for (int unsigned row = 0; row < lines * band_lines[stripe]; row++) begin
       for (int unsigned pixel = 0; pixel < pixels; pixel++) begin
         $fwrite(fd, "%0d%s", values[row*pixels+pixel], (pixel == pixels - 1) ? "\n" : " ");
       end
@@ -176,15 +254,17 @@ module tb;
     int unsigned total;
     int unsigned band;
     int unsigned pixel;
+    int unsigned line_positions;
     dwt_beat_t   next_in;
-    total = (cut[stripe] != 0) ? cut[stripe] : lines * band_lines * pixels;
-    beat  = 0;
+    line_positions = band_lines[stripe] * pixels;
+    total = (cut[stripe] != 0) ? cut[stripe] : lines * line_positions;
+    beat = 0;
     for (int unsigned line = 0; line < lines && beat < total; line++) begin
-      for (int unsigned outer = 0; outer < band_lines * pixels && beat < total; outer++) begin
+      for (int unsigned outer = 0; outer < line_positions && beat < total; outer++) begin
         // order 1 walks pixels outermost to show that the stage ignores position fields
         if (order == 1) begin
-          band  = outer % band_lines;
-          pixel = outer / band_lines;
+          band  = outer % band_lines[stripe];
+          pixel = outer / band_lines[stripe];
         end else begin
           band  = outer / pixels;
           pixel = outer % pixels;
@@ -196,13 +276,13 @@ module tb;
           @(cb);
         end
         next_in = '0;
-        next_in.data = coef_t'(stimulus[stripe][index_of(line, band, pixel)]);
+        next_in.data = coef_t'(stimulus[stripe][index_of(stripe, line, band, pixel)]);
         next_in.band = BandWidth'(band);
         next_in.pixel = PixelWidth'(pixel);
         next_in.line = LineWidth'(line);
         next_in.tag = tag_t'(stripe + 1);
         next_in.first = (beat == 0);
-        next_in.last = (beat == lines * band_lines * pixels - 1);
+        next_in.last = (beat == lines * band_lines[stripe] * pixels - 1);
         in_valid <= 1'b1;
         in_beat  <= next_in;
         do @(cb); while (!cb.in_ready);
@@ -243,11 +323,11 @@ module tb;
   task automatic place(input int stripe, input int unsigned line, input int unsigned band,
                        input int unsigned pixel, input int value);
     int unsigned index;
-    if (line >= lines || band >= band_lines || pixel >= pixels) begin
+    if (line >= lines || band >= band_lines[stripe] || pixel >= pixels) begin
       bad_positions++;
       return;
     end
-    index = index_of(line, band, pixel);
+    index = index_of(stripe, line, band, pixel);
     got[stripe][index] = value;
     if (writes[stripe][index] != 8'd127) begin
       writes[stripe][index]++;
@@ -314,26 +394,40 @@ module tb;
         // the next level counts k * (n/2) + s; map back to this level's band k * n + s
         place(stripe, int'(next_seen.line),
               (int'(next_seen.band) / (SegmentBandsHere / 2)) * SegmentBandsHere
-              + (int'(next_seen.band) % (SegmentBandsHere / 2)), int'(next_seen.pixel),
-              int'(next_seen.data));
+              + (int'(next_seen.band) % (SegmentBandsHere / 2)),
+              int'(next_seen.pixel), int'(next_seen.data));
         next_beats[stripe]++;
       end
     end
   end
 
-  // a pair leaves on every even line from 2 and on the last line
-  function automatic int unsigned written_before(input int unsigned beats);
+  // a pair leaves on every even line from 2 (5/3) or 4 (9/7) and on the last line
+  function automatic int unsigned written_before(input int unsigned stripe,
+                                                 input int unsigned beats);
     int unsigned count;
     int unsigned line_positions;
     int unsigned in_line;
-    line_positions = band_lines * pixels;
+    int unsigned first_line;
+    line_positions = band_lines[stripe] * pixels;
+    first_line = stripe97[stripe] ? 4 : 2;
     count = 0;
     for (int unsigned line = 1; line < lines; line++) begin
       in_line = (beats > line * line_positions) ? beats - line * line_positions : 0;
       if (in_line > line_positions) in_line = line_positions;
-      if (line % 2 == 0 || line == lines - 1) count += 2 * in_line;
+      if ((line % 2 == 0 && line >= first_line) || line == lines - 1) count += 2 * in_line;
     end
     return count;
+  endfunction
+
+  // a stripe after a whole 9/7 stripe waits at its line 2 until the last pair
+  // of the stripe before has left, one position a clock
+  function automatic int unsigned tail_wait(input int unsigned stripe);
+    int unsigned tail_positions;
+    int unsigned line_positions;
+    if (stripe == 0 || !stripe97[stripe-1] || cut[stripe-1] != 0) return 0;
+    tail_positions = band_lines[stripe-1] * pixels;
+    line_positions = band_lines[stripe] * pixels;
+    return (tail_positions > 2 * line_positions) ? tail_positions - 2 * line_positions : 0;
   endfunction
 
   // results of one stripe against the reference
@@ -344,8 +438,8 @@ module tb;
     int unsigned shown;
     int unsigned total;
     int unsigned lll_per_line;
-    total = lines * band_lines * pixels;
-    lll_per_line = band_lines * pixels / 4;
+    total = lines * band_lines[stripe] * pixels;
+    lll_per_line = band_lines[stripe] * pixels / 4;
     mismatches = 0;
     missing = 0;
     doubles = 0;
@@ -360,8 +454,8 @@ module tb;
           if (shown < 8 && expected_ok[stripe]) begin
             shown++;
             $display("stripe %0d line %0d band %0d pixel %0d: got %0d, expected %0d", stripe,
-                     index / (band_lines * pixels), (index / pixels) % band_lines, index % pixels,
-                     got[stripe][index], expected[stripe][index]);
+                     index / (band_lines[stripe] * pixels), (index / pixels) % band_lines[stripe],
+                     index % pixels, got[stripe][index], expected[stripe][index]);
           end
         end
       end
@@ -373,7 +467,7 @@ module tb;
           "stripe %0d: %0d beats after its end", stripe, late_beats[stripe]));
     if (cut[stripe] == 0) begin
       check(missing == 0, $sformatf("stripe %0d: %0d positions never written", stripe, missing));
-      check(pair_beats[stripe] == lines / 2 * band_lines * pixels, $sformatf(
+      check(pair_beats[stripe] == lines / 2 * band_lines[stripe] * pixels, $sformatf(
             "stripe %0d: %0d pair beats", stripe, pair_beats[stripe]));
       check(pair_first_errors[stripe] == 0, $sformatf("stripe %0d pair first flags", stripe));
       check(pair_last_seen[stripe] == 1 && last_pair_index[stripe] == pair_beats[stripe] - 1,
@@ -387,19 +481,20 @@ module tb;
         check(next_last_seen[stripe] == 1 && last_next_index[stripe] == next_beats[stripe] - 1,
               $sformatf("stripe %0d next last flag", stripe));
       end
-      write_array(out_path[stripe], got[stripe]);
+      write_array(stripe, out_path[stripe], got[stripe]);
+      if (stripe97[stripe]) check_float(stripe);
     end else begin
       // an aborted stripe keeps what was complete and ends with markers
       check(pair_markers[stripe] == 1, $sformatf("stripe %0d pair marker", stripe));
       check(!HasNext || next_markers[stripe] == 1, $sformatf("stripe %0d next marker", stripe));
       check(pair_last_seen[stripe] == 0 && next_last_seen[stripe] == 0, $sformatf(
             "stripe %0d: last flag on an aborted stripe", stripe));
-      check(total - missing == written_before(cut[stripe]), $sformatf(
+      check(total - missing == written_before(stripe, cut[stripe]), $sformatf(
             "stripe %0d: %0d positions before the abort, expected %0d",
             stripe,
             total - missing,
             written_before(
-                cut[stripe]
+                stripe, cut[stripe]
             )
             ));
     end
@@ -407,6 +502,7 @@ module tb;
 
   initial begin
     int unsigned cycles;
+    int unsigned filter_number;
     if (!$value$plusargs("bands=%d", bands)) bands = 256;
     if (!$value$plusargs("stripes=%d", stripes)) stripes = 2;
     if (!$value$plusargs("stall=%d", stall)) stall = 0;
@@ -414,7 +510,6 @@ module tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng = new(seed);
     lines = Cfg.stripe_lines >> (Level - 1);
-    band_lines = bands >> (Level - 1);
     pixels = Cfg.strip_pixels >> (Level - 1);
     passed = 0;
     failed = 0;
@@ -433,10 +528,24 @@ module tb;
         out_path[stripe] = $sformatf("along_out%0d.txt", stripe);
       end
       if (!$value$plusargs($sformatf("cut%0d=%%d", stripe), cut[stripe])) cut[stripe] = 0;
-      check(read_array(in_path[stripe], stimulus[stripe]), $sformatf("stripe %0d input", stripe));
-      expected_ok[stripe] = read_array(ref_path[stripe], expected[stripe]);
-      got[stripe] = new[lines * band_lines * pixels];
-      writes[stripe] = new[lines * band_lines * pixels];
+      if (!$value$plusargs($sformatf("float%0d=%%s", stripe), float_path[stripe])) begin
+        float_path[stripe] = "";
+      end
+      if (!$value$plusargs($sformatf("tol%0d=%%s", stripe), tolerance_path[stripe])) begin
+        tolerance_path[stripe] = "";
+      end
+      if (!$value$plusargs($sformatf("bands%0d=%%d", stripe), stripe_bands[stripe])) begin
+        stripe_bands[stripe] = bands;
+      end
+      if (!$value$plusargs($sformatf("filter%0d=%%d", stripe), filter_number)) filter_number = 53;
+      check(filter_number == 53 || filter_number == 97, $sformatf("stripe %0d filter", stripe));
+      stripe97[stripe]   = (filter_number == 97);
+      band_lines[stripe] = stripe_bands[stripe] >> (Level - 1);
+      check(read_array(stripe, in_path[stripe], stimulus[stripe]), $sformatf(
+            "stripe %0d input", stripe));
+      expected_ok[stripe] = read_array(stripe, ref_path[stripe], expected[stripe]);
+      got[stripe] = new[lines * band_lines[stripe] * pixels];
+      writes[stripe] = new[lines * band_lines[stripe] * pixels];
       pair_beats[stripe] = 0;
       next_beats[stripe] = 0;
       pair_first_errors[stripe] = 0;
@@ -454,6 +563,12 @@ module tb;
     for (int unsigned slot = 0; slot < Cfg.record_slots; slot++) begin
       records[slot].valid = 1'b1;
       records[slot].bands = BandCountWidth'(bands);
+    end
+    allowed_drops = 0;
+    for (int unsigned stripe = 0; stripe < stripes; stripe++) begin
+      records[stripe+1].bands  = BandCountWidth'(stripe_bands[stripe]);
+      records[stripe+1].filter = stripe97[stripe] ? Filter97 : Filter53;
+      allowed_drops += tail_wait(stripe);
     end
 
     in_valid = 1'b0;
@@ -483,7 +598,11 @@ module tb;
 
     check(sending_done && idle, "stage drains to idle");
     check(idle_seen_busy, "idle low while a stripe is in the stage");
-    check(stall != 0 || ready_drops == 0, $sformatf("in_ready fell %0d times", ready_drops));
+    if (allowed_drops != 0) begin
+      $display("in_ready low for %0d clocks of input, %0d allowed", ready_drops, allowed_drops);
+    end
+    check(stall != 0 || ready_drops <= allowed_drops, $sformatf(
+          "in_ready fell %0d times, %0d allowed by the tail waits", ready_drops, allowed_drops));
     check(bad_positions == 0, $sformatf("%0d beats with a bad tag or position", bad_positions));
     for (int unsigned stripe = 0; stripe < stripes; stripe++) begin
       check_stripe(stripe);

@@ -2,20 +2,32 @@
 
 DWT_ALONG_BUILD = $(BUILD)/dwt_along
 DWT_ALONG_FILES = dv/dwt_along/files.f
+DWT_ALONG_JOBS ?= 0
 DWT_ALONG_SOURCES = $(shell cat rtl/common/common.f rtl/macros/macros.f) \
   $(filter %.sv,$(shell cat $(DWT_ALONG_FILES)))
 
-# name: level, bands, stripes, stall, order, beats of stripe 1 before its abort
-DWT_ALONG_RUNS = l1 l1_stall l2 l2_stall l3 l3_stall
-dwt_along_l1 = 1 256 2 0 0 0
-dwt_along_l1_stall = 1 32 3 1 1 65869
-dwt_along_l2 = 2 256 2 0 0 0
-dwt_along_l2_stall = 2 48 3 1 0 36964
-dwt_along_l3 = 3 256 2 0 0 0
-dwt_along_l3_stall = 3 16 3 1 1 1500
+# name: first seed, level, stripes, stall, order, beats of stripe 1 before its
+# abort, then the filter and band count of each stripe, separated by dots
+DWT_ALONG_RUNS = l1 l1_stall l2 l2_stall l3 l3_stall \
+  l1_97 l1_97_stall l1_mix l2_97 l2_97_stall l2_mix l3_97 l3_97_stall l3_mix
+dwt_along_l1 = 101 1 2 0 0 0 53.53 256.256
+dwt_along_l1_stall = 111 1 3 1 1 65869 53.53.53 32.32.32
+dwt_along_l2 = 201 2 2 0 0 0 53.53 256.256
+dwt_along_l2_stall = 211 2 3 1 0 36964 53.53.53 48.48.48
+dwt_along_l3 = 301 3 2 0 0 0 53.53 256.256
+dwt_along_l3_stall = 311 3 3 1 1 1500 53.53.53 16.16.16
+dwt_along_l1_97 = 121 1 2 0 0 0 97.97 256.256
+dwt_along_l1_97_stall = 131 1 3 1 1 512905 97.97.97 32.32.32
+dwt_along_l1_mix = 141 1 4 0 0 0 97.53.97.53 32.48.64.16
+dwt_along_l2_97 = 221 2 2 0 0 0 97.97 256.256
+dwt_along_l2_97_stall = 231 2 3 1 0 500 97.97.53 48.48.48
+dwt_along_l2_mix = 241 2 4 0 1 0 97.53.97.53 32.48.64.16
+dwt_along_l3_97 = 321 3 2 0 0 0 97.97 256.256
+dwt_along_l3_97_stall = 331 3 3 1 1 3885 97.97.97 16.16.16
+dwt_along_l3_mix = 341 3 4 0 0 0 97.53.97.53 32.48.64.16
 
-# the simulator run, four-state, on the smallest case
-DWT_ALONG_SIM_RUN = l3_stall
+# the simulator runs, four-state, on the smallest cases
+DWT_ALONG_SIM_RUNS = l3_stall l3_97_stall
 
 UNIT_TESTS += test-dwt-along test-dwt-along-sim
 
@@ -23,38 +35,51 @@ UNIT_TESTS += test-dwt-along test-dwt-along-sim
 
 $(DWT_ALONG_BUILD)/level%/tb: $(DWT_ALONG_SOURCES) $(DWT_ALONG_FILES)
 	mkdir -p $(@D)
-	$(VERILATOR) --binary --timing --assert --coverage-line -j 0 \
+	$(VERILATOR) --binary --timing --assert --coverage-line -j $(DWT_ALONG_JOBS) \
 	  --top-module tb rtl/common/common.vlt -f $(DWT_ALONG_FILES) -GLevel=$* \
 	  -Mdir $(@D) -o tb >$(@D)/build.log
 
-# inputs come from the level input through the reference's spectral and
-# cross-track steps, and the expected output from its along-track step
+# dwt_along_field: run settings, field number, stripe number from 1
+dwt_along_field = $(word $(3),$(subst ., ,$(word $(2),$(1))))
+dwt_along_stripe = $(word $(1),0 1 2 3)
+
+# Inputs come from the level input through the reference's spectral and
+# cross-track steps, and the expected output from its along-track step. A 9/7
+# stripe also gets the floating-point along-track step and its error bound.
 define dwt_along_case
 $(DWT_ALONG_BUILD)/$(1)/stripe0.ref: dv/dwt_along/prepare.sh dv/model/dwt_ref.py
 	mkdir -p $(DWT_ALONG_BUILD)/$(1)
-	for stripe in $$$$(seq 0 $$$$(($(word 3,$(2)) - 1))); do \
-	  dv/dwt_along/prepare.sh $(PYTHON) $(word 2,$(2)) $(word 1,$(2)) \
-	    $$$$((100 * $(word 1,$(2)) + 10 * $(word 4,$(2)) + stripe + 1)) \
-	    $(DWT_ALONG_BUILD)/$(1)/stripe$$$$stripe || exit 1; \
-	done
+	$(foreach index,$(wordlist 1,$(word 3,$(2)),1 2 3 4),dv/dwt_along/prepare.sh $(PYTHON) \
+	  $(call dwt_along_field,$(2),8,$(index)) $(word 2,$(2)) \
+	  $$$$(($(word 1,$(2)) + $(call dwt_along_stripe,$(index)))) \
+	  $(DWT_ALONG_BUILD)/$(1)/stripe$(call dwt_along_stripe,$(index)) \
+	  $(call dwt_along_field,$(2),7,$(index)) &&) true
 
-dwt_along_args_$(1) = +bands=$(word 2,$(2)) +stripes=$(word 3,$(2)) +stall=$(word 4,$(2)) \
-  +order=$(word 5,$(2)) +seed=$(word 1,$(2))$(word 4,$(2))7 +cut1=$(word 6,$(2)) \
-  $$(foreach stripe,0 1 2,+in$$(stripe)=$(DWT_ALONG_BUILD)/$(1)/stripe$$(stripe).in \
-    +ref$$(stripe)=$(DWT_ALONG_BUILD)/$(1)/stripe$$(stripe).ref)
+dwt_along_args_$(1) = +stripes=$(word 3,$(2)) +stall=$(word 4,$(2)) +order=$(word 5,$(2)) \
+  +seed=$(word 2,$(2))$(word 4,$(2))7 +cut1=$(word 6,$(2)) \
+  $$(foreach index,$(wordlist 1,$(word 3,$(2)),1 2 3 4), \
+    $$(foreach stripe,$$(call dwt_along_stripe,$$(index)), \
+    +bands$$(stripe)=$$(call dwt_along_field,$(2),8,$$(index)) \
+    +filter$$(stripe)=$$(call dwt_along_field,$(2),7,$$(index)) \
+    +in$$(stripe)=$(DWT_ALONG_BUILD)/$(1)/stripe$$(stripe).in \
+    +ref$$(stripe)=$(DWT_ALONG_BUILD)/$(1)/stripe$$(stripe).ref \
+    +float$$(stripe)=$(DWT_ALONG_BUILD)/$(1)/stripe$$(stripe).float \
+    +tol$$(stripe)=$(DWT_ALONG_BUILD)/$(1)/stripe$$(stripe).tol))
 
 .PHONY: test-dwt-along-$(1)
-test-dwt-along-$(1): $(DWT_ALONG_BUILD)/level$(word 1,$(2))/tb $(DWT_ALONG_BUILD)/$(1)/stripe0.ref
-	$$(call lmj_sim_closing,$(DWT_ALONG_BUILD)/level$(word 1,$(2))/tb $$(dwt_along_args_$(1)) \
-	  $$(foreach stripe,0 1 2,+out$$(stripe)=$(DWT_ALONG_BUILD)/$(1)/stripe$$(stripe).out) \
+test-dwt-along-$(1): $(DWT_ALONG_BUILD)/level$(word 2,$(2))/tb $(DWT_ALONG_BUILD)/$(1)/stripe0.ref
+	$$(call lmj_sim_closing,$(DWT_ALONG_BUILD)/level$(word 2,$(2))/tb $$(dwt_along_args_$(1)) \
+	  $$(foreach stripe,0 1 2 3,+out$$(stripe)=$(DWT_ALONG_BUILD)/$(1)/stripe$$(stripe).out) \
 	  +verilator+coverage+file+$(DWT_ALONG_BUILD)/$(1)/coverage.dat)
+
+.PHONY: test-dwt-along-sim-$(1)
+test-dwt-along-sim-$(1): $(DWT_ALONG_BUILD)/$(1)/stripe0.ref
+	$$(call sim_run,$(DWT_ALONG_FILES),tb,3,-GLevel=$(word 2,$(2)) $$(dwt_along_args_$(1)) \
+	  $$(foreach stripe,0 1 2 3,+out$$(stripe)=$(DWT_ALONG_BUILD)/$(1)/stripe$$(stripe).sim))
 endef
 
 $(foreach run,$(DWT_ALONG_RUNS),$(eval $(call dwt_along_case,$(run),$(dwt_along_$(run)))))
 
 test-dwt-along: $(foreach run,$(DWT_ALONG_RUNS),test-dwt-along-$(run))
 
-test-dwt-along-sim: $(DWT_ALONG_BUILD)/$(DWT_ALONG_SIM_RUN)/stripe0.ref
-	$(call sim_run,$(DWT_ALONG_FILES),tb,3,-GLevel=$(word 1,$(dwt_along_$(DWT_ALONG_SIM_RUN))) \
-	  $(dwt_along_args_$(DWT_ALONG_SIM_RUN)) \
-	  $(foreach stripe,0 1 2,+out$(stripe)=$(DWT_ALONG_BUILD)/$(DWT_ALONG_SIM_RUN)/stripe$(stripe).sim))
+test-dwt-along-sim: $(foreach run,$(DWT_ALONG_SIM_RUNS),test-dwt-along-sim-$(run))

@@ -2,4 +2,5 @@ rtl/dwt/lmj_lift.sv
 rtl/dwt/lmj_lift_scale.sv
 rtl/dwt/lmj_dwt_spectral.sv
 rtl/dwt/lmj_dwt_cross.sv
+rtl/dwt/lmj_dwt_along_datapath.sv
 rtl/dwt/lmj_dwt_along.sv

@@ -34,21 +34,30 @@ module lmj_dwt_along #(
   localparam int unsigned StoreDepth = MaxPositions / 2;
   localparam int unsigned StoreAddrWidth = $clog2(StoreDepth);
   localparam int unsigned WordWidth = 2 * CoefWidth;
-  localparam int unsigned LineStores = 3;
+  localparam int unsigned LineStores = 6;
   localparam int unsigned StoreEven = 0;
   localparam int unsigned StoreOdd = 1;
-  localparam int unsigned StoreHigh = 2;
+  localparam int unsigned StoreDetail = 2;
+  localparam int unsigned StoreSmooth = 3;
+  localparam int unsigned StoreSecondDetail = 4;
+  localparam int unsigned StorePosition = 5;
+  localparam logic [LineStores-1:0] TailStores = 6'b111100;
 
   // pipeline and output queues
-  localparam int unsigned Stages = 4;
-  localparam int unsigned OutDepth = 8;
+  localparam int unsigned Stages = 7;
+  localparam int unsigned WriteStage = 4;
+  localparam int unsigned OutStage = Stages - 1;
+  localparam int unsigned OutDepth = 12;
   localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
   localparam logic [OutCountWidth-1:0] OutRoom = OutCountWidth'(OutDepth - Stages - 1);
-  localparam int unsigned WriteDepth = 4;
+  localparam int unsigned WriteDepth = 2;
   localparam int unsigned WriteCountWidth = $clog2(WriteDepth + 1);
 
   localparam logic [LineWidth-1:0] LastLine = LineWidth'(Lines - 1);
-  localparam logic [LineWidth-1:0] FirstPairLine = LineWidth'(2);
+  localparam logic [LineWidth-1:0] FirstLiftLine = LineWidth'(2);
+  localparam logic [LineWidth-1:0] FirstSecondLine = LineWidth'(4);
+  localparam logic [LineWidth-1:0] TailLowLine = LineWidth'(HalfLines - 1);
+  localparam logic [LineWidth-1:0] TailHighLine = LineWidth'(Lines - 1);
   localparam logic [WriteCountWidth-1:0] WriteBacklog = WriteCountWidth'(1);
 
   typedef logic [PositionWidth-1:0] position_t;
@@ -57,19 +66,21 @@ module lmj_dwt_along #(
 
   typedef struct packed {
     logic marker;
+    logic filter97;
     logic odd_position;
     logic read_word;
-    logic make_pair;
+    logic lift_first;
+    logic first_mirror;
     logic last_line;
-    logic self_previous;
+    logic lift_second;
+    logic second_mirror;
+    logic make_pair;
     logic to_next;
     logic pair_first;
     logic pair_last;
     logic next_first;
     logic next_last;
-    logic write_even;
-    logic write_odd;
-    logic write_high;
+    logic [LineStores-1:0] write;
     store_addr_t word;
     coef_t sample;
     logic [LineWidth-1:0] pair_line;
@@ -79,12 +90,20 @@ module lmj_dwt_along #(
   } info_t;
 
   typedef struct packed {
+    logic odd_position;
+    logic last;
+    logic [BandWidth-1:0] band;
+    logic [PixelWidth-1:0] pixel;
+  } tail_t;
+
+  typedef struct packed {
     store_addr_t word;
-    logic write_even;
-    logic write_odd;
-    logic write_high;
+    logic [LineStores-1:0] write;
     word_t sample_word;
-    word_t high_word;
+    word_t detail_word;
+    word_t smooth_word;
+    word_t second_detail_word;
+    word_t position_word;
   } write_req_t;
 
   // stripe position
@@ -94,7 +113,11 @@ module lmj_dwt_along #(
   position_t lll_count_q;
   position_t last_lll_q;
   logic next_started_q;
+  tag_t stripe_tag_q;
+  filter_e stripe_filter_q;
 
+  logic room;
+  logic tail_hold;
   logic accept;
   logic marker;
   logic stripe_start;
@@ -103,37 +126,54 @@ module lmj_dwt_along #(
   logic odd_line;
   logic position_lll;
   logic [PositionWidth:0] line_positions;
-  tag_t stripe_tag_q;
+  logic [LineStores-1:0] entry_read;
+  logic tail_start;
   info_t entry;
+
+  // last pair of a 9/7 stripe
+  logic tail_busy_q;
+  position_t tail_position_q;
+  position_t tail_last_position_q;
+  position_t tail_lll_count_q;
+  position_t tail_last_lll_q;
+  tag_t tail_tag_q;
+  logic tail_write_conflict;
+  logic tail_issue;
+  logic tail_read;
+  tail_t tail_entry;
 
   // pipeline
   logic [Stages-1:0] stage_valid_q;
   info_t info_q[Stages];
-  coef_t even_old_q;
-  coef_t odd_old_q;
-  coef_t high_old_q;
-  coef_t even_upper_q;
-  coef_t odd_upper_q;
-  coef_t high_upper_q;
-  coef_t lift_left;
-  coef_t lift_odd;
-  coef_t lift_right;
-  coef_t previous_high_q;
-  coef_t lift_low;
-  coef_t lift_high;
-  logic lift_unsupported;
-  filter_e stripe_filter_q;
-  coef_t low_q;
-  coef_t high_q;
+  logic [Stages-1:0] tail_valid_q;
+  tail_t tail_q[Stages];
+
+  logic column_capture;
+  logic column_odd;
+  logic second_enable;
+  logic second_mirror;
+  logic column_scaled;
+  coef_t position_old;
+  logic first_unsupported;
+  coef_t detail;
+  coef_t smooth;
+  coef_t second_detail;
+  coef_t result_low;
+  coef_t result_high;
+
   coef_t sample_lower_q;
-  coef_t high_lower_q;
+  coef_t detail_lower_q;
+  coef_t smooth_lower_q;
+  coef_t second_detail_lower_q;
+  coef_t position_lower_q;
+  coef_t position_here;
 
   // stores
   logic read_cycle;
   word_t store_rdata[LineStores];
   logic [LineStores-1:0] store_req;
   logic [LineStores-1:0] store_we;
-  store_addr_t store_addr;
+  store_addr_t store_addr[LineStores];
   word_t store_wdata[LineStores];
   logic [LineStores-1:0] store_ecc_single;
   logic [LineStores-1:0] store_ecc_double;
@@ -147,6 +187,13 @@ module lmj_dwt_along #(
   logic [WriteCountWidth-1:0] write_count;
 
   // outputs
+  logic main_pair_push;
+  logic main_next_push;
+  logic tail_push;
+  logic tail_lll;
+  logic [BandWidth-1:0] out_band;
+  logic [PixelWidth-1:0] out_pixel;
+  logic [BandWidth-1:0] next_band;
   dwt_pair_t pair_in;
   dwt_beat_t next_in;
   logic pair_push;
@@ -158,7 +205,11 @@ module lmj_dwt_along #(
   logic idle_q;
 
   // input side
-  assign in_ready_o = (pair_count <= OutRoom) && (next_count <= OutRoom);
+  assign room = (pair_count <= OutRoom) && (next_count <= OutRoom);
+  // a stripe after a 9/7 stripe waits at line 2, or at a marker, until the tail
+  // is issued, because line 2 overwrites the stores that the tail still reads
+  assign tail_hold = tail_busy_q && ((line_q >= FirstLiftLine) || (in_valid_i && in_i.abort));
+  assign in_ready_o = room && !tail_hold;
   assign accept = in_valid_i && in_ready_o;
   assign marker = in_i.abort;
 
@@ -172,6 +223,7 @@ module lmj_dwt_along #(
 
   always_comb begin
     entry = '0;
+    entry_read = '0;
     entry.marker = marker;
     entry.odd_position = position_q[0];
     entry.word = position_q[PositionWidth-1:1];
@@ -179,20 +231,43 @@ module lmj_dwt_along #(
     entry.band = in_i.band;
     entry.pixel = in_i.pixel;
     entry.tag = in_i.tag;
-    entry.pair_line = (line_q - 1'b1) >> 1;
     if (!marker) begin
+      entry.filter97 = stripe_start ? (records_i[in_i.tag].filter == Filter97)
+                                    : (stripe_filter_q == Filter97);
       entry.last_line = (line_q == LastLine);
-      entry.make_pair = (line_q != '0) && (!odd_line || entry.last_line);
-      entry.read_word = entry.make_pair && !position_q[0];
-      entry.self_previous = (line_q == FirstPairLine);
-      entry.write_even = !odd_line;
-      entry.write_odd = odd_line && !entry.last_line;
-      entry.write_high = entry.make_pair && !entry.last_line;
+      entry.lift_first = (line_q != '0) && (!odd_line || entry.last_line);
+      entry.lift_second = entry.filter97
+                        && ((!odd_line && (line_q >= FirstSecondLine)) || entry.last_line);
+      entry.first_mirror = (line_q == FirstLiftLine);
+      entry.second_mirror = (line_q == FirstSecondLine);
+      entry.make_pair = entry.filter97 ? entry.lift_second : entry.lift_first;
+      entry.read_word = entry.lift_first && !position_q[0];
+      entry.pair_line = (line_q - 1'b1) >> 1;
+      if (entry.filter97) begin
+        entry.pair_line = entry.pair_line - 1'b1;
+      end
+
+      // store reads and writes
+      entry_read[StoreEven] = entry.read_word;
+      entry_read[StoreOdd] = entry.read_word && !entry.last_line;
+      entry_read[StoreDetail] = entry.read_word && !entry.first_mirror;
+      entry_read[StoreSmooth] = entry_read[StoreDetail] && entry.filter97;
+      entry_read[StoreSecondDetail] = entry_read[StoreSmooth] && !entry.second_mirror;
+      entry.write[StoreEven] = !odd_line;
+      entry.write[StoreOdd] = odd_line && !entry.last_line;
+      entry.write[StoreDetail] = entry.lift_first && (entry.filter97 || !entry.last_line);
+      entry.write[StoreSmooth] = entry.lift_first && entry.filter97;
+      entry.write[StoreSecondDetail] = entry.lift_second;
+      entry.write[StorePosition] = entry.filter97 && entry.last_line;
+
+      // flags
       entry.to_next = HasNext && entry.make_pair && position_lll;
-      entry.pair_first = entry.make_pair && (line_q == FirstPairLine) && (position_q == '0);
-      entry.pair_last = stripe_end;
+      entry.pair_first = entry.make_pair && (position_q == '0)
+                       && (line_q == (entry.filter97 ? FirstSecondLine : FirstLiftLine));
+      entry.pair_last = stripe_end && !entry.filter97;
       entry.next_first = entry.to_next && !next_started_q;
-      entry.next_last = entry.to_next && entry.last_line && (lll_count_q == last_lll_q);
+      entry.next_last = entry.to_next && entry.last_line && !entry.filter97
+                      && (lll_count_q == last_lll_q);
     end
   end
 
@@ -235,27 +310,67 @@ module lmj_dwt_along #(
     end
   end
 
-  // store port, reads first
+  // last pair of a 9/7 stripe, sent from the stores after the stripe
+  assign tail_start = accept && !marker && stripe_end && entry.filter97;
+  assign tail_write_conflict = write_pop && ((write_out.write & TailStores) != '0);
+  assign tail_issue = tail_busy_q && room && (tail_position_q[0] || !tail_write_conflict);
+  assign tail_read = tail_issue && !tail_position_q[0];
+
+  always_comb begin
+    tail_entry = '0;
+    tail_entry.odd_position = tail_position_q[0];
+    tail_entry.last = (tail_position_q == tail_last_position_q);
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_busy_q <= 1'b0;
+      tail_position_q <= '0;
+      tail_last_position_q <= '0;
+      tail_last_lll_q <= '0;
+      tail_tag_q <= '0;
+    end else if (tail_start) begin
+      tail_busy_q <= 1'b1;
+      tail_position_q <= '0;
+      tail_last_position_q <= last_position_q;
+      tail_last_lll_q <= last_lll_q;
+      tail_tag_q <= stripe_tag_q;
+    end else if (tail_issue) begin
+      tail_position_q <= tail_position_q + 1'b1;
+      if (tail_entry.last) begin
+        tail_busy_q <= 1'b0;
+      end
+    end
+  end
+
+  // store ports, reads first, then the write queue, then the tail
   assign read_cycle = accept && entry.read_word;
   assign write_pop  = write_valid && !read_cycle;
-  assign store_addr = read_cycle ? entry.word : write_out.word;
 
   always_comb begin
     store_req = '0;
     store_we  = '0;
-    if (read_cycle) begin
-      store_req[StoreEven] = 1'b1;
-      store_req[StoreOdd]  = !entry.last_line;
-      store_req[StoreHigh] = !entry.self_previous;
-    end else if (write_pop) begin
-      store_req = {write_out.write_high, write_out.write_odd, write_out.write_even};
-      store_we  = store_req;
+    for (int unsigned store = 0; store < LineStores; store++) begin
+      store_addr[store] = write_out.word;
+      if (read_cycle) begin
+        store_req[store]  = entry_read[store];
+        store_addr[store] = entry.word;
+      end else if (write_pop && write_out.write[store]) begin
+        store_req[store] = 1'b1;
+        store_we[store]  = 1'b1;
+      end else if (tail_read && TailStores[store]) begin
+        store_req[store]  = 1'b1;
+        store_addr[store] = tail_position_q[PositionWidth-1:1];
+      end
     end
   end
 
   assign store_wdata[StoreEven] = write_out.sample_word;
-  assign store_wdata[StoreOdd]  = write_out.sample_word;
-  assign store_wdata[StoreHigh] = write_out.high_word;
+  assign store_wdata[StoreOdd] = write_out.sample_word;
+  assign store_wdata[StoreDetail] = write_out.detail_word;
+  assign store_wdata[StoreSmooth] = write_out.smooth_word;
+  assign store_wdata[StoreSecondDetail] = write_out.second_detail_word;
+  assign store_wdata[StorePosition] = write_out.position_word;
 
   for (genvar store = 0; store < LineStores; store++) begin : gen_store
     lmj_ram_sp #(
@@ -266,7 +381,7 @@ module lmj_dwt_along #(
         .rst_ni      (rst_ni),
         .req_i       (store_req[store]),
         .we_i        (store_we[store]),
-        .addr_i      (store_addr),
+        .addr_i      (store_addr[store]),
         .wdata_i     (store_wdata[store]),
         .rdata_o     (store_rdata[store]),
         .ecc_single_o(store_ecc_single[store]),
@@ -278,92 +393,88 @@ module lmj_dwt_along #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stage_valid_q <= '0;
+      tail_valid_q  <= '0;
     end else begin
       stage_valid_q <= {stage_valid_q[Stages-2:0], accept};
+      tail_valid_q  <= {tail_valid_q[Stages-2:0], tail_issue};
     end
   end
 
+  // the tail takes its band and pixel from the position store in stage 2
   always_ff @(posedge clk_i) begin
     info_q[0] <= entry;
+    tail_q[0] <= tail_entry;
     for (int unsigned stage = 1; stage < Stages; stage++) begin
       info_q[stage] <= info_q[stage-1];
+      tail_q[stage] <= tail_q[stage-1];
     end
+    tail_q[2].band  <= position_old[PixelWidth+:BandWidth];
+    tail_q[2].pixel <= position_old[PixelWidth-1:0];
   end
 
-  // stage 1: old values out of the stores
-  always_ff @(posedge clk_i) begin
-    if (stage_valid_q[0] && info_q[0].read_word) begin
-      even_upper_q <= coef_t'(store_rdata[StoreEven][WordWidth-1:CoefWidth]);
-      odd_upper_q  <= coef_t'(store_rdata[StoreOdd][WordWidth-1:CoefWidth]);
-      high_upper_q <= coef_t'(store_rdata[StoreHigh][WordWidth-1:CoefWidth]);
-    end
-    if (info_q[0].odd_position) begin
-      even_old_q <= even_upper_q;
-      odd_old_q  <= odd_upper_q;
-      high_old_q <= high_upper_q;
-    end else begin
-      even_old_q <= coef_t'(store_rdata[StoreEven][CoefWidth-1:0]);
-      odd_old_q  <= coef_t'(store_rdata[StoreOdd][CoefWidth-1:0]);
-      high_old_q <= coef_t'(store_rdata[StoreHigh][CoefWidth-1:0]);
-    end
-  end
+  // lifting datapath
+  assign column_capture = (stage_valid_q[0] && info_q[0].read_word)
+                        || (tail_valid_q[0] && !tail_q[0].odd_position);
+  assign column_odd = tail_valid_q[0] ? tail_q[0].odd_position : info_q[0].odd_position;
+  assign second_enable = (stage_valid_q[3] && info_q[3].lift_second) || tail_valid_q[3];
+  assign second_mirror = !tail_valid_q[3] && info_q[3].second_mirror;
+  assign column_scaled = (stage_valid_q[WriteStage] && info_q[WriteStage].filter97
+                          && info_q[WriteStage].make_pair) || tail_valid_q[WriteStage];
 
-  // stage 2: lifting operands, the last line mirrors its even neighbour
-  always_comb begin
-    lift_left = even_old_q;
-    if (info_q[1].last_line) begin
-      lift_odd   = info_q[1].sample;
-      lift_right = even_old_q;
-    end else begin
-      lift_odd   = odd_old_q;
-      lift_right = info_q[1].sample;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    previous_high_q <= high_old_q;
-  end
-
-  lmj_lift u_lift (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .enable_i     (stage_valid_q[1]),
-      .filter_i     (stripe_filter_q),
-      .even_i       (lift_left),
-      .odd_i        (lift_odd),
-      .next_even_i  (lift_right),
-      .mirror_i     (info_q[1].self_previous),
-      .high_prev_i  (previous_high_q),
-      .low_o        (lift_low),
-      .high_o       (lift_high),
-      .unsupported_o(lift_unsupported)
+  lmj_dwt_along_datapath u_datapath (
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .capture_i           (column_capture),
+      .odd_position_i      (column_odd),
+      .even_word_i         (store_rdata[StoreEven]),
+      .odd_word_i          (store_rdata[StoreOdd]),
+      .detail_word_i       (store_rdata[StoreDetail]),
+      .smooth_word_i       (store_rdata[StoreSmooth]),
+      .second_detail_word_i(store_rdata[StoreSecondDetail]),
+      .position_word_i     (store_rdata[StorePosition]),
+      .first_enable_i      (stage_valid_q[1] && info_q[1].lift_first),
+      .first_filter_i      (info_q[1].filter97 ? Filter97 : Filter53),
+      .first_mirror_i      (info_q[1].first_mirror),
+      .last_line_i         (info_q[1].last_line),
+      .sample_i            (info_q[1].sample),
+      .position_o          (position_old),
+      .first_unsupported_o (first_unsupported),
+      .second_enable_i     (second_enable),
+      .second_mirror_i     (second_mirror),
+      .tail_i              (tail_valid_q[3]),
+      .detail_o            (detail),
+      .smooth_o            (smooth),
+      .second_detail_o     (second_detail),
+      .scaled_i            (column_scaled),
+      .low_o               (result_low),
+      .high_o              (result_high)
   );
-
-  // stage 3: results
-  always_ff @(posedge clk_i) begin
-    low_q  <= lift_low;
-    high_q <= lift_high;
-  end
 
   // store write of the word once both halves are known, which puts it on the
   // clocks of odd positions, clear of the reads
+  assign position_here = coef_t'({info_q[WriteStage].band, info_q[WriteStage].pixel});
+
   always_ff @(posedge clk_i) begin
-    if (stage_valid_q[2] && !info_q[2].odd_position) begin
-      sample_lower_q <= info_q[2].sample;
-      high_lower_q   <= lift_high;
+    if (stage_valid_q[WriteStage] && !info_q[WriteStage].odd_position) begin
+      sample_lower_q <= info_q[WriteStage].sample;
+      detail_lower_q <= detail;
+      smooth_lower_q <= smooth;
+      second_detail_lower_q <= second_detail;
+      position_lower_q <= position_here;
     end
   end
 
-  assign write_push = stage_valid_q[2] && info_q[2].odd_position
-                    && (info_q[2].write_even || info_q[2].write_odd || info_q[2].write_high);
+  assign write_push = stage_valid_q[WriteStage] && info_q[WriteStage].odd_position
+                    && (info_q[WriteStage].write != '0);
 
   always_comb begin
-    write_in.word = info_q[2].word;
-    write_in.write_even = info_q[2].write_even;
-    write_in.write_odd = info_q[2].write_odd;
-    write_in.write_high = info_q[2].write_high;
-    write_in.sample_word = {info_q[2].sample, sample_lower_q};
-    write_in.high_word = {lift_high, high_lower_q};
+    write_in.word = info_q[WriteStage].word;
+    write_in.write = info_q[WriteStage].write;
+    write_in.sample_word = {info_q[WriteStage].sample, sample_lower_q};
+    write_in.detail_word = {detail, detail_lower_q};
+    write_in.smooth_word = {smooth, smooth_lower_q};
+    write_in.second_detail_word = {second_detail, second_detail_lower_q};
+    write_in.position_word = {position_here, position_lower_q};
   end
 
   lmj_fifo #(
@@ -383,48 +494,81 @@ module lmj_dwt_along #(
   );
 
   // results to the output queues
+  assign main_pair_push = stage_valid_q[OutStage] && (info_q[OutStage].make_pair || info_q[OutStage].marker);
+  assign main_next_push = stage_valid_q[OutStage] && (info_q[OutStage].to_next || info_q[OutStage].marker);
+  assign tail_push = tail_valid_q[OutStage];
+  assign tail_lll = HasNext && (tail_q[OutStage].band[SegmentShift-1] == 1'b0)
+                  && (tail_q[OutStage].pixel[PixelShift-1] == 1'b0);
+  assign out_band = tail_push ? tail_q[OutStage].band : info_q[OutStage].band;
+  assign out_pixel = tail_push ? tail_q[OutStage].pixel : info_q[OutStage].pixel;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tail_lll_count_q <= '0;
+    end else if (tail_start) begin
+      tail_lll_count_q <= '0;
+    end else if (tail_push && tail_lll) begin
+      tail_lll_count_q <= tail_lll_count_q + 1'b1;
+    end
+  end
+
   always_comb begin
     pair_in = '0;
-    pair_in.band = info_q[Stages-1].band;
-    pair_in.pixel = info_q[Stages-1].pixel;
-    pair_in.tag = info_q[Stages-1].tag;
-    pair_in.abort = info_q[Stages-1].marker;
-    if (!info_q[Stages-1].marker) begin
-      pair_in.lo_valid = !info_q[Stages-1].to_next;
-      pair_in.lo = low_q;
-      pair_in.lo_line = info_q[Stages-1].pair_line;
+    pair_in.band = out_band;
+    pair_in.pixel = out_pixel;
+    if (tail_push) begin
+      pair_in.tag = tail_tag_q;
+      pair_in.lo_valid = !tail_lll;
+      pair_in.lo = result_low;
+      pair_in.lo_line = TailLowLine;
       pair_in.hi_valid = 1'b1;
-      pair_in.hi = high_q;
-      pair_in.hi_line = info_q[Stages-1].pair_line + LineWidth'(HalfLines);
-      pair_in.first = info_q[Stages-1].pair_first;
-      pair_in.last = info_q[Stages-1].pair_last;
+      pair_in.hi = result_high;
+      pair_in.hi_line = TailHighLine;
+      pair_in.last = tail_q[OutStage].last;
+    end else begin
+      pair_in.tag   = info_q[OutStage].tag;
+      pair_in.abort = info_q[OutStage].marker;
+      if (!info_q[OutStage].marker) begin
+        pair_in.lo_valid = !info_q[OutStage].to_next;
+        pair_in.lo = result_low;
+        pair_in.lo_line = info_q[OutStage].pair_line;
+        pair_in.hi_valid = 1'b1;
+        pair_in.hi = result_high;
+        pair_in.hi_line = info_q[OutStage].pair_line + LineWidth'(HalfLines);
+        pair_in.first = info_q[OutStage].pair_first;
+        pair_in.last = info_q[OutStage].pair_last;
+      end
     end
   end
 
   // the next level numbers its bands k * (n/2) + s, with half as many per segment
-  logic [BandWidth-1:0] next_band;
-
-  assign next_band = ((info_q[Stages-1].band >> SegmentShift) << (SegmentShift - 1))
-                   | (info_q[Stages-1].band & BandWidth'((SegmentBands / 2) - 1));
+  assign next_band = ((out_band >> SegmentShift) << (SegmentShift - 1))
+                   | (out_band & BandWidth'((SegmentBands / 2) - 1));
 
   always_comb begin
     next_in = '0;
     next_in.band = next_band;
-    next_in.pixel = info_q[Stages-1].pixel;
-    next_in.tag = info_q[Stages-1].tag;
-    next_in.abort = info_q[Stages-1].marker;
-    if (!info_q[Stages-1].marker) begin
-      next_in.data  = low_q;
-      next_in.line  = info_q[Stages-1].pair_line;
-      next_in.first = info_q[Stages-1].next_first;
-      next_in.last  = info_q[Stages-1].next_last;
+    next_in.pixel = out_pixel;
+    next_in.data = result_low;
+    if (tail_push) begin
+      next_in.tag  = tail_tag_q;
+      next_in.line = TailLowLine;
+      next_in.last = (tail_lll_count_q == tail_last_lll_q);
+    end else begin
+      next_in.tag   = info_q[OutStage].tag;
+      next_in.abort = info_q[OutStage].marker;
+      if (!info_q[OutStage].marker) begin
+        next_in.line  = info_q[OutStage].pair_line;
+        next_in.first = info_q[OutStage].next_first;
+        next_in.last  = info_q[OutStage].next_last;
+      end else begin
+        next_in.data = '0;
+      end
     end
   end
 
-  assign pair_push = stage_valid_q[Stages-1]
-                   && (info_q[Stages-1].make_pair || info_q[Stages-1].marker);
-  assign next_push = HasNext && stage_valid_q[Stages-1]
-                   && (info_q[Stages-1].to_next || info_q[Stages-1].marker);
+  assign pair_push = main_pair_push || tail_push;
+  assign next_push = HasNext && (main_next_push || (tail_push && tail_lll));
 
   lmj_fifo #(
       .T    (dwt_pair_t),
@@ -465,13 +609,13 @@ module lmj_dwt_along #(
     assign next_count = '0;
   end
 
-  // idle once the stripe and every queue are done
+  // idle once the stripe, its tail and every queue are done
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       idle_q <= 1'b1;
     end else begin
       idle_q <= stripe_start && !accept && (stage_valid_q == '0) && !write_valid
-              && (pair_count == '0) && (next_count == '0);
+              && !tail_busy_q && (tail_valid_q == '0) && (pair_count == '0) && (next_count == '0);
     end
   end
 
@@ -481,7 +625,7 @@ module lmj_dwt_along #(
   logic unused_signals;
   assign unused_signals = ^{store_ecc_single, store_ecc_double, in_i.first, in_i.last, in_i.line,
                             next_ready_i, next_in, next_push, next_in_ready, write_count,
-                            lift_unsupported};
+                            position_old[CoefWidth-1:PixelWidth+BandWidth]};
 
 `ifndef SYNTHESIS
   assert_pair_room :
@@ -535,8 +679,27 @@ module lmj_dwt_along #(
   else $error("next output changed while stalled");
 
   assert_filter_fitted :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) stage_valid_q[2] |-> !lift_unsupported)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stage_valid_q[2] && info_q[2].lift_first |-> !first_unsupported)
   else $error("stripe record selects a filter the lifting unit lacks");
+
+  assert_tail_start_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tail_start |-> !tail_busy_q)
+  else $error("9/7 stripe ended while the previous tail was still held");
+
+  assert_tail_read_clear :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) tail_read |-> !read_cycle)
+  else $error("tail read in a clock of a stripe read");
+
+  assert_tail_second_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tail_valid_q[3] |-> !(stage_valid_q[3] && info_q[3].lift_second))
+  else $error("tail and stripe share the second lifting step");
+
+  assert_tail_output_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tail_push |-> !main_pair_push && !main_next_push)
+  else $error("tail and stripe share an output clock");
 
   assert_in_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(in_valid_i))
