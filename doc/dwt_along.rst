@@ -10,10 +10,12 @@ reorders them, so every line of a stripe must arrive in the same order. The
 band and pixel fields of a beat are passed on unchanged and are used only to
 recognize the LLL positions.
 
-The stage takes one beat per clock and keeps ``in_ready_o`` high while both
-outputs are taken. The high and low rows of a line pair leave together on
-the pair port. At levels 1 and 2 the low row of an LLL position goes to the
-next level instead, and the pair carries only its high row.
+Both filters of the algorithm chapter are built: the 5/3 lifting and the
+fixed-point 9/7 lifting. The stage takes one beat per clock and keeps
+``in_ready_o`` high while both outputs are taken. The high and low rows of a
+line pair leave together on the pair port. At levels 1 and 2 the low row of
+an LLL position goes to the next level instead, and the pair carries only its
+high row.
 
 Ports
 -----
@@ -49,20 +51,25 @@ Ports
      - out
      - no data of any stripe is held, registered
 
-The band count is read on the first beat of a stripe and sets the line
-length NB x W. The filter of the record is handed to ``lmj_lift``.
+The band count and the filter are read from the stripe record on the first
+beat of a stripe. The band count sets the line length NB x W. The filter is
+kept for the rest of the stripe and travels with every beat through the
+pipeline, so the last pairs of one stripe and the first lines of the next can
+use different filters and band counts.
 
-Lifting schedule
-----------------
+The stage is split into ``lmj_dwt_along`` (counters, flags, store ports,
+write queue, output queues) and ``lmj_dwt_along_datapath`` (old values out of
+the stores, the two ``lmj_lift`` steps and ``lmj_lift_scale``).
+
+5/3 schedule
+------------
 
 Line 2m of a stripe is the even sample x[2m] and line 2m+1 the odd sample
 x[2m+1] of every position. The outputs of line pair m are H[m] and L[m] in
 the notation of the algorithm chapter. H[m] needs x[2m+2], so pair m is
 computed while line 2m+2 arrives. The last pair uses the mirrored even
-neighbour x[Y] = x[Y-2] and is computed while line Y-1 arrives, so the tail
-of a stripe is complete one pipeline depth after its last beat. The next
-stripe's first lines are stored behind it without a pause, and the tail
-drains without further input.
+neighbour x[Y] = x[Y-2] and is computed while line Y-1 arrives, so a 5/3
+stripe is complete one pipeline depth after its last beat.
 
 .. list-table::
    :header-rows: 1
@@ -85,18 +92,97 @@ drains without further input.
    * - 2
      - even, odd
      - H[0], L[0] with H[-1] = H[0]
-     - even store x[2], high store H[0]
+     - even store x[2], detail store H[0]
      - pair 0
    * - 2m, 4 to Y-2
-     - even, odd, high
+     - even, odd, detail
      - H[m-1], L[m-1]
-     - even store x[2m], high store H[m-1]
+     - even store x[2m], detail store H[m-1]
      - pair m-1
    * - Y-1
-     - even, high
+     - even, detail
      - H[Y/2-1] = x[Y-1] - x[Y-2], L[Y/2-1]
      - none
      - pair Y/2-1
+
+9/7 schedule
+------------
+
+The first lifting step (``lmj_lift`` with Step 0) gives D1[i] and S1[i] as
+soon as x[2i+2] arrives. The second step (Step 1) needs S1[i+1], so D2[i] and
+S2[i] follow two lines later, and ``lmj_lift_scale`` turns them into H[i] and
+L[i] in the same pass. Pair m therefore leaves while line 2m+4 arrives, and
+lines 0 to 3 of a stripe emit nothing.
+
+At line Y-1 both the last full pair Y/2-2 and the mirrored last pair Y/2-1
+become computable, which is four rows for one line. Pair Y/2-2 leaves at once.
+For pair Y/2-1 the stage writes D1[Y/2-1], S1[Y/2-1] and D2[Y/2-2] to their
+stores as on any other lifting line, and the band and pixel of each position
+to the position store. These are the tail of the stripe. After the last beat
+the tail is read back one position a clock, passed through the second step
+with S1[Y/2] = S1[Y/2-1] and through the scaling, and sent as pair Y/2-1.
+The tail needs no input, so a stripe followed by nothing drains by itself.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Line arriving
+     - Reads
+     - Computes
+     - Writes
+     - Emits
+   * - 0
+     - none
+     - none
+     - even store x[0]
+     - none
+   * - 2m+1, below Y-1
+     - none
+     - none
+     - odd store x[2m+1]
+     - none
+   * - 2
+     - even, odd
+     - D1[0], S1[0] with D1[-1] = D1[0]
+     - even x[2], detail D1[0], smooth S1[0]
+     - none
+   * - 4
+     - even, odd, detail, smooth
+     - D1[1], S1[1], then D2[0], S2[0] with D2[-1] = D2[0]
+     - even x[4], detail D1[1], smooth S1[1], second detail D2[0]
+     - pair 0
+   * - 2m, 6 to Y-2
+     - even, odd, detail, smooth, second detail
+     - D1[m-1], S1[m-1], then D2[m-2], S2[m-2]
+     - even x[2m], detail D1[m-1], smooth S1[m-1], second detail D2[m-2]
+     - pair m-2
+   * - Y-1
+     - even, detail, smooth, second detail
+     - D1[Y/2-1] with x[Y] = x[Y-2], S1[Y/2-1], then D2[Y/2-2], S2[Y/2-2]
+     - detail D1[Y/2-1], smooth S1[Y/2-1], second detail D2[Y/2-2], position
+     - pair Y/2-2
+   * - tail, after Y-1
+     - detail, smooth, second detail, position
+     - D2[Y/2-1] with S1[Y/2] = S1[Y/2-1], S2[Y/2-1]
+     - none
+     - pair Y/2-1
+
+Stripe after a 9/7 stripe
+-------------------------
+
+The tail starts in the clock after the last beat of a whole 9/7 stripe and
+sends one pair a clock while both output queues have room. The next stripe is
+taken at the full rate meanwhile, because its lines 0 and 1 emit nothing and
+touch only the even and odd stores. Its first beat of line 2, and any marker,
+wait until the last tail position has been issued, because line 2 writes the
+detail and smooth stores that the tail still reads and its output must follow
+the tail.
+
+With P positions per line in the 9/7 stripe, P' in the stripe that follows
+and every output taken, ``in_ready_o`` is low for max(0, P - 2P') clocks
+before line 2 of the second stripe. There is no wait when the second stripe
+has at least half as many bands as the first, so consecutive 9/7 stripes of
+one job run at one beat per clock without a gap.
 
 Outputs
 -------
@@ -105,9 +191,10 @@ Every position of a line pair gives one pair beat. ``hi_valid`` is always
 set, with the high coefficient at Mallat line Y/2 + m. ``lo_valid`` is set
 with the low coefficient at line m, except at levels 1 and 2 for an LLL
 position, that is (band mod n) < n/2 with n = 16 >> (l-1) and pixel < W/2.
-That low coefficient leaves on the next port with line m and its band and
-pixel unchanged. At level 3 the next port is tied off and every coefficient
-goes to the pair port.
+That low coefficient leaves on the next port with line m, its pixel
+unchanged and its band renumbered to the next level's k * (n/2) + s. At
+level 3 the next port is tied off and every coefficient goes to the pair
+port.
 
 .. list-table::
    :header-rows: 1
@@ -116,30 +203,58 @@ goes to the pair port.
      - Pair port
      - Next port
    * - first
-     - first pair beat of the stripe (line 2, first position)
+     - first pair beat of the stripe (first position of line 2 for 5/3, of
+       line 4 for 9/7)
      - first LLL beat of the stripe
    * - last
-     - last pair beat (line Y-1, last position)
-     - the NB x W / 4-th LLL beat of line Y-1
+     - last pair beat (5/3: last position of line Y-1, 9/7: last tail
+       position)
+     - the NB x W / 4-th LLL beat of line Y-1 (5/3) or of the tail (9/7)
    * - abort
      - marker beat, tag only
      - marker beat, tag only
 
-The last LLL beat is found by counting LLL positions in the last line, so it
-does not depend on the order in which positions arrive.
+The last LLL beat is found by counting LLL positions in the last line or in
+the tail, so it does not depend on the order in which positions arrive.
 
 An input marker (``abort``) resets the line and position counters and is
 passed on as one marker beat on each output, after every coefficient already
-computed. Pairs finished before the marker keep their values, and the next
-stripe starts at line 0 without further clean-up, because it writes every
-store word before reading it.
+computed. Pairs finished before the marker keep their values. A 9/7 stripe
+aborted before its last beat has no tail. The next stripe starts at line 0
+without further clean-up, because it writes every store word before reading
+it.
 
 Line stores
 -----------
 
-The stores hold two coefficients per word: position 2k in bits 23:0 and
-position 2k+1 in bits 47:24 of word k. They are sized for the later 9/7
-path, which needs six of them, and the 5/3 path uses three.
+The stores hold two values per word: position 2k in bits 23:0 and position
+2k+1 in bits 47:24 of word k. The position store keeps {band, pixel} in the
+low 17 bits of each half.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Store
+     - 5/3 content
+     - 9/7 content
+   * - even
+     - x[2m]
+     - x[2m]
+   * - odd
+     - x[2m+1]
+     - x[2m+1]
+   * - detail
+     - H[m]
+     - D1[m]
+   * - smooth
+     - not used
+     - S1[m]
+   * - second detail
+     - not used
+     - D2[m]
+   * - position
+     - not used
+     - band and pixel of line Y-1, for the tail
 
 .. list-table::
    :header-rows: 1
@@ -147,53 +262,75 @@ path, which needs six of them, and the 5/3 path uses three.
    * - Level
      - Words per store
      - Word width
-     - Stores used by 5/3
+     - Stores
    * - 1
      - 65,536
      - 48
-     - 3
+     - 6
    * - 2
      - 16,384
      - 48
-     - 3
+     - 6
    * - 3
      - 4,096
      - 48
-     - 3
+     - 6
 
 Each store is an ``lmj_ram_sp`` and makes at most one access per clock. A
-read is issued when an even position is accepted and returns both halves of
-the word. The word is written back with the new even or odd sample and the
-new high coefficient once the odd position of the pair has passed the
-lifting unit, through a four-entry write queue. A read takes the port first,
-and the queued write goes in the next free clock.
+stripe read is issued when an even position is accepted and returns both
+halves of the word. The word is written back with the new even or odd sample
+and the new lifting values once the odd position of the pair has passed the
+second step, through a two-entry write queue. A stripe read takes the port
+first, a queued write goes in the next clock without a stripe read, and a
+tail read takes a clock in which its store has neither. Every store has its
+own address, so a tail read and a write of another store can share a clock.
 
 .. list-table:: Store access per word k, one input beat per clock
    :header-rows: 1
 
    * - Store
      - Clock of position 2k
-     - Clock of position 2k+1
-     - Four clocks after position 2k+1
+     - Six clocks after position 2k+1
+     - Clock of tail position 2k
    * - even
-     - read (lines 2 to Y-1, even lines and Y-1)
-     - none
+     - read (even lines 2 to Y-2, and Y-1)
      - write x (even lines below Y-1)
+     - none
    * - odd
      - read (even lines 2 to Y-2)
-     - none
      - write x (odd lines below Y-1)
-   * - high
-     - read (even lines 4 to Y-2 and line Y-1)
      - none
-     - write H (even lines 2 to Y-2)
+   * - detail
+     - read (even lines 4 to Y-2, and Y-1)
+     - write H (5/3, even lines 2 to Y-2) or D1 (9/7, even lines 2 to Y-2,
+       and Y-1)
+     - read (9/7)
+   * - smooth
+     - read (9/7, even lines 4 to Y-2, and Y-1)
+     - write S1 (9/7, even lines 2 to Y-2, and Y-1)
+     - read (9/7)
+   * - second detail
+     - read (9/7, even lines 6 to Y-2, and Y-1)
+     - write D2 (9/7, even lines 4 to Y-2, and Y-1)
+     - read (9/7)
+   * - position
+     - none
+     - write band and pixel (9/7, line Y-1)
+     - read (9/7)
 
-At one beat per clock the reads fall on the clocks of even positions and the
-writes on the clocks of odd positions, so no write waits. Gaps in the input
-can put a read and a write in the same clock. The write then waits one
-clock, and because reads and writes each come at most every second clock,
-the queue never holds more than one entry (an assertion checks this). A
-word is read again only one line later, long after its write.
+At one beat per clock the stripe reads fall on the clocks of even positions
+and the writes on the clocks of odd positions, so no write waits. Gaps in
+the input can put a read and a write in the same clock. The write then waits
+one clock, and because reads and writes each come at most every second clock,
+the queue never holds more than one entry (an assertion checks this). A word
+is read again only one line later, long after its write.
+
+The tail reads its four stores on its even positions, once every second
+clock. While it runs, the next stripe is on its lines 0 and 1 and makes no
+stripe reads. The only writes that can meet a tail read are the last words
+of line Y-1, still queued when the tail starts. At one beat per clock they
+fall on odd tail positions, so the tail does not wait. Tail word k is read
+long after its own write, because a line has at least 256 words.
 
 Pipeline
 --------
@@ -204,75 +341,139 @@ Pipeline
    * - Stage
      - Work
    * - 0
-     - position and line count, store read of an even position
+     - position and line count, store read of an even position or of the tail
    * - 1
      - store data, upper halves held for the odd position
    * - 2
-     - lifting operands, ``lmj_lift`` predict register
+     - first step operands, ``lmj_lift`` Step 0 predict register
    * - 3
-     - ``lmj_lift`` update, results registered, store write of the word queued
+     - first step update, D1 and S1 (5/3: H and L) registered
    * - 4
+     - second step operands, ``lmj_lift`` Step 1 predict register
+   * - 5
+     - second step update, store write of the word queued
+   * - 6
+     - D2 and S2 registered and scaled in ``lmj_lift_scale`` (5/3 results
+       carried)
+   * - 7
      - pair and next queues
 
-Each output has an eight-entry queue. ``in_ready_o`` is high while both
-queues have room for every beat in the pipeline and one more, which depends
-only on registered counts. A stalled output fills its queue and then holds
-the input. The stage does not stall internally, so a stalled output never
-blocks the store writes.
+The tail has a valid and flag pipeline of its own beside the stripe's. It
+shares the datapath from the store reads on, in clocks whose stripe beat is
+on line 0 or 1 and so needs neither the second step nor an output.
+Assertions check that the two never share the second step, a store read or
+an output clock.
+
+Each output has a 12-entry queue. ``in_ready_o`` is high, and the tail sends,
+while both queues hold at most four entries, which leaves room for every beat
+in the pipeline and one more and depends only on registered counts. A
+stalled output fills its queue and then holds the input and the tail. The
+stage does not stall internally, so a stalled output never blocks the store
+writes.
 
 Verification
 ------------
 
 The testbench in ``dv/dwt_along`` drives whole stripes and compares every
 output coefficient, placed by its position fields, with the along-track step
-of the NumPy reference ``dv/model/dwt_ref.py``. Its input is the level input
-of the reference taken through the reference's spectral and cross-track
-steps. A position written twice or never, a flag in the wrong place, a beat
-after a stripe's last or marker beat, a missing reference and any value
-difference fail the run.
+of the NumPy reference ``dv/model/dwt_ref.py`` for the stripe's filter. Its
+input is the level input of the reference taken through the reference's
+spectral and cross-track steps with the same filter. A position written twice
+or never, a flag in the wrong place, a beat after a stripe's last or marker
+beat, a missing reference and any value difference fail the run.
+
+Each whole 9/7 stripe is also compared with the reference's floating-point
+lifting without rounding, and fails if any value differs by more than the
+bound that the reference computes for that stripe's input (``--tolerance``).
+In runs with one beat per clock, ``in_ready_o`` may be low only for the wait
+after a 9/7 stripe given above, which the testbench computes from the band
+counts and allows as an upper limit.
 
 .. list-table::
    :header-rows: 1
 
    * - Run
      - Level
+     - Filters
      - Bands
-     - Stripes
      - Conditions
-   * - l1
-     - 1
+   * - l1, l2, l3
+     - 1, 2, 3
+     - 5/3, 5/3
      - 256
-     - 2
-     - one beat per clock, outputs always ready, in_ready checked never to fall
+     - one beat per clock, outputs always ready
    * - l1_stall
      - 1
+     - 5/3 x 3
      - 32
-     - 3
      - random gaps and back-pressure, pixel-major order, stripe 1 aborted
        inside line 4
-   * - l2
-     - 2
-     - 256
-     - 2
-     - one beat per clock
    * - l2_stall
      - 2
+     - 5/3 x 3
      - 48
-     - 3
      - random gaps and back-pressure, stripe 1 aborted inside line 6
-   * - l3
-     - 3
-     - 256
-     - 2
-     - one beat per clock
    * - l3_stall
      - 3
+     - 5/3 x 3
      - 16
-     - 3
      - random gaps and back-pressure, pixel-major order, stripe 1 aborted
        inside line 2
+   * - l1_97, l2_97, l3_97
+     - 1, 2, 3
+     - 9/7, 9/7
+     - 256
+     - one beat per clock, outputs always ready, the second stripe arrives
+       while the tail of the first is sent
+   * - l1_97_stall
+     - 1
+     - 9/7 x 3
+     - 32
+     - random gaps and back-pressure, pixel-major order, stripe 1 aborted
+       inside line 31
+   * - l2_97_stall
+     - 2
+     - 9/7, 9/7, 5/3
+     - 48
+     - random gaps and back-pressure, stripe 1 aborted inside line 0 while
+       the tail of stripe 0 is sent
+   * - l3_97_stall
+     - 3
+     - 9/7 x 3
+     - 16
+     - random gaps and back-pressure, pixel-major order, stripe 1 aborted
+       inside line 7
+   * - l1_mix, l3_mix
+     - 1, 3
+     - 9/7, 5/3, 9/7, 5/3
+     - 32, 48, 64, 16
+     - one beat per clock, the last stripe waits for the tail of the third
+   * - l2_mix
+     - 2
+     - 9/7, 5/3, 9/7, 5/3
+     - 32, 48, 64, 16
+     - as l1_mix, pixel-major order
 
-An aborted stripe must end with one marker on each output, and every
-coefficient emitted before the marker must match the reference. ``make
-test-dwt-along`` runs all six in Verilator with line coverage, and ``make
-test-dwt-along-sim`` runs l3_stall in the four-state simulator.
+``make test-dwt-along`` runs all fifteen in Verilator with line coverage, and
+``make test-dwt-along-sim`` runs l3_stall and l3_97_stall in the four-state
+simulator.
+
+.. list-table:: Results of ``make test-dwt-along``
+   :header-rows: 1
+
+   * - Level
+     - Largest difference from the floating-point lifting
+     - Smallest bound of a stripe
+     - Input held in the mixed run (computed wait)
+   * - 1
+     - 5.13
+     - 7.26
+     - 16,384 clocks (16,384)
+   * - 2
+     - 3.28
+     - 4.50
+     - 4,096 clocks (4,096)
+   * - 3
+     - 2.60
+     - 3.45
+     - 1,024 clocks (1,024)
