@@ -6,4 +6,5 @@ rtl/dwt/lmj_dwt_spectral_store.sv
 rtl/dwt/lmj_dwt_spectral_lift.sv
 rtl/dwt/lmj_dwt_spectral.sv
 rtl/dwt/lmj_dwt_cross.sv
+rtl/dwt/lmj_dwt_along_datapath.sv
 rtl/dwt/lmj_dwt_along.sv
