@@ -650,6 +650,10 @@ module tb
   coef_done_t last_done[8];
   int unsigned done_outstanding[8];
 
+  // control clears its stripe records when the writer reports idle, so no event may follow idle
+  logic idle_before = 1'b0;
+  int unsigned events_after_idle = 0;
+
   always @(posedge clk) begin
     if (rst_n && done.valid) begin
       done_count[done.tag]++;
@@ -657,6 +661,8 @@ module tb
       done_outstanding[done.tag] = outstanding[records[done.tag].coef_buffer];
     end
     if (rst_n && aborted.valid) abort_count[aborted.tag]++;
+    if (rst_n && idle_before && (done.valid || aborted.valid)) events_after_idle++;
+    idle_before <= rst_n && idle;
   end
 
   task automatic wait_done(input tag_t tag, input int unsigned count, input string name);
@@ -820,6 +826,8 @@ module tb
         "no bus traffic left");
     check(data_gaps == 0, $sformatf(
           "%0d clocks with an accepted burst and no write data offered", data_gaps));
+    check(events_after_idle == 0, $sformatf(
+          "%0d done or abort events in the clock after idle", events_after_idle));
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

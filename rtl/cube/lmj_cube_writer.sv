@@ -358,8 +358,11 @@ module lmj_cube_writer
     end
   end
 
+  // A completion still on its way to done_o or aborted_o keeps the writer busy,
+  // because control clears the stripe records once the pipeline reports idle.
   assign idle_o = (&level_idle) && (issue_count == '0) && (data_count == '0)
-               && (writes_in_flight == '0);
+               && (writes_in_flight == '0) && !complete_any && !done_o.valid
+               && !aborted_o.valid;
 
 `ifndef SYNTHESIS
   assert_aw_stable :
