@@ -65,7 +65,8 @@ Each tag counts its bursts from AW to B.
      - ``tag_event_t``, one clock per aborted stripe
    * - idle_o
      - out
-     - no coefficient held and no write outstanding
+     - no coefficient held, no write outstanding and no done or abort event
+       still to be given
 
 The address of a run is COEF_BASE + coef_buffer x 0x00A00000 + c x 40,960
 + 2.5 x i, where i is the cube index of the run's first coefficient. The
