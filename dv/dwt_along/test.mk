@@ -58,3 +58,6 @@ test-dwt-along-sim: $(DWT_ALONG_BUILD)/$(DWT_ALONG_SIM_RUN)/stripe0.ref
 	$(call sim_run,$(DWT_ALONG_FILES),tb,3,-GLevel=$(word 1,$(dwt_along_$(DWT_ALONG_SIM_RUN))) \
 	  $(dwt_along_args_$(DWT_ALONG_SIM_RUN)) \
 	  $(foreach stripe,0 1 2,+out$(stripe)=$(DWT_ALONG_BUILD)/$(DWT_ALONG_SIM_RUN)/stripe$(stripe).sim))
+	$(call sim_run_random,$(DWT_ALONG_FILES),tb,3,lmj_dwt_along,\
+	  -GLevel=$(word 1,$(dwt_along_$(DWT_ALONG_SIM_RUN))) $(dwt_along_args_$(DWT_ALONG_SIM_RUN)) \
+	  $(foreach stripe,0 1 2,+out$(stripe)=$(DWT_ALONG_BUILD)/$(DWT_ALONG_SIM_RUN)/stripe$(stripe).random))

@@ -327,7 +327,7 @@ module lmj_dwt_along #(
   lmj_lift u_lift (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .enable_i     (stage_valid_q[1]),
+      .enable_i     (stage_valid_q[1] && info_q[1].make_pair),
       .filter_i     (stripe_filter_q),
       .even_i       (lift_left),
       .odd_i        (lift_odd),
