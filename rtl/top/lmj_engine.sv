@@ -28,6 +28,7 @@ module lmj_engine #(
 
   // reset
   logic rst_n;
+  logic in_reset;
 
   lmj_rst_sync u_rst_sync (
       .clk_i (clk_i),
@@ -36,6 +37,8 @@ module lmj_engine #(
   );
 
   // control and stripe records
+  apb_rsp_t apb_rsp;
+  logic irq;
   stripe_rec_t [Slots-1:0] records;
   logic abort;
   logic job_start;
@@ -124,8 +127,8 @@ module lmj_engine #(
       .clk_i                (clk_i),
       .rst_ni               (rst_n),
       .apb_req_i            (apb_req_i),
-      .apb_rsp_o            (apb_rsp_o),
-      .irq_o                (irq_o),
+      .apb_rsp_o            (apb_rsp),
+      .irq_o                (irq),
       .abort_o              (abort),
       .ingest_idle_i        (ingest_idle),
       .dwt_idle_i           (dwt_idle),
@@ -193,6 +196,7 @@ module lmj_engine #(
   );
 
   // ingest
+  axis_rsp_t sensor_rsp;
   logic ingest_valid;
   logic ingest_ready;
   dwt_beat_t ingest_beat;
@@ -205,7 +209,7 @@ module lmj_engine #(
       .clk_i          (clk_i),
       .rst_ni         (rst_n),
       .sensor_req_i   (sensor_req_i),
-      .sensor_rsp_o   (sensor_rsp_o),
+      .sensor_rsp_o   (sensor_rsp),
       .job_start_i    (job_start),
       .job_rec_i      (job_rec),
       .job_stripes_i  (job_stripes),
@@ -487,15 +491,34 @@ module lmj_engine #(
       .idle_o              (packetizer_idle)
   );
 
-  // clients keep their ready outputs high, which the bus must not see in reset
+  // Control outputs are held low by the input reset as well as the synchronized
+  // one. A simulation that starts from random state without a falling reset edge
+  // keeps that state until the first clock, and the clients keep ready high.
+  assign in_reset = !rst_ni || !rst_n;
+
   always_comb begin
     lpddr_req_o = lpddr_req;
     mass_req_o = mass_req;
-    if (!rst_n) begin
+    sensor_rsp_o = sensor_rsp;
+    apb_rsp_o = apb_rsp;
+    irq_o = irq;
+    if (in_reset) begin
+      lpddr_req_o.aw_valid = 1'b0;
+      lpddr_req_o.w_valid = 1'b0;
+      lpddr_req_o.w.last = 1'b0;
       lpddr_req_o.b_ready = 1'b0;
+      lpddr_req_o.ar_valid = 1'b0;
       lpddr_req_o.r_ready = 1'b0;
+      mass_req_o.aw_valid = 1'b0;
+      mass_req_o.w_valid = 1'b0;
+      mass_req_o.w.last = 1'b0;
       mass_req_o.b_ready = 1'b0;
+      mass_req_o.ar_valid = 1'b0;
       mass_req_o.r_ready = 1'b0;
+      sensor_rsp_o.tready = 1'b0;
+      apb_rsp_o.pready = 1'b0;
+      apb_rsp_o.pslverr = 1'b0;
+      irq_o = 1'b0;
     end
   end
 
