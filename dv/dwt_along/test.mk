@@ -28,10 +28,10 @@ dwt_along_l3_mix = 341 3 4 0 0 0 97.53.97.53 32.48.64.16
 # the simulator runs, four-state, on the smallest cases
 DWT_ALONG_SIM_RUNS = l3_stall l3_97_stall
 
-UNIT_TESTS += test-dwt-along test-dwt-along-sim
+UNIT_TESTS += test-dwt-along test-dwt-along-sim test-dwt-along-sim-random
 COVERAGE_DATA += $(foreach run,$(DWT_ALONG_RUNS),$(DWT_ALONG_BUILD)/$(run)/coverage.dat)
 
-.PHONY: test-dwt-along test-dwt-along-build test-dwt-along-sim
+.PHONY: test-dwt-along test-dwt-along-build test-dwt-along-sim test-dwt-along-sim-random
 
 $(DWT_ALONG_BUILD)/level%/tb: $(DWT_ALONG_SOURCES) $(DWT_ALONG_FILES) $(LMJ_RTL) $(wildcard dv/dwt_along/*.sv)
 	$(call verilator_build,$@,--coverage-line --top-module tb rtl/common/common.vlt -f $(DWT_ALONG_FILES) -GLevel=$*)
@@ -85,3 +85,11 @@ $(foreach run,$(DWT_ALONG_RUNS),$(eval $(call dwt_along_case,$(run),$(dwt_along_
 test-dwt-along: $(foreach run,$(DWT_ALONG_RUNS),test-dwt-along-$(run))
 
 test-dwt-along-sim: $(foreach run,$(DWT_ALONG_SIM_RUNS),test-dwt-along-sim-$(run))
+
+# the stage started from a random state, so no stale store word is ever lifted
+test-dwt-along-sim-random: $(DWT_ALONG_BUILD)/l3_97_stall/stripe0.ref
+	@mkdir -p $(DWT_ALONG_BUILD)/sim_random
+	@cp $(DWT_ALONG_FILES) $(DWT_ALONG_BUILD)/sim_random/files.f
+	$(call run_check,dwt-along-sim-random,$(call sim_command_random,$(DWT_ALONG_BUILD)/sim_random/files.f,tb,3,\
+	  lmj_dwt_along,-GLevel=3 $(dwt_along_args_l3_97_stall) \
+	  $(foreach stripe,0 1 2 3,+out$(stripe)=$(DWT_ALONG_BUILD)/l3_97_stall/stripe$(stripe).random)))
