@@ -7,6 +7,8 @@ module tb #(
 
   localparam lmj_pkg::cfg_t Cfg = lmj_pkg::DefaultCfg;
   localparam int unsigned Timeout = 400000;
+  // about twenty times the longest passing run
+  localparam int unsigned WatchdogCycles = 5_000_000;
 
   typedef lmj_pkg::axi_req_t axi_req_t;
   typedef lmj_pkg::axi_rsp_t axi_rsp_t;
@@ -527,6 +529,7 @@ module tb #(
 
   initial begin
     bit all_finished;
+    int unsigned cycles;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     bus_random = new(seed + 101);
     passed = 0;
@@ -561,10 +564,16 @@ module tb #(
       join_none
     end
     all_finished = 0;
-    while (!all_finished) begin
+    cycles = 0;
+    while (!all_finished && cycles < WatchdogCycles) begin
       @(posedge clk);
+      cycles++;
       all_finished = 1;
       for (int lane = 0; lane < Lanes; lane++) all_finished &= lanes_finished[lane];
+    end
+    if (!all_finished) begin
+      $display("ERROR: watchdog, lanes not finished after %0d clocks", cycles);
+      failed++;
     end
     if (data_gaps != 0) begin
       $display("ERROR: %0d clocks with an accepted burst and no write data offered", data_gaps);
