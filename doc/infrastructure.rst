@@ -23,18 +23,103 @@ req_i          in        1           access in this clock
 we_i           in        1           write when ``req_i`` is asserted
 addr_i         in        AddrWidth   word address, below ``Depth``
 wdata_i        in        Width       write data
-rdata_o        out       Width       read data, one clock after the read
-ecc_single_o   out       1           corrected error, tied low until SECDED
-ecc_double_o   out       1           uncorrectable error, tied low until SECDED
+rdata_o        out       Width       read data, one clock after the read,
+                                     corrected
+ecc_single_o   out       1           the read of two clocks before had a
+                                     corrected single-bit error
+ecc_double_o   out       1           the read of two clocks before had an
+                                     uncorrectable error
 ============== ========= =========== ==========================================
 
 ``AddrWidth`` is ``$clog2(Depth)``, at least one.
 
+Error correction
+~~~~~~~~~~~~~~~~
+
+Every word is stored with SECDED check bits, which are added on write and
+checked on read. Every RAM of the engine is written in whole words, so no
+write needs a read first. The code is the extended Hamming code. For ``Width``
+data bits (k) it uses the smallest r with 2^r >= k + r + 1 Hamming bits and
+one overall parity bit, so the stored word has ``Width + r + 1`` bits.
+
+.. list-table:: Check bits
+   :header-rows: 1
+
+   * - Data bits
+     - Hamming bits r
+     - Stored bits
+   * - 2 to 4
+     - 3
+     - k + 4
+   * - 5 to 11
+     - 4
+     - k + 5
+   * - 12 to 26
+     - 5
+     - k + 6
+   * - 27 to 57
+     - 6
+     - k + 7
+   * - 58 to 120
+     - 7
+     - k + 8
+   * - 121 to 247
+     - 8
+     - k + 9
+
+The code positions are numbered from 1. Hamming bit j sits at position 2^j,
+and the data bits fill the other positions in ascending order, so data bit 0
+is at position 3, data bit 1 at 5 and data bit 4 at 9. Hamming bit j is the
+XOR of the data bits whose position has bit j set. The overall parity bit is
+the XOR of all data and Hamming bits, which makes the parity of the whole
+stored word even. The stored word is laid out as follows, with the data in the
+low bits.
+
+=================== ============================
+Stored bits         Contents
+=================== ============================
+``Width-1:0``       data
+``Width+r-1:Width`` Hamming bits, bit j in ``Width+j``
+``Width+r``         overall parity
+=================== ============================
+
+On read the syndrome s is the stored Hamming bits XOR the Hamming bits
+recomputed from the stored data, and p is the parity of the whole stored
+word.
+
+=============================== ============================================ ==============
+Syndrome and parity             Read data                                    Event
+=============================== ============================================ ==============
+s = 0, p = 0                    as stored                                    none
+p = 1, s <= k + r               the data bit at position s inverted, if any  single
+p = 0, s != 0                   as stored                                    double
+p = 1, s > k + r                as stored                                    double
+=============================== ============================================ ==============
+
+With p = 1 and s = 0 the overall parity bit itself was flipped, and with s a
+power of two a Hamming bit was flipped. Both count as corrected single-bit
+errors, and the data is unchanged. Three or more flipped bits can read as
+any of the rows above.
+
+Read data is checked and corrected between the storage and ``rdata_o`` in the
+clock after the read, so the read latency stays one clock. The events are
+registered once more. ``ecc_single_o`` or ``ecc_double_o`` is asserted for
+one clock, in the clock after the read data appears, for every read whose
+word had an error. A word held on ``rdata_o`` across idle clocks is not
+reported again. The two outputs are never asserted together. The data of a
+read with an uncorrectable error is the stored data bits unchanged, and the
+user must not rely on it.
+
+Note that a read of a word that was never written returns whatever the
+array held at power-up, which can report either event. Units must not read
+words they have not written.
+
 Mapping to storage
 ~~~~~~~~~~~~~~~~~~
 
-An array of at most 4,096 bits is built from flops with no reset on the data.
-A larger array is tiled from one type of ASAP7 fakeram macro. Columns of
+The sizes below count the stored word, check bits included. An array of at
+most 4,096 stored bits is built from flops with no reset on the data. A larger
+array is tiled from one type of ASAP7 fakeram macro. Columns of
 macros cover the width, and rows cover the depth. The upper address bits
 select the row, and the row of a read is registered to steer the read data in
 the next clock. The macros drive unknown read data after an idle clock, so the
@@ -61,13 +146,17 @@ fakeram7_64x256     64      256     33.25 x 46.8
 fakeram7_64x28      64      28      14.63 x 6.0
 =================== ======= ======= ==============
 
-For example, the 8,192 x 40-bit array of the ingest FIFO is built from eight
-fakeram7_2048x39 macros in two columns and four rows, and a 600 x 70-bit array
-from nine fakeram7_256x32 macros.
+For example, the ingest FIFO keeps 8,192 words of 38 data bits (45 stored
+bits) in eight fakeram7_2048x39 macros in two columns and four rows, and a
+600 x 70-bit array (78 stored bits) takes nine fakeram7_256x32 macros.
 
 The simulation models in ``rtl/macros`` replace the addressed word on a write
-and give unknown read data after a write or an idle clock. Synthesis and layout
-use the platform's Liberty and LEF views of the same names.
+and give unknown read data after a write or an idle clock. Each model has a
+task ``flip_bit(addr, index)`` that inverts one stored bit. Only testbenches
+call it. Every model instance sits in a generate block named ``gen_macro``
+inside ``lmj_ram_macro`` and ``lmj_regfile_macro``, so a testbench reaches
+the model of tile (row, column) by one path for every macro type. Synthesis
+and layout use the platform's Liberty and LEF views of the same names.
 
 One-read one-write RAM
 ----------------------
@@ -76,10 +165,12 @@ One-read one-write RAM
 ports are those of ``lmj_ram_sp`` with the access split into ``rd_req_i``,
 ``rd_addr_i`` and ``rdata_o`` for the read and ``wr_req_i``, ``wr_addr_i`` and
 ``wdata_i`` for the write. A read of the word being written returns the old
-word.
+word. Words carry the same check bits as in ``lmj_ram_sp`` and the events
+have the same timing. In the banked form each half checks its own words and
+the two halves' events are ORed.
 
-Up to 4,096 bits the array is built from flops. A larger array is tiled from
-the fakeregfile macros (128 x 64, 64 x 64 and 32 x 46) by the same footprint
+Up to 4,096 stored bits the array is built from flops. A larger array is tiled
+from the fakeregfile macros (128 x 64, 64 x 64 and 32 x 46) by the same footprint
 rule, as long as no more than eight macros are needed. Past that limit the
 caller can set ``BankedByMsb``, which builds the array from two single-port
 halves selected by the top address bit. The caller must then keep the read and
@@ -250,6 +341,17 @@ reference queues and arrays in the testbench. They check data, ``count_o``,
 the exact flow control of the flop FIFO, bounded latency of the deep FIFO, the
 full rate of the deep FIFO, the macro choice of each tiled shape and the
 release timing of the reset synchronizer.
+
+Errors are injected into every RAM form (single-port flops and macros,
+one-read one-write flops and regfile macros, and the banked form) by
+inverting stored bits from the testbench, through hierarchical access to the
+flop arrays and through ``flip_bit`` in the macro models. During random
+traffic about 2 % of clocks flip one or two bits of a random word. A sweep
+then writes every word, flips one bit and reads it, and does the same with
+two adjacent bits, so every stored bit position is flipped. The testbench
+expects corrected data and a single event after one flip, a double event
+after two, and no event otherwise, each in its own clock, and requires at
+least as many single and as many double events as the array has words.
 
 The testbench in ``dv/lpddr_port`` runs four random clients against a
 controller model with the parameters below. Each client checks every read beat

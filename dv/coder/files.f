@@ -1,8 +1,12 @@
 rtl/common/lmj_ram_pkg.sv
+rtl/common/lmj_secded_pkg.sv
 rtl/common/lmj_fifo_sram.sv
 rtl/common/lmj_fifo.sv
 rtl/common/lmj_rr_arbiter.sv
 rtl/common/lmj_ram_macro.sv
+rtl/common/lmj_secded_enc.sv
+rtl/common/lmj_secded_dec.sv
+rtl/common/lmj_ram_check.sv
 rtl/common/lmj_ram_sp.sv
 -f rtl/macros/macros.f
 rtl/lane/lmj_tables_pkg.sv

@@ -127,7 +127,7 @@ module tb;
       .Depth        (512),
       .TwoPort      (1'b1),
       .BankedByMsb  (1'b1),
-      .ExpectedMacro(2),
+      .ExpectedMacro(4),
       .Seed         (25),
       .Cycles       (20000)
   ) u_1r1w_banks (

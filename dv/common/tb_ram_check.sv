@@ -4,6 +4,7 @@ module tb_ram_check #(
     parameter bit TwoPort = 1'b0,
     parameter bit BankedByMsb = 1'b0,
     parameter int ExpectedMacro = -1,
+    parameter int unsigned InjectPercent = 2,
     parameter int unsigned Seed = 1,
     parameter int unsigned Cycles = 20000
 ) (
@@ -15,6 +16,26 @@ module tb_ram_check #(
 );
 
   localparam int unsigned AddrWidth = (Depth > 1) ? $clog2(Depth) : 1;
+
+  // stored word and tiling, worked out apart from the wrapper
+  localparam int unsigned CodeWidth = Width + lmj_secded_pkg::check_bits(Width);
+  localparam int unsigned TileDepth = BankedByMsb ? Depth / 2 : Depth;
+  localparam bit UseFlops = CodeWidth * TileDepth <= lmj_ram_pkg::FlopLimitBits;
+  localparam bit UseRegfiles = TwoPort && !BankedByMsb && !UseFlops;
+  localparam int unsigned SpIndex = lmj_ram_pkg::sp_macro_select(TileDepth, CodeWidth);
+  localparam int unsigned RfIndex = lmj_ram_pkg::rf_macro_select(Depth, CodeWidth);
+  localparam int unsigned MacroDepth =
+      UseRegfiles ? lmj_ram_pkg::RfDepth[RfIndex] : lmj_ram_pkg::SpDepth[SpIndex];
+  localparam int unsigned MacroWidth =
+      UseRegfiles ? lmj_ram_pkg::RfWidth[RfIndex] : lmj_ram_pkg::SpWidth[SpIndex];
+  localparam int unsigned Rows = lmj_ram_pkg::ceil_div(TileDepth, MacroDepth);
+  localparam int unsigned Columns = lmj_ram_pkg::ceil_div(CodeWidth, MacroWidth);
+  localparam int unsigned MacroAddrWidth = $clog2(MacroDepth);
+  localparam int unsigned IndexWidth = $clog2(MacroWidth);
+
+  if (BankedByMsb && (Depth != 2 ** AddrWidth)) begin : gen_bad_depth
+    $error("the banked test needs a power of two depth");
+  end
 
   logic rd_req;
   logic [AddrWidth-1:0] rd_addr;
@@ -59,12 +80,89 @@ module tb_ram_check #(
     );
   end
 
+  // bit flips in the stored words
+  event flip_request;
+  int unsigned flip_bank;
+  int unsigned flip_row;
+  int unsigned flip_word;
+  logic [CodeWidth-1:0] flip_mask;
+  logic [MacroAddrWidth-1:0] flip_tile_word;
+
+  assign flip_tile_word = MacroAddrWidth'(flip_word);
+
+  if (UseFlops && !BankedByMsb && TwoPort) begin : gen_flip_1r1w_flops
+    always @(flip_request) begin
+      gen_1r1w.u_dut.gen_flops.storage_q[flip_word] <=
+          gen_1r1w.u_dut.gen_flops.storage_q[flip_word] ^ flip_mask;
+    end
+  end else if (UseFlops && !BankedByMsb) begin : gen_flip_sp_flops
+    always @(flip_request) begin
+      gen_sp.u_dut.gen_flops.storage_q[flip_word] <=
+          gen_sp.u_dut.gen_flops.storage_q[flip_word] ^ flip_mask;
+    end
+  end else if (UseFlops) begin : gen_flip_bank_flops
+    for (genvar bank = 0; bank < 2; bank++) begin : gen_bank
+      always @(flip_request) begin
+        if (flip_bank == bank) begin
+          gen_1r1w.u_dut.gen_banks.gen_bank[bank].u_bank.gen_flops.storage_q[flip_word] <=
+              gen_1r1w.u_dut.gen_banks.gen_bank[bank].u_bank.gen_flops.storage_q[flip_word]
+              ^ flip_mask;
+        end
+      end
+    end
+  end else begin : gen_flip_macros
+    for (genvar bank = 0; bank < (BankedByMsb ? 2 : 1); bank++) begin : gen_bank
+      for (genvar row = 0; row < Rows; row++) begin : gen_row
+        for (genvar column = 0; column < Columns; column++) begin : gen_column
+          // the flips of one tile
+          for (genvar index = 0; index < MacroWidth; index++) begin : gen_bit
+            localparam int unsigned Position = column * MacroWidth + index;
+            localparam logic [IndexWidth-1:0] Index = IndexWidth'(index);
+
+            if (Position < CodeWidth && UseRegfiles) begin : gen_regfile
+              always @(flip_request) begin
+                if (flip_row == row && flip_mask[Position]) begin
+                  gen_1r1w.u_dut.gen_regfiles.gen_row[row].gen_column[column].u_macro.gen_macro
+                      .u_macro.flip_bit(
+                      flip_tile_word, Index);
+                end
+              end
+            end else if (Position < CodeWidth && TwoPort) begin : gen_bank_macro
+              always @(flip_request) begin
+                if (flip_bank == bank && flip_row == row && flip_mask[Position]) begin
+                  gen_1r1w.u_dut.gen_banks.gen_bank[bank].u_bank.gen_macros.gen_row[row]
+                      .gen_column[column].u_macro.gen_macro.u_macro.flip_bit(
+                      flip_tile_word, Index);
+                end
+              end
+            end else if (Position < CodeWidth) begin : gen_sp_macro
+              always @(flip_request) begin
+                if (flip_row == row && flip_mask[Position]) begin
+                  gen_sp.u_dut.gen_macros.gen_row[row].gen_column[column].u_macro.gen_macro
+                      .u_macro.flip_bit(
+                      flip_tile_word, Index);
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
   tb_random::generator random = new(Seed);
   logic [Width-1:0] model[Depth];
+  int unsigned flipped[Depth];
   logic [Width-1:0] expected;
+  int unsigned expected_flips;
   bit expect_valid;
+  bit read_q;
+  bit expect_single_q;
+  bit expect_double_q;
   int unsigned passed;
   int unsigned failed;
+  int unsigned singles_seen;
+  int unsigned doubles_seen;
 
   assign passed_o = passed;
   assign failed_o = failed;
@@ -100,8 +198,42 @@ module tb_ram_check #(
     return AddrWidth'(low + random.below(span));
   endfunction
 
+  // flip one or two distinct bits of a word, between edges
+  task automatic inject(input int unsigned addr, input int unsigned first,
+                        input int unsigned second, input bit two);
+    int unsigned word;
+    word = addr;
+    flip_bank = 0;
+    if (BankedByMsb) begin
+      flip_bank = addr / TileDepth;
+      word = addr % TileDepth;
+    end
+    flip_row = word / MacroDepth;
+    flip_word = UseFlops ? word : word % MacroDepth;
+    flip_mask = '0;
+    flip_mask[first] = 1'b1;
+    if (two) flip_mask[second] = 1'b1;
+    ->flip_request;
+    flipped[addr] = two ? 2 : 1;
+  endtask
+
+  task automatic inject_random(input int unsigned addr, input bit two);
+    int unsigned first;
+    int unsigned second;
+    first  = random.below(CodeWidth);
+    second = (first + 1 + random.below(CodeWidth - 1)) % CodeWidth;
+    inject(addr, first, second, two);
+  endtask
+
+  task automatic idle_clock();
+    @(negedge clk_i);
+    rd_req = 1'b0;
+    wr_req = 1'b0;
+  endtask
+
   // stimulus between edges
   initial begin
+    int unsigned target;
     done_o  = 1'b0;
     rd_req  = 1'b0;
     wr_req  = 1'b0;
@@ -110,6 +242,7 @@ module tb_ram_check #(
     wdata   = '0;
     passed  = 0;
     failed  = 0;
+    for (int unsigned addr = 0; addr < Depth; addr++) flipped[addr] = 0;
     wait (rst_ni);
 
     // every word gets a value first
@@ -120,8 +253,13 @@ module tb_ram_check #(
       wdata   = random_word();
     end
 
+    // random traffic with random flips
     for (int unsigned step = 0; step < Cycles; step++) begin
       @(negedge clk_i);
+      if (random.chance(InjectPercent)) begin
+        target = random.below(Depth);
+        if (flipped[target] == 0) inject_random(target, random.chance(50));
+      end
       rd_req = random.chance(60);
       wr_req = random.chance(TwoPort ? 60 : 35);
       if (!TwoPort && rd_req && wr_req) rd_req = 1'b0;
@@ -134,9 +272,25 @@ module tb_ram_check #(
       end
       wdata = random_word();
     end
-    @(negedge clk_i);
-    rd_req = 1'b0;
-    wr_req = 1'b0;
+    idle_clock();
+
+    // every bit position of the stored word, alone and with a neighbour
+    if (InjectPercent != 0) begin
+      for (int unsigned addr = 0; addr < Depth; addr++) begin
+        for (int unsigned two = 0; two < 2; two++) begin
+          @(negedge clk_i);
+          rd_req  = 1'b0;
+          wr_req  = 1'b1;
+          wr_addr = AddrWidth'(addr);
+          wdata   = random_word();
+          idle_clock();
+          inject(addr, addr % CodeWidth, (addr + 1) % CodeWidth, two[0]);
+          rd_req  = 1'b1;
+          rd_addr = AddrWidth'(addr);
+        end
+      end
+    end
+    idle_clock();
     repeat (3) @(negedge clk_i);
     done_o = 1'b1;
   end
@@ -144,25 +298,52 @@ module tb_ram_check #(
   // reference array, read before write
   always @(posedge clk_i) begin
     if (rst_ni && !done_o) begin
+      read_q <= rd_req;
+      expect_single_q <= read_q && (expected_flips == 1);
+      expect_double_q <= read_q && (expected_flips == 2);
       if (rd_req) begin
         expected <= model[rd_addr];
+        expected_flips <= flipped[rd_addr];
         expect_valid <= 1'b1;
       end
       if (wr_req) begin
-        model[wr_addr] = wdata;
+        model[wr_addr]   = wdata;
+        flipped[wr_addr] = 0;
       end
     end
   end
 
-  // read data after the edge, held while idle
+  // read data after the edge, held while idle, events a clock later
   always @(negedge clk_i) begin
-    if (rst_ni && !done_o && expect_valid) begin
-      check(rdata === expected, $sformatf("read %h, expected %h", rdata, expected));
-      check(!ecc_single && !ecc_double, "ecc flag raised");
+    if (rst_ni && !done_o) begin
+      if (expect_valid && expected_flips < 2) begin
+        check(rdata === expected, $sformatf("read %h, expected %h", rdata, expected));
+      end
+      check(ecc_single === expect_single_q, $sformatf("single error flag %b", ecc_single));
+      check(ecc_double === expect_double_q, $sformatf("double error flag %b", ecc_double));
+      if (ecc_single && expect_single_q) singles_seen++;
+      if (ecc_double && expect_double_q) doubles_seen++;
     end
   end
 
-  initial expect_valid = 1'b0;
+  initial begin
+    expect_valid = 1'b0;
+    read_q = 1'b0;
+    expected_flips = 0;
+    expect_single_q = 1'b0;
+    expect_double_q = 1'b0;
+    singles_seen = 0;
+    doubles_seen = 0;
+  end
+
+  // every position was hit by the sweep
+  if (InjectPercent != 0) begin : gen_seen
+    initial begin
+      wait (done_o);
+      check(singles_seen >= Depth && doubles_seen >= Depth, $sformatf(
+            "only %0d single and %0d double errors seen", singles_seen, doubles_seen));
+    end
+  end
 
   // macro choice against the footprint table worked by hand
   if (ExpectedMacro >= 0 && !TwoPort) begin : gen_sp_choice

@@ -2,6 +2,7 @@ BUILD ?= build
 VERILATOR ?= verilator
 COMMON_FILELIST ?= rtl/common/common.f
 COMMON_SEED ?= 1
+COMMON_JOBS ?= 0
 
 COMMON_BUILD = $(BUILD)/common
 COMMON_SOURCES = $(COMMON_FILELIST) rtl/macros/macros.f dv/common/tb.f
@@ -12,8 +13,8 @@ UNIT_TESTS += test-common
 
 test-common:
 	mkdir -p $(COMMON_BUILD)
-	$(VERILATOR) --binary --timing --assert --coverage-line -j 0 \
-	  --top-module tb rtl/common/common.vlt \
+	$(VERILATOR) --binary --timing --assert --coverage-line -j $(COMMON_JOBS) \
+	  --top-module tb rtl/common/common.vlt dv/common/tb.vlt \
 	  $(foreach list,$(COMMON_SOURCES),-f $(list)) \
 	  -Mdir $(COMMON_BUILD)/obj -o tb
 	$(call lmj_sim_closing,$(COMMON_BUILD)/obj/tb +verilator+seed+$(COMMON_SEED) \

@@ -1,5 +1,9 @@
 rtl/lmj_pkg.sv
 rtl/common/lmj_ram_pkg.sv
+rtl/common/lmj_secded_pkg.sv
+rtl/common/lmj_secded_enc.sv
+rtl/common/lmj_secded_dec.sv
+rtl/common/lmj_ram_check.sv
 rtl/common/lmj_ram_sp.sv
 rtl/common/lmj_fifo_sram.sv
 rtl/common/lmj_fifo.sv

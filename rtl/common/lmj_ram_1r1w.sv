@@ -16,37 +16,61 @@ module lmj_ram_1r1w #(
     output logic                 ecc_double_o
 );
 
-  localparam longint unsigned TotalBits = longint'(Width) * longint'(Depth);
+  localparam int unsigned CodeWidth = Width + lmj_secded_pkg::check_bits(Width);
+  localparam longint unsigned TotalBits = longint'(CodeWidth) * longint'(Depth);
   localparam bit UseFlops = TotalBits <= longint'(lmj_ram_pkg::FlopLimitBits);
-  localparam int unsigned RfIndex = lmj_ram_pkg::rf_macro_select(Depth, Width);
+  localparam int unsigned RfIndex = lmj_ram_pkg::rf_macro_select(Depth, CodeWidth);
   localparam int unsigned RfTiles = lmj_ram_pkg::ceil_div(
       Depth, lmj_ram_pkg::RfDepth[RfIndex]
   ) * lmj_ram_pkg::ceil_div(
-      Width, lmj_ram_pkg::RfWidth[RfIndex]
+      CodeWidth, lmj_ram_pkg::RfWidth[RfIndex]
   );
 
-
   if (UseFlops) begin : gen_flops
-    logic [Width-1:0] storage_q[Depth];
-    logic [Width-1:0] rdata_q;
+    logic [CodeWidth-1:0] storage_q[Depth];
+    logic [CodeWidth-1:0] rcode_q;
+    logic [CodeWidth-1:0] wcode;
+    logic read_valid_q;
 
-    assign ecc_single_o = 1'b0;
-    assign ecc_double_o = 1'b0;
+    lmj_secded_enc #(
+        .DataWidth(Width)
+    ) u_enc (
+        .data_i(wdata_i),
+        .code_o(wcode)
+    );
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_valid_q <= 1'b0;
+      end else begin
+        read_valid_q <= rd_req_i;
+      end
+    end
 
     always_ff @(posedge clk_i) begin
       if (wr_req_i) begin
-        storage_q[wr_addr_i] <= wdata_i;
+        storage_q[wr_addr_i] <= wcode;
       end
     end
 
     // read before write on the same address
     always_ff @(posedge clk_i) begin
       if (rd_req_i) begin
-        rdata_q <= storage_q[rd_addr_i];
+        rcode_q <= storage_q[rd_addr_i];
       end
     end
 
-    assign rdata_o = rdata_q;
+    lmj_ram_check #(
+        .Width(Width)
+    ) u_check (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .valid_i     (read_valid_q),
+        .code_i      (rcode_q),
+        .data_o      (rdata_o),
+        .ecc_single_o(ecc_single_o),
+        .ecc_double_o(ecc_double_o)
+    );
   end else if (BankedByMsb) begin : gen_banks
     // the caller keeps reads and writes in opposite halves
     localparam int unsigned LowDepth = 2 ** (AddrWidth - 1);
@@ -133,7 +157,7 @@ module lmj_ram_1r1w #(
     localparam int unsigned MacroDepth = lmj_ram_pkg::RfDepth[RfIndex];
     localparam int unsigned MacroWidth = lmj_ram_pkg::RfWidth[RfIndex];
     localparam int unsigned MacroAddrWidth = $clog2(MacroDepth);
-    localparam int unsigned Columns = lmj_ram_pkg::ceil_div(Width, MacroWidth);
+    localparam int unsigned Columns = lmj_ram_pkg::ceil_div(CodeWidth, MacroWidth);
     localparam int unsigned Rows = lmj_ram_pkg::ceil_div(Depth, MacroDepth);
     localparam int unsigned RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
     localparam int unsigned PaddedWidth = Columns * MacroWidth;
@@ -144,9 +168,11 @@ module lmj_ram_1r1w #(
     logic [RowWidth-1:0] rd_row;
     logic [RowWidth-1:0] wr_row;
     logic [RowWidth-1:0] read_row_q;
+    logic [CodeWidth-1:0] wcode;
     logic [PaddedWidth-1:0] padded_wdata;
     logic [PaddedWidth-1:0] row_rdata[2**RowWidth];
-    logic [Width-1:0] hold_q;
+    logic [CodeWidth-1:0] rcode;
+    logic [CodeWidth-1:0] hold_q;
     logic read_valid_q;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -157,16 +183,19 @@ module lmj_ram_1r1w #(
       end
     end
 
-
-    assign ecc_single_o = 1'b0;
-    assign ecc_double_o = 1'b0;
+    lmj_secded_enc #(
+        .DataWidth(Width)
+    ) u_enc (
+        .data_i(wdata_i),
+        .code_o(wcode)
+    );
 
     // address split into row and macro word
     assign rd_padded_addr = PaddedAddrWidth'(rd_addr_i);
     assign wr_padded_addr = PaddedAddrWidth'(wr_addr_i);
     assign rd_row = (Rows > 1) ? rd_padded_addr[PaddedAddrWidth-1:MacroAddrWidth] : '0;
     assign wr_row = (Rows > 1) ? wr_padded_addr[PaddedAddrWidth-1:MacroAddrWidth] : '0;
-    assign padded_wdata = PaddedWidth'(wdata_i);
+    assign padded_wdata = PaddedWidth'(wcode);
 
     for (genvar row_index = 0; row_index < Rows; row_index++) begin : gen_row
       logic row_rd_req;
@@ -206,11 +235,23 @@ module lmj_ram_1r1w #(
     // the macros forget read data, so the wrapper holds it
     always_ff @(posedge clk_i) begin
       if (read_valid_q) begin
-        hold_q <= rdata_o;
+        hold_q <= rcode;
       end
     end
 
-    assign rdata_o = read_valid_q ? row_rdata[read_row_q][Width-1:0] : hold_q;
+    assign rcode = read_valid_q ? row_rdata[read_row_q][CodeWidth-1:0] : hold_q;
+
+    lmj_ram_check #(
+        .Width(Width)
+    ) u_check (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .valid_i     (read_valid_q),
+        .code_i      (rcode),
+        .data_o      (rdata_o),
+        .ecc_single_o(ecc_single_o),
+        .ecc_double_o(ecc_double_o)
+    );
   end else begin : gen_refused
     $error(
         "lmj_ram_1r1w %0dx%0d needs %0d regfile macros, past the limit of %0d",

@@ -12,8 +12,9 @@ module lmj_ram_macro #(
     output logic [    Width-1:0] rdata_o
 );
 
+  // Every macro sits in a block of the same name, so a testbench reaches any model by one path.
   case (MacroIndex)
-    0: begin : gen_2048x39
+    0: begin : gen_macro
       fakeram7_2048x39 u_macro (
           .rd_out (rdata_o),
           .addr_in(addr_i),
@@ -23,7 +24,7 @@ module lmj_ram_macro #(
           .ce_in  (req_i)
       );
     end
-    1: begin : gen_256x256
+    1: begin : gen_macro
       fakeram7_256x256 u_macro (
           .rd_out (rdata_o),
           .addr_in(addr_i),
@@ -33,7 +34,7 @@ module lmj_ram_macro #(
           .ce_in  (req_i)
       );
     end
-    2: begin : gen_256x32
+    2: begin : gen_macro
       fakeram7_256x32 u_macro (
           .rd_out (rdata_o),
           .addr_in(addr_i),
@@ -43,7 +44,7 @@ module lmj_ram_macro #(
           .ce_in  (req_i)
       );
     end
-    3: begin : gen_256x34
+    3: begin : gen_macro
       fakeram7_256x34 u_macro (
           .rd_out (rdata_o),
           .addr_in(addr_i),
@@ -53,7 +54,7 @@ module lmj_ram_macro #(
           .ce_in  (req_i)
       );
     end
-    4: begin : gen_128x64
+    4: begin : gen_macro
       fakeram7_128x64 u_macro (
           .rd_out (rdata_o),
           .addr_in(addr_i),
@@ -63,7 +64,7 @@ module lmj_ram_macro #(
           .ce_in  (req_i)
       );
     end
-    5: begin : gen_64x21
+    5: begin : gen_macro
       fakeram7_64x21 u_macro (
           .rd_out (rdata_o),
           .addr_in(addr_i),
@@ -73,7 +74,7 @@ module lmj_ram_macro #(
           .ce_in  (req_i)
       );
     end
-    6: begin : gen_64x25
+    6: begin : gen_macro
       fakeram7_64x25 u_macro (
           .rd_out (rdata_o),
           .addr_in(addr_i),
@@ -83,7 +84,7 @@ module lmj_ram_macro #(
           .ce_in  (req_i)
       );
     end
-    7: begin : gen_64x256
+    7: begin : gen_macro
       fakeram7_64x256 u_macro (
           .rd_out (rdata_o),
           .addr_in(addr_i),
@@ -93,7 +94,7 @@ module lmj_ram_macro #(
           .ce_in  (req_i)
       );
     end
-    8: begin : gen_64x28
+    8: begin : gen_macro
       fakeram7_64x28 u_macro (
           .rd_out (rdata_o),
           .addr_in(addr_i),

@@ -14,36 +14,51 @@ module lmj_ram_sp #(
     output logic                 ecc_double_o
 );
 
-  localparam longint unsigned TotalBits = longint'(Width) * longint'(Depth);
+  localparam int unsigned CodeWidth = Width + lmj_secded_pkg::check_bits(Width);
+  localparam longint unsigned TotalBits = longint'(CodeWidth) * longint'(Depth);
 
+  logic [CodeWidth-1:0] wcode;
+  logic [CodeWidth-1:0] rcode;
+  logic read_valid_q;
 
-  // secded not fitted yet
-  assign ecc_single_o = 1'b0;
-  assign ecc_double_o = 1'b0;
+  lmj_secded_enc #(
+      .DataWidth(Width)
+  ) u_enc (
+      .data_i(wdata_i),
+      .code_o(wcode)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_valid_q <= 1'b0;
+    end else begin
+      read_valid_q <= req_i && !we_i;
+    end
+  end
 
   if (TotalBits <= longint'(lmj_ram_pkg::FlopLimitBits)) begin : gen_flops
-    logic [Width-1:0] storage_q[Depth];
-    logic [Width-1:0] rdata_q;
+    logic [CodeWidth-1:0] storage_q[Depth];
+    logic [CodeWidth-1:0] rcode_q;
 
     always_ff @(posedge clk_i) begin
       if (req_i && we_i) begin
-        storage_q[addr_i] <= wdata_i;
+        storage_q[addr_i] <= wcode;
       end
     end
 
     always_ff @(posedge clk_i) begin
       if (req_i && !we_i) begin
-        rdata_q <= storage_q[addr_i];
+        rcode_q <= storage_q[addr_i];
       end
     end
 
-    assign rdata_o = rdata_q;
+    assign rcode = rcode_q;
   end else begin : gen_macros
-    localparam int unsigned MacroIndex = lmj_ram_pkg::sp_macro_select(Depth, Width);
+    localparam int unsigned MacroIndex = lmj_ram_pkg::sp_macro_select(Depth, CodeWidth);
     localparam int unsigned MacroDepth = lmj_ram_pkg::SpDepth[MacroIndex];
     localparam int unsigned MacroWidth = lmj_ram_pkg::SpWidth[MacroIndex];
     localparam int unsigned MacroAddrWidth = $clog2(MacroDepth);
-    localparam int unsigned Columns = lmj_ram_pkg::ceil_div(Width, MacroWidth);
+    localparam int unsigned Columns = lmj_ram_pkg::ceil_div(CodeWidth, MacroWidth);
     localparam int unsigned Rows = lmj_ram_pkg::ceil_div(Depth, MacroDepth);
     localparam int unsigned RowWidth = (Rows > 1) ? $clog2(Rows) : 1;
     localparam int unsigned PaddedWidth = Columns * MacroWidth;
@@ -55,23 +70,13 @@ module lmj_ram_sp #(
     logic [RowWidth-1:0] read_row_q;
     logic [PaddedWidth-1:0] padded_wdata;
     logic [PaddedWidth-1:0] row_rdata[2**RowWidth];
-    logic [Width-1:0] hold_q;
-    logic read_valid_q;
-
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        read_valid_q <= 1'b0;
-      end else begin
-        read_valid_q <= req_i && !we_i;
-      end
-    end
-
+    logic [CodeWidth-1:0] hold_q;
 
     // address split into row and macro word
     assign padded_addr = PaddedAddrWidth'(addr_i);
     assign macro_addr = padded_addr[MacroAddrWidth-1:0];
     assign row = (Rows > 1) ? padded_addr[PaddedAddrWidth-1:MacroAddrWidth] : '0;
-    assign padded_wdata = PaddedWidth'(wdata_i);
+    assign padded_wdata = PaddedWidth'(wcode);
 
     for (genvar row_index = 0; row_index < Rows; row_index++) begin : gen_row
       logic row_req;
@@ -108,12 +113,24 @@ module lmj_ram_sp #(
     // the macros forget read data, so the wrapper holds it
     always_ff @(posedge clk_i) begin
       if (read_valid_q) begin
-        hold_q <= rdata_o;
+        hold_q <= rcode;
       end
     end
 
-    assign rdata_o = read_valid_q ? row_rdata[read_row_q][Width-1:0] : hold_q;
+    assign rcode = read_valid_q ? row_rdata[read_row_q][CodeWidth-1:0] : hold_q;
   end
+
+  lmj_ram_check #(
+      .Width(Width)
+  ) u_check (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .valid_i     (read_valid_q),
+      .code_i      (rcode),
+      .data_o      (rdata_o),
+      .ecc_single_o(ecc_single_o),
+      .ecc_double_o(ecc_double_o)
+  );
 
 `ifndef SYNTHESIS
   assert_addr_range :

@@ -13,8 +13,9 @@ module lmj_regfile_macro #(
     input  logic [    Width-1:0] wdata_i
 );
 
+  // Every macro sits in a block of the same name, so a testbench reaches any model by one path.
   case (MacroIndex)
-    0: begin : gen_128x64
+    0: begin : gen_macro
       fakeregfile_128x64 u_macro (
           .rdata_out(rdata_o),
           .raddr_in (rd_addr_i),
@@ -27,7 +28,7 @@ module lmj_regfile_macro #(
           .wclk     (clk_i)
       );
     end
-    1: begin : gen_64x64
+    1: begin : gen_macro
       fakeregfile_64x64 u_macro (
           .rdata_out(rdata_o),
           .raddr_in (rd_addr_i),
@@ -40,7 +41,7 @@ module lmj_regfile_macro #(
           .wclk     (clk_i)
       );
     end
-    2: begin : gen_32x46
+    2: begin : gen_macro
       fakeregfile_32x46 u_macro (
           .rdata_out(rdata_o),
           .raddr_in (rd_addr_i),

@@ -7,7 +7,10 @@ module fakeram7_2048x39 (
     input  logic        ce_in
 );
 
+  // the injection task below is a second writer, used only by testbenches
+  // verilator lint_off MULTIDRIVEN
   logic [38:0] memory_q[2048];
+  // verilator lint_on MULTIDRIVEN
 
   // a write replaces the word
   always_ff @(posedge clk) begin
@@ -24,5 +27,10 @@ module fakeram7_2048x39 (
       rd_out <= 'x;
     end
   end
+
+  // error injection, called only by testbenches
+  task automatic flip_bit(input logic [10:0] addr, input logic [5:0] index);
+    memory_q[addr][index] <= ~memory_q[addr][index];
+  endtask
 
 endmodule

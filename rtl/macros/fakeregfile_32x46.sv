@@ -10,7 +10,10 @@ module fakeregfile_32x46 (
     input  logic        wclk
 );
 
+  // the injection task below is a second writer, used only by testbenches
+  // verilator lint_off MULTIDRIVEN
   logic [45:0] memory_q[32];
+  // verilator lint_on MULTIDRIVEN
 
   // masked write
   always_ff @(posedge wclk) begin
@@ -27,5 +30,10 @@ module fakeregfile_32x46 (
       rdata_out <= 'x;
     end
   end
+
+  // error injection, called only by testbenches
+  task automatic flip_bit(input logic [4:0] addr, input logic [5:0] index);
+    memory_q[addr][index] <= ~memory_q[addr][index];
+  endtask
 
 endmodule
