@@ -99,8 +99,8 @@ arrive.
      - lpddr_error and saturated OR-ed in, stripe queued for dispatch
    * - ``loader_error_i``
      - lpddr_error set
-   * - ``ecc_uncorrected_i``
-     - ecc_error set, IRQ_STATUS bit 4
+   * - ``ecc_i`` with ``double`` and ``has_tag``
+     - ecc_error set, for every source that reports one
    * - ``drop_valid_i`` with ``drop_tagged_i``
      - dropped set
    * - ``publish_i`` with ``publish_stripe_end_i``
@@ -163,15 +163,32 @@ multiplier is used.
    * - rec_write_i, rec_tag_i, rec_i
      - in
      - record written by ingest
-   * - drop_valid_i, drop_overflow_i, drop_tagged_i, drop_tag_i, drop_stripe_i, drop_last_i
+   * - drop_valid_i, drop_tagged_i, drop_tag_i, drop_last_i
      - in
-     - stripe dropped (reason 2 when drop_overflow_i, else 1)
+     - stripe dropped, counted in STAT_DROPPED
+   * - ingest_log_valid_i, ingest_log_reason_i, ingest_log_stripe_i
+     - in
+     - ingest's error log event, logged as reason 2 for ``IngestLogOverflow``
+       and reason 1 for ``IngestLogNoBuffer``
    * - sample_discarded_i, sample_filled_i
      - in
      - one sample discarded or filled
-   * - ecc_corrected_i, lpddr_read_error_i, lpddr_write_error_i
+   * - sample_taken_i, band_line_taken_i
+     - in
+     - one sensor beat taken, and one taken with tlast
+   * - cube_coded_i
+     - in
+     - one bit per lane, a coded cube handed to the packetizer
+   * - lpddr_read_error_i, lpddr_write_error_i
      - in
      - counted events
+   * - ecc_i
+     - in
+     - one ``ecc_event_t`` per source in the order of ``lmj_pkg`` (``EccIngest``
+       to the last lane), each with ``single``, ``double``, ``has_tag`` and
+       ``tag``. Every asserted ``single`` adds one to STAT_ECC_CORRECTED and
+       every asserted ``double`` one to STAT_ECC_UNCORRECTED. Any ``double``
+       sets IRQ_STATUS bit 4 and logs reason 8.
    * - records_o
      - out
      - record table

@@ -177,6 +177,16 @@ halves selected by the top address bit. The caller must then keep the read and
 the write of one clock in opposite halves, which an assertion checks. Any other
 shape stops elaboration with an error that names the limit.
 
+Memory error events
+-------------------
+
+A unit reports the events of its RAMs to control as one ``lmj_pkg::ecc_event_t``
+(``single``, ``double``, ``has_tag`` and ``tag``), registered in the unit.
+``lmj_ecc_merge`` joins ``Count`` such events into one in a register. The
+merged ``single`` and ``double`` are the OR of the inputs, and the tag is that
+of the lowest-numbered input with a tagged ``double``. The control port and
+the outcome of each event are specified in the interface chapter.
+
 FIFOs
 -----
 
@@ -225,6 +235,9 @@ straight to the head, so a lightly loaded FIFO has the latency of the flop
 FIFO and no entry waits for a partner. In steady state with the RAM in use the
 FIFO takes a push and gives a pop in every clock, which the unit test checks
 over 4,000 clocks. ``count_o`` counts every entry in the four stages.
+``ecc_single_o`` and ``ecc_double_o`` pass on the RAM's events. ``lmj_fifo``
+leaves them unconnected, so a deep FIFO reached through ``lmj_fifo`` corrects
+errors but does not report them.
 
 Reset synchronizer
 ------------------
@@ -352,6 +365,10 @@ two adjacent bits, so every stored bit position is flipped. The testbench
 expects corrected data and a single event after one flip, a double event
 after two, and no event otherwise, each in its own clock, and requires at
 least as many single and as many double events as the array has words.
+``lmj_ecc_merge`` is driven with random events from six sources and compared
+with a reference merge in the testbench. The unit testbenches of ingest, the
+transform stages, the cube writer and loader, the sequencer and the lane
+assert that no memory error is reported while nothing flips a stored bit.
 
 The testbench in ``dv/lpddr_port`` runs four random clients against a
 controller model with the parameters below. Each client checks every read beat

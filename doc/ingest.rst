@@ -76,7 +76,11 @@ Ports
        dropped stripe
    * - log_valid_o, log_reason_o, log_stripe_o
      - out
-     - error log event with its reason and stripe number
+     - error log event with its reason (``lmj_pkg::ingest_log_e``) and
+       stripe number
+   * - ecc_o
+     - out
+     - memory errors of the input FIFO, registered, without a stripe tag
 
 The sensor beat is registered once before the line check. Every event
 output is registered, so it follows the beat it describes by a few clocks.

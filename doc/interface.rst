@@ -287,14 +287,55 @@ copies them into the job context. Reserved bits read 0.
      - STAT_ECC_CORRECTED
      - RO
      - 0
-     - single-bit ECC errors corrected
+     - corrected single-bit errors in on-chip RAM reads
    * - 0x078
      - STAT_ECC_UNCORRECTED
      - RO
      - 0
-     - double-bit ECC errors detected
+     - uncorrectable errors in on-chip RAM reads
+   * - 0x07C
+     - STAT_SAMPLES
+     - RO
+     - 0
+     - sensor beats taken (tvalid and tready), in a job or not
+   * - 0x080
+     - STAT_BAND_LINES
+     - RO
+     - 0
+     - sensor beats taken with tlast
+   * - 0x084
+     - STAT_STRIPES
+     - RO
+     - 0
+     - stripes whose last packet was published
+   * - 0x088
+     - STAT_CUBES
+     - RO
+     - 0
+     - cubes coded by the lanes, counted when a lane hands its result to
+       the packetizer
+   * - 0x08C
+     - STAT_BYTES
+     - RO
+     - 0
+     - bytes written to the data ring, the advance of DRING_WR
+   * - 0x090
+     - STAT_LPDDR_ERRORS
+     - RO
+     - 0
+     - error responses on the LPDDR master, read beats and write responses
+   * - 0x094
+     - STAT_MASS_ERRORS
+     - RO
+     - 0
+     - error responses on the mass-memory master, packet and descriptor
+       writes
 
-Counters saturate at 2^32 - 1 and are cleared by reset only.
+Every statistics register is a 32-bit counter. It saturates at 2^32 - 1,
+is cleared by reset only, and counts every event of a clock, so several
+events in one clock (bus errors on both masters, cubes of several lanes,
+memory errors of several units) add their number. STAT_BUS_ERRORS is the sum
+of STAT_LPDDR_ERRORS and STAT_MASS_ERRORS while neither saturates.
 
 .. list-table:: Error log reasons
    :header-rows: 1
@@ -315,7 +356,14 @@ Counters saturate at 2^32 - 1 and are cleared by reset only.
      - START refused
    * - 7
      - job aborted
+   * - 8
+     - uncorrectable error in an on-chip RAM read
 
+The error log keeps the last event. When several events arrive in one clock,
+the one kept is the first in the order 5, 4, 3, 8, 7, 6, and 1 or 2. For reasons 1 and 2 the stripe field is
+the stripe number ingest was assembling. For reason 8 the job and stripe are
+those of the stripe record named by the event's tag, and both fields are zero
+for an event without a tag.
 Job control
 -----------
 
@@ -494,6 +542,61 @@ DESC_PROD advances after the descriptor's own write response returns OKAY.
 If that response is an error, DESC_PROD is held, the job ends with an error
 (STATUS bit 4, IRQ_STATUS bit 2, reason 5) and no further packet is
 written. Packets of a stripe are written in cube order, and stripes in order.
+
+Memory errors
+-------------
+
+Every on-chip RAM stores its words with SECDED check bits (the code is given
+in the infrastructure chapter). A single-bit error is corrected on read and
+counted in STAT_ECC_CORRECTED, and the data path is not affected. An
+uncorrectable error (two flipped bits) is counted in STAT_ECC_UNCORRECTED,
+sets IRQ_STATUS bit 4, is written to the error log with reason 8, and sets
+trailer bit 1 in every packet of the affected stripe, when the unit knows
+which stripe the word belonged to. The data read with an uncorrectable error
+is used as read, so the stripe's packets can be wrong, but they are written,
+the job goes on and no packet or descriptor is held back.
+
+Each count is one RAM read. A word read twice counts twice, and an error in
+a word that is never read again is not seen. Each unit registers the events
+of its RAMs, ORs them and passes them to control in a register of its own,
+so the counters change a few clocks after the read. Nine sources report to
+control: ingest, the spectral DWT (three levels merged), the along-track DWT
+(three levels merged), the cube writer, the cube loader and each of the four
+lanes. Events of different sources in one clock all count, and events of one
+source in one clock count once. When several sources report an uncorrectable
+error in one clock, the error log takes the first of them in the order just
+given.
+
+.. list-table:: Stripe flagged on an uncorrectable error
+   :header-rows: 1
+
+   * - Memory
+     - Unit
+     - Stripe flagged
+   * - input FIFO
+     - ingest
+     - none, because words are read ahead of stripe assembly
+   * - column and tail stores
+     - spectral DWT, each level
+     - the stripe at the stage input for the column store, the stripe of the
+       held tail rows for the tail store
+   * - line stores
+     - along-track DWT, each level
+     - the stripe of the line read
+   * - row buffers
+     - cube writer
+     - the stripe of the run read
+   * - staging buffer
+     - cube loader
+     - the stripe of the cube being unpacked, or none when no cube is
+       being unpacked
+   * - leaf and octree stores of the buffer being coded, LIS queues,
+       significance list
+     - each lane
+     - the stripe of the cube being coded
+   * - leaf and octree stores of the buffer being loaded
+     - each lane
+     - none
 
 Interrupt
 ---------

@@ -167,6 +167,30 @@ package lmj_pkg;
     tag_t tag;
   } tag_event_t;
 
+  // memory errors of one unit, with the stripe tag where the unit knows it
+  typedef struct packed {
+    logic single;
+    logic double;
+    logic has_tag;
+    tag_t tag;
+  } ecc_event_t;
+
+  // units that report memory errors, in the order of control's event port
+  localparam int unsigned EccUnits = 9;
+  localparam int unsigned EccIngest = 0;
+  localparam int unsigned EccSpectral = 1;
+  localparam int unsigned EccAlong = 2;
+  localparam int unsigned EccCubeWriter = 3;
+  localparam int unsigned EccCubeLoader = 4;
+  localparam int unsigned EccLaneFirst = 5;
+
+  // stripe drops that ingest logs
+  typedef enum logic [7:0] {
+    IngestLogNone = 8'd0,
+    IngestLogNoBuffer = 8'd1,
+    IngestLogOverflow = 8'd2
+  } ingest_log_e;
+
   typedef struct packed {
     logic valid;
     tag_t tag;

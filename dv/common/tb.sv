@@ -1,6 +1,6 @@
 module tb;
 
-  localparam int unsigned Units = 9;
+  localparam int unsigned Units = 10;
 
   logic clk;
   logic rst_n;
@@ -143,6 +143,19 @@ module tb;
       .done_o  (done[8]),
       .passed_o(passed[8]),
       .failed_o(failed[8])
+  );
+
+  // memory error events
+  tb_ecc_merge_check #(
+      .Count (6),
+      .Seed  (31),
+      .Cycles(5000)
+  ) u_ecc_merge (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .done_o  (done[9]),
+      .passed_o(passed[9]),
+      .failed_o(failed[9])
   );
 
   // summary

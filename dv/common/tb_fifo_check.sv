@@ -31,6 +31,9 @@ module tb_fifo_check #(
   logic [CountWidth-1:0] count;
 
   if (UseSram) begin : gen_sram
+    logic ecc_single;
+    logic ecc_double;
+
     lmj_fifo_sram #(
         .T    (entry_t),
         .Depth(Depth)
@@ -44,8 +47,16 @@ module tb_fifo_check #(
         .out_valid_o(out_valid),
         .out_ready_i(out_ready),
         .out_data_o (out_data),
-        .count_o    (count)
+        .count_o    (count),
+        .ecc_single_o(ecc_single),
+        .ecc_double_o(ecc_double)
     );
+
+    // nothing flips a stored bit here, so no memory error may be reported
+    assert_no_ecc_event :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      ecc_single === 1'b0 && ecc_double === 1'b0)
+    else $error("memory error reported");
   end else begin : gen_fifo
     lmj_fifo #(
         .T    (entry_t),

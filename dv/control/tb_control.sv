@@ -35,10 +35,15 @@ module tb;
   tag_t flag_tag;
   stripe_flags_t flag_set;
   logic drop_valid;
-  logic drop_overflow;
+  logic sample_taken;
+  logic band_line_taken;
+  logic [Lanes-1:0] cube_coded;
+  int unsigned stripes_published;
+  logic log_valid;
+  ingest_log_e log_reason;
   logic drop_tagged;
   tag_t drop_tag;
-  logic [15:0] drop_stripe;
+  logic [15:0] log_stripe;
   logic drop_last;
   logic discarded;
   logic filled;
@@ -46,8 +51,7 @@ module tb;
   tag_event_t loader_error;
   logic release_buffer;
   logic [1:0] release_id;
-  logic ecc_corrected;
-  tag_event_t ecc_uncorrected;
+  ecc_event_t [EccUnits-1:0] ecc;
   logic lpddr_read_error;
   logic lpddr_write_error;
   stripe_rec_t [Slots-1:0] records;
@@ -107,19 +111,22 @@ module tb;
       .fill_segments_i      (16'h0000),
       .fill_columns_i       (16'h0000),
       .drop_valid_i         (drop_valid),
-      .drop_overflow_i      (drop_overflow),
       .drop_tagged_i        (drop_tagged),
       .drop_tag_i           (drop_tag),
-      .drop_stripe_i        (drop_stripe),
       .drop_last_i          (drop_last),
+      .sample_taken_i       (sample_taken),
+      .band_line_taken_i    (band_line_taken),
+      .cube_coded_i         (cube_coded),
+      .ingest_log_valid_i   (log_valid),
+      .ingest_log_reason_i  (log_reason),
+      .ingest_log_stripe_i  (log_stripe),
       .sample_discarded_i   (discarded),
       .sample_filled_i      (filled),
       .coef_done_i          (coef_done),
       .loader_error_i       (loader_error),
       .buffer_release_i     (release_buffer),
       .buffer_release_id_i  (release_id),
-      .ecc_corrected_i      (ecc_corrected),
-      .ecc_uncorrected_i    (ecc_uncorrected),
+      .ecc_i                (ecc),
       .lpddr_read_error_i   (lpddr_read_error),
       .lpddr_write_error_i  (lpddr_write_error),
       .records_o            (records),
@@ -274,7 +281,14 @@ module tb;
       '{12'h06c, 32'd0, 32'h0, 0},
       '{12'h070, 32'd0, 32'h0, 0},
       '{12'h074, 32'd0, 32'h0, 0},
-      '{12'h078, 32'd0, 32'h0, 0}
+      '{12'h078, 32'd0, 32'h0, 0},
+      '{12'h07c, 32'd0, 32'h0, 0},
+      '{12'h080, 32'd0, 32'h0, 0},
+      '{12'h084, 32'd0, 32'h0, 0},
+      '{12'h088, 32'd0, 32'h0, 0},
+      '{12'h08c, 32'd0, 32'h0, 0},
+      '{12'h090, 32'd0, 32'h0, 0},
+      '{12'h094, 32'd0, 32'h0, 0}
   };
 
   task automatic expect_start(input bit accepted, input string what);
@@ -375,7 +389,7 @@ module tb;
     logic [1:0] buffers[$];
     tag_t tag;
     logic [1:0] buffer;
-    static logic [11:0] holes[6] = '{12'h07c, 12'h080, 12'h100, 12'hffc, 12'h002, 12'h011};
+    static logic [11:0] holes[6] = '{12'h098, 12'h09c, 12'h100, 12'hffc, 12'h002, 12'h011};
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng = new(seed);
@@ -391,10 +405,14 @@ module tb;
     flag_tag = '0;
     flag_set = '0;
     drop_valid = 1'b0;
-    drop_overflow = 1'b0;
+    log_valid = 1'b0;
+    log_reason = IngestLogNone;
+    sample_taken = 1'b0;
+    band_line_taken = 1'b0;
+    cube_coded = '0;
     drop_tagged = 1'b0;
     drop_tag = '0;
-    drop_stripe = '0;
+    log_stripe = '0;
     drop_last = 1'b0;
     discarded = 1'b0;
     filled = 1'b0;
@@ -402,8 +420,7 @@ module tb;
     loader_error = '0;
     release_buffer = 1'b0;
     release_id = '0;
-    ecc_corrected = 1'b0;
-    ecc_uncorrected = '0;
+    ecc = '0;
     lpddr_read_error = 1'b0;
     lpddr_write_error = 1'b0;
     lane_free = '1;
@@ -442,6 +459,8 @@ module tb;
       logic [31:0] want;
       want = reg_map[index].reset;
       if (reg_map[index].addr == 12'h038) want = 32'h1234;
+      // the packetizer's byte count is not reset here, so its first value counts as written
+      if (reg_map[index].addr == 12'h08c) want = 32'h1234;
       if (reg_map[index].addr == 12'h048) want = 32'h42;
       expect_reg(reg_map[index].addr, want, "reset value");
     end
@@ -617,16 +636,18 @@ module tb;
 
     // events, counters and the log
     drop_valid <= 1'b1;
-    drop_overflow <= 1'b0;
-    drop_stripe <= 16'd77;
+    log_valid <= 1'b1;
+    log_reason <= IngestLogNoBuffer;
+    log_stripe <= 16'd77;
     discarded <= 1'b1;
     filled <= 1'b1;
-    ecc_corrected <= 1'b1;
+    ecc[EccIngest].single <= 1'b1;
     @(posedge clk_i);
     drop_valid <= 1'b0;
+    log_valid <= 1'b0;
     discarded <= 1'b0;
     filled <= 1'b0;
-    ecc_corrected <= 1'b0;
+    ecc <= '0;
     lpddr_read_error <= 1'b1;
     lpddr_write_error <= 1'b1;
     @(posedge clk_i);
@@ -653,6 +674,31 @@ module tb;
     desc_error <= 1'b0;
     @(posedge clk_i);
     expect_reg(12'h058, {8'h5a, 16'd1, 8'd5}, "descriptor error logged");
+    expect_reg(12'h090, 32'd2, "lpddr errors counted apart");
+    expect_reg(12'h094, 32'd2, "mass-memory errors counted apart");
+    expect_reg(12'h070, 32'd4, "bus errors of both ports counted together");
+
+    // statistics taken at the top level
+    sample_taken <= 1'b1;
+    repeat (4) @(posedge clk_i);
+    band_line_taken <= 1'b1;
+    @(posedge clk_i);
+    sample_taken <= 1'b0;
+    band_line_taken <= 1'b0;
+    cube_coded <= 4'b1011;
+    @(posedge clk_i);
+    cube_coded <= 4'b0100;
+    @(posedge clk_i);
+    cube_coded <= '0;
+    dring_wr <= dring_wr + 32'd4096;
+    @(posedge clk_i);
+    dring_wr <= dring_wr + 32'd48;
+    repeat (3) @(posedge clk_i);
+    expect_reg(12'h07c, 32'd5, "samples counted");
+    expect_reg(12'h080, 32'd1, "band-lines counted");
+    expect_reg(12'h088, 32'd4, "cubes of several lanes in one clock counted");
+    read_reg(12'h038, value);
+    expect_reg(12'h08c, value, "bytes counted up to DRING_WR");
     read_reg(12'h00c, value);
     check(value[4], "job ended with error");
     read_reg(12'h050, value);
@@ -718,11 +764,11 @@ module tb;
       flag_tag <= dropped_tag;
       flag_set <= '{fill: 1'b1, default: 1'b0};
       loader_error <= '{valid: 1'b1, tag: dropped_tag};
-      ecc_uncorrected <= '{valid: 1'b1, tag: dropped_tag};
+      ecc[EccAlong] <= '{single: 1'b0, double: 1'b1, has_tag: 1'b1, tag: dropped_tag};
       @(posedge clk_i);
       flag_valid <= 1'b0;
       loader_error <= '0;
-      ecc_uncorrected <= '0;
+      ecc <= '0;
       @(posedge clk_i);
       check(
           records[dropped_tag].flags.fill && records[dropped_tag].flags.lpddr_error
@@ -732,15 +778,37 @@ module tb;
       read_reg(12'h050, value);
       check(value[4], "uncorrectable ecc interrupt");
       expect_reg(12'h078, 32'd1, "uncorrectable ecc counted");
+      expect_reg(12'h058, {8'h5a, 16'd1, 8'd8}, "uncorrectable ecc logged with its stripe");
+
+      // memory errors of several units in one clock
+      ecc[EccIngest] <= '{single: 1'b1, default: '0};
+      ecc[EccLaneFirst] <= '{single: 1'b1, default: '0};
+      ecc[EccLaneFirst+3] <= '{single: 1'b1, default: '0};
+      ecc[EccSpectral] <= '{double: 1'b1, default: '0};
+      ecc[EccCubeLoader] <= '{single: 1'b0, double: 1'b1, has_tag: 1'b1, tag: dropped_tag};
+      @(posedge clk_i);
+      ecc <= '0;
+      @(posedge clk_i);
+      expect_reg(12'h074, 32'd4, "three corrected errors in one clock counted");
+      expect_reg(12'h078, 32'd3, "two uncorrectable errors in one clock counted");
+      expect_reg(12'h058, {8'h00, 16'd0, 8'd8}, "first unit's untagged error logged");
+      check(!records[tag].flags.ecc_error, "untagged error flags no record");
+      ecc[EccLaneFirst+2] <= '{single: 1'b0, double: 1'b1, has_tag: 1'b1, tag: tag};
+      @(posedge clk_i);
+      ecc <= '0;
+      @(posedge clk_i);
+      check(records[tag].flags.ecc_error, "lane error flags its stripe");
+      expect_reg(12'h078, 32'd4, "lane error counted");
       drop_valid <= 1'b1;
       drop_tagged <= 1'b1;
       drop_tag <= dropped_tag;
-      drop_overflow <= 1'b1;
-      drop_stripe <= 16'd1;
+      log_valid <= 1'b1;
+      log_reason <= IngestLogOverflow;
+      log_stripe <= 16'd1;
       @(posedge clk_i);
       drop_valid <= 1'b0;
       drop_tagged <= 1'b0;
-      drop_overflow <= 1'b0;
+      log_valid <= 1'b0;
       @(posedge clk_i);
       check(records[dropped_tag].valid && records[dropped_tag].flags.dropped,
             "dropped stripe keeps its slot until the transform has passed it");
@@ -775,12 +843,15 @@ module tb;
     check(!records[tag].valid, "last stripe record freed");
     expect_start(1'b1, "third job");
     write_reg(12'h050, 32'h3f);
-    drop_valid  <= 1'b1;
-    drop_last   <= 1'b1;
-    drop_stripe <= 16'd2;
+    drop_valid <= 1'b1;
+    drop_last  <= 1'b1;
+    log_valid  <= 1'b1;
+    log_reason <= IngestLogNoBuffer;
+    log_stripe <= 16'd2;
     @(posedge clk_i);
     drop_valid <= 1'b0;
     drop_last  <= 1'b0;
+    log_valid  <= 1'b0;
     @(posedge clk_i);
     read_reg(12'h00c, value);
     check(!value[0], "job ended by a dropped last stripe");
@@ -825,9 +896,17 @@ module tb;
             ));
     end
 
+    expect_reg(12'h084, stripes_published, "stripes counted at their last packet");
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("control test failed");
     $finish;
+  end
+
+  // stripes published, counted apart from the design
+  initial stripes_published = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && publish && publish_stripe_end) stripes_published++;
   end
 
   initial begin

@@ -28,6 +28,8 @@ module tb;
   logic [CubeWidth-1:0] read_cube;
   logic idle;
 
+  lmj_pkg::ecc_event_t ecc_event;
+
   lmj_cube_loader #(
       .Cfg      (Cfg),
       .axi_req_t(axi_req_t),
@@ -49,8 +51,15 @@ module tb;
       .cube_read_done_o(read_done),
       .cube_read_tag_o (read_tag),
       .cube_read_cube_o(read_cube),
-      .idle_o          (idle)
+      .idle_o          (idle),
+      .ecc_o           (ecc_event)
   );
+
+  // nothing flips a stored bit here, so no memory error may be reported
+  assert_no_ecc_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ecc_event.single === 1'b0 && ecc_event.double === 1'b0)
+  else $error("memory error reported");
 
   int unsigned passed = 0;
   int unsigned failed = 0;

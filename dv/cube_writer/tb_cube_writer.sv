@@ -38,6 +38,8 @@ module tb
   tag_event_t aborted;
   logic idle;
 
+  lmj_pkg::ecc_event_t ecc_event;
+
   lmj_cube_writer #(
       .Cfg      (Cfg),
       .axi_req_t(axi_req_t),
@@ -54,8 +56,15 @@ module tb
       .axi_rsp_i   (writer_rsp),
       .done_o      (done),
       .aborted_o   (aborted),
-      .idle_o      (idle)
+      .idle_o      (idle),
+      .ecc_o       (ecc_event)
   );
+
+  // nothing flips a stored bit here, so no memory error may be reported
+  assert_no_ecc_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ecc_event.single === 1'b0 && ecc_event.double === 1'b0)
+  else $error("memory error reported");
 
   // with +through_port the writer is client 0 of the LPDDR port and the slave sits
   // on the port's memory side, otherwise the slave takes the writer directly

@@ -70,6 +70,8 @@ module tb;
 
   tb_random::generator rng;
 
+  lmj_pkg::ecc_event_t ecc_event;
+
   lmj_dwt_along #(
       .Cfg  (Cfg),
       .Level(Level)
@@ -86,8 +88,15 @@ module tb;
       .next_valid_o(next_valid),
       .next_ready_i(next_ready),
       .next_o      (next_beat),
-      .idle_o      (idle)
+      .idle_o      (idle),
+      .ecc_o       (ecc_event)
   );
+
+  // nothing flips a stored bit here, so no memory error may be reported
+  assert_no_ecc_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ecc_event.single === 1'b0 && ecc_event.double === 1'b0)
+  else $error("memory error reported");
 
   initial begin
     clk = 1'b0;

@@ -187,6 +187,8 @@ module tb;
         .idle_o     (idle)
     );
   end else begin : gen_spectral
+  lmj_pkg::ecc_event_t ecc_event;
+
     lmj_dwt_spectral #(
         .Cfg  (Cfg),
         .Level(Level)
@@ -200,8 +202,15 @@ module tb;
         .out_valid_o(out_valid),
         .out_ready_i(out_ready),
         .out_o      (out_beat),
-        .idle_o     (idle)
+        .idle_o     (idle),
+        .ecc_o      (ecc_event)
     );
+
+    // nothing flips a stored bit here, so no memory error may be reported
+    assert_no_ecc_event :
+    assert property (@(posedge clk) disable iff (!rst_n)
+      ecc_event.single === 1'b0 && ecc_event.double === 1'b0)
+    else $error("memory error reported");
   end
 
   // input driver

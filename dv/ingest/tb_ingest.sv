@@ -44,6 +44,8 @@ module tb;
   logic [7:0] log_reason;
   logic [StripeNumWidth-1:0] log_stripe;
 
+  lmj_pkg::ecc_event_t ecc_event;
+
   lmj_ingest #(
       .Cfg       (Cfg),
       .axis_req_t(axis_req_t),
@@ -79,8 +81,15 @@ module tb;
       .stat_drop_o    (stat_drop),
       .log_valid_o    (log_valid),
       .log_reason_o   (log_reason),
-      .log_stripe_o   (log_stripe)
+      .log_stripe_o   (log_stripe),
+      .ecc_o          (ecc_event)
   );
+
+  // nothing flips a stored bit here, so no memory error may be reported
+  assert_no_ecc_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ecc_event.single === 1'b0 && ecc_event.double === 1'b0)
+  else $error("memory error reported");
 
   initial begin
     clk = 1'b0;

@@ -156,6 +156,8 @@ module tb_lane;
       .busy_o(busy)
   );
 `else
+  lmj_pkg::ecc_event_t ecc_event;
+
   lmj_lane #(
       .Cfg(Cfg),
       .axi_req_t(axi_req_t),
@@ -172,8 +174,15 @@ module tb_lane;
       .done_valid_o(done_valid),
       .done_ready_i(done_ready),
       .done_o(done),
-      .busy_o(busy)
+      .busy_o(busy),
+      .ecc_o(ecc_event)
   );
+
+  // nothing flips a stored bit here, so no memory error may be reported
+  assert_no_ecc_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ecc_event.single === 1'b0 && ecc_event.double === 1'b0)
+  else $error("memory error reported");
 `endif
 
   // two time units a clock, so no time scale is needed

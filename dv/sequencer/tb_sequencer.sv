@@ -49,6 +49,9 @@ module tb;
   int ready_percent;
   int stop_delay;
 
+  logic ecc_single;
+  logic ecc_double;
+
   lmj_sequencer u_dut (
       .clk_i         (clk),
       .rst_ni        (rst_n),
@@ -66,8 +69,16 @@ module tb;
       .octree_req_o  (octree_req),
       .octree_addr_o (octree_addr),
       .octree_rdata_i(octree_rdata),
-      .busy_o        (busy)
+      .busy_o        (busy),
+      .ecc_single_o  (ecc_single),
+      .ecc_double_o  (ecc_double)
   );
+
+  // nothing flips a stored bit here, so no memory error may be reported
+  assert_no_ecc_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    ecc_single === 1'b0 && ecc_double === 1'b0)
+  else $error("memory error reported");
 
   initial clk = 1'b0;
   always #5 clk = !clk;

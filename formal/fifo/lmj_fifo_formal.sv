@@ -28,6 +28,9 @@ module lmj_fifo_formal #(
   } track_e;
 
   if (UseSram) begin : gen_sram
+    logic ecc_single;
+    logic ecc_double;
+
     lmj_fifo_sram #(
         .T    (data_t),
         .Depth(Depth)
@@ -41,8 +44,14 @@ module lmj_fifo_formal #(
         .out_valid_o(out_valid_o),
         .out_ready_i(out_ready_i),
         .out_data_o (out_data_o),
-        .count_o    (count_o)
+        .count_o    (count_o),
+        .ecc_single_o(ecc_single),
+        .ecc_double_o(ecc_double)
     );
+
+    // no bit is ever flipped in the proof
+    logic unused_ecc;
+    assign unused_ecc = ecc_single ^ ecc_double;
   end else begin : gen_flops
     lmj_fifo #(
         .T    (data_t),

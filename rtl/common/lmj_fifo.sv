@@ -24,6 +24,11 @@ module lmj_fifo #(
 
   // deep fifos go to ram with two entries a word
   if (Depth * EntryBits > FlopLimitBits) begin : gen_sram
+    // A FIFO reached through this wrapper has no event outputs, so its memory errors are
+    // corrected but not counted. Units that must report them instantiate lmj_fifo_sram.
+    logic ecc_single;
+    logic ecc_double;
+
     lmj_fifo_sram #(
         .T    (T),
         .Depth(Depth)
@@ -37,8 +42,13 @@ module lmj_fifo #(
         .out_valid_o(out_valid_o),
         .out_ready_i(out_ready_i),
         .out_data_o (out_data_o),
-        .count_o    (count_o)
+        .count_o    (count_o),
+        .ecc_single_o(ecc_single),
+        .ecc_double_o(ecc_double)
     );
+
+    logic unused_ecc;
+    assign unused_ecc = ecc_single ^ ecc_double;
   end else begin : gen_flops
     localparam int unsigned PtrWidth = (Depth > 1) ? $clog2(Depth) : 1;
     localparam logic [PtrWidth-1:0] LastPtr = PtrWidth'(Depth - 1);

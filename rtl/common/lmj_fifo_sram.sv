@@ -12,7 +12,9 @@ module lmj_fifo_sram #(
     output logic                  out_valid_o,
     input  logic                  out_ready_i,
     output T                      out_data_o,
-    output logic [CountWidth-1:0] count_o
+    output logic [CountWidth-1:0] count_o,
+    output logic                  ecc_single_o,
+    output logic                  ecc_double_o
 );
 
   localparam int unsigned EntryWidth = $bits(T);
@@ -231,9 +233,8 @@ module lmj_fifo_sram #(
     end
   end
 
-  // ecc flags have no consumer until secded is fitted
-  logic unused_ecc;
-  assign unused_ecc = ram_ecc_single ^ ram_ecc_double;
+  assign ecc_single_o = ram_ecc_single;
+  assign ecc_double_o = ram_ecc_double;
 
 `ifndef SYNTHESIS
   assert_head_bound :

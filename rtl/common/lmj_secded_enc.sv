@@ -21,7 +21,19 @@ module lmj_secded_enc #(
     return masks;
   endfunction
 
+  // A data bit reaches the overall parity directly and once more through each Hamming bit that
+  // covers it, so only bits covered by an even number of Hamming bits count. Taking the parity
+  // from the data alone keeps it beside the Hamming bits instead of after them.
+  function automatic logic [DataWidth-1:0] build_parity_mask();
+    logic [DataWidth-1:0] mask;
+    for (int unsigned index = 0; index < DataWidth; index++) begin
+      mask[index] = !(^HammingBits'(lmj_secded_pkg::data_position(index)));
+    end
+    return mask;
+  endfunction
+
   localparam masks_t Masks = build_masks();
+  localparam logic [DataWidth-1:0] ParityMask = build_parity_mask();
 
   logic [HammingBits-1:0] hamming;
 
@@ -29,6 +41,6 @@ module lmj_secded_enc #(
     assign hamming[check] = ^(data_i & Masks[check]);
   end
 
-  assign code_o = {^{data_i, hamming}, hamming, data_i};
+  assign code_o = {^(data_i & ParityMask), hamming, data_i};
 
 endmodule

@@ -31,19 +31,22 @@ module lmj_control #(
     input  logic                 [                         15:0] fill_segments_i,
     input  logic                 [                         15:0] fill_columns_i,
     input  logic                                                 drop_valid_i,
-    input  logic                                                 drop_overflow_i,
     input  logic                                                 drop_tagged_i,
     input  lmj_pkg::tag_t                                        drop_tag_i,
-    input  logic                   [lmj_pkg::StripeNumWidth-1:0] drop_stripe_i,
     input  logic                                                 drop_last_i,
+    input  logic                                                 ingest_log_valid_i,
+    input  lmj_pkg::ingest_log_e                                 ingest_log_reason_i,
+    input  logic                   [lmj_pkg::StripeNumWidth-1:0] ingest_log_stripe_i,
+    input  logic                                                 sample_taken_i,
+    input  logic                                                 band_line_taken_i,
+    input  logic                   [                  Lanes-1:0] cube_coded_i,
     input  logic                                                 sample_discarded_i,
     input  logic                                                 sample_filled_i,
     input  lmj_pkg::coef_done_t                                  coef_done_i,
     input  lmj_pkg::tag_event_t                                  loader_error_i,
     input  logic                                                 buffer_release_i,
     input  logic                   [                        1:0] buffer_release_id_i,
-    input  logic                                                 ecc_corrected_i,
-    input  lmj_pkg::tag_event_t                                  ecc_uncorrected_i,
+    input  lmj_pkg::ecc_event_t    [        lmj_pkg::EccUnits-1:0] ecc_i,
     input  logic                                                 lpddr_read_error_i,
     input  logic                                                 lpddr_write_error_i,
     output lmj_pkg::stripe_rec_t   [                  Slots-1:0] records_o,
@@ -219,9 +222,37 @@ module lmj_control #(
   stripe_rec_t [Slots-1:0] records;
   tag_event_t drop_tagged;
   tag_event_t stripe_end;
+  tag_event_t [EccUnits-1:0] ecc_error;
 
   assign drop_tagged = '{valid: drop_valid_i && drop_tagged_i, tag: drop_tag_i};
   assign stripe_end  = '{valid: publish_i && publish_stripe_end_i, tag: publish_tag_i};
+
+  // memory errors of every unit
+  logic [EccUnits-1:0] ecc_single;
+  logic [EccUnits-1:0] ecc_double;
+  logic ecc_log;
+  tag_t ecc_log_tag;
+  logic ecc_log_tagged;
+
+  always_comb begin
+    ecc_log = 1'b0;
+    ecc_log_tag = '0;
+    ecc_log_tagged = 1'b0;
+    for (int unsigned unit = 0; unit < EccUnits; unit++) begin
+      ecc_single[unit] = ecc_i[unit].single;
+      ecc_double[unit] = ecc_i[unit].double;
+      ecc_error[unit] = '{valid: ecc_i[unit].double && ecc_i[unit].has_tag, tag: ecc_i[unit].tag};
+    end
+
+    // the lowest unit with an error names the logged stripe
+    for (int unit = EccUnits - 1; unit >= 0; unit--) begin
+      if (ecc_i[unit].double) begin
+        ecc_log = 1'b1;
+        ecc_log_tag = ecc_i[unit].tag;
+        ecc_log_tagged = ecc_i[unit].has_tag;
+      end
+    end
+  end
 
   lmj_ctrl_records #(
       .Cfg(Cfg)
@@ -244,7 +275,7 @@ module lmj_control #(
       .fill_columns_i     (fill_columns_i),
       .coef_done_i        (coef_done_i),
       .loader_error_i     (loader_error_i),
-      .ecc_error_i        (ecc_uncorrected_i),
+      .ecc_error_i        (ecc_error),
       .drop_i             (drop_tagged),
       .buffer_release_i   (buffer_release_i),
       .buffer_release_id_i(buffer_release_id_i),
@@ -316,7 +347,7 @@ module lmj_control #(
     irq_set[IrqJobDone] = job_end || drained;
     irq_set[IrqJobError] = desc_error_i;
     irq_set[IrqDropped] = drop_valid_i;
-    irq_set[IrqEcc] = ecc_uncorrected_i.valid;
+    irq_set[IrqEcc] = |ecc_double;
     irq_set[IrqRefused] = start_refuse;
   end
 
@@ -352,14 +383,20 @@ module lmj_control #(
       };
     end else if (lpddr_read_error_i || lpddr_write_error_i) begin
       log_d.reason = ReasonLpddr;
+    end else if (ecc_log) begin
+      log_d = '{
+          job: ecc_log_tagged ? records[ecc_log_tag].job : '0,
+          stripe: ecc_log_tagged ? records[ecc_log_tag].stripe : '0,
+          reason: ReasonEcc
+      };
     end else if (abort_write) begin
       log_d.reason = ReasonAborted;
     end else if (start_refuse) begin
       log_d.job = regs.job_id;
       log_d.reason = ReasonRefused;
-    end else if (drop_valid_i) begin
-      log_d.stripe = drop_stripe_i;
-      log_d.reason = drop_overflow_i ? ReasonOverflow : ReasonNoBuffer;
+    end else if (ingest_log_valid_i && ingest_log_reason_i != IngestLogNone) begin
+      log_d.stripe = ingest_log_stripe_i;
+      log_d.reason = (ingest_log_reason_i == IngestLogOverflow) ? ReasonOverflow : ReasonNoBuffer;
     end else begin
       log_write = 1'b0;
     end
@@ -374,28 +411,38 @@ module lmj_control #(
   end
 
   // statistics, saturating
-  logic [Stats-1:0][2:0] stat_step;
+  logic [Stats-1:0][CounterWidth-1:0] stat_step;
   stats_t stats_q;
+  logic [LengthWidth-1:0] dring_wr_q;
 
   always_comb begin
     stat_step = '0;
-    stat_step[StatDiscarded] = 3'(sample_discarded_i);
-    stat_step[StatFilled] = 3'(sample_filled_i);
-    stat_step[StatDropped] = 3'(drop_valid_i);
-    stat_step[StatPackets] = 3'(publish_i);
-    stat_step[StatBusErrors] = 3'(lpddr_read_error_i) + 3'(lpddr_write_error_i)
-                             + 3'(packet_error_i) + 3'(desc_error_i);
-    stat_step[StatEccCorrected] = 3'(ecc_corrected_i);
-    stat_step[StatEccUncorrected] = 3'(ecc_uncorrected_i.valid);
+    stat_step[StatDiscarded] = CounterWidth'(sample_discarded_i);
+    stat_step[StatFilled] = CounterWidth'(sample_filled_i);
+    stat_step[StatDropped] = CounterWidth'(drop_valid_i);
+    stat_step[StatPackets] = CounterWidth'(publish_i);
+    stat_step[StatLpddrErrors] = CounterWidth'(lpddr_read_error_i)
+                               + CounterWidth'(lpddr_write_error_i);
+    stat_step[StatMassErrors] = CounterWidth'(packet_error_i) + CounterWidth'(desc_error_i);
+    stat_step[StatBusErrors] = stat_step[StatLpddrErrors] + stat_step[StatMassErrors];
+    stat_step[StatEccCorrected] = CounterWidth'($countones(ecc_single));
+    stat_step[StatEccUncorrected] = CounterWidth'($countones(ecc_double));
+    stat_step[StatSamples] = CounterWidth'(sample_taken_i);
+    stat_step[StatBandLines] = CounterWidth'(band_line_taken_i);
+    stat_step[StatStripes] = CounterWidth'(publish_i && publish_stripe_end_i);
+    stat_step[StatCubes] = CounterWidth'($countones(cube_coded_i));
+    stat_step[StatBytes] = CounterWidth'(dring_wr_i - dring_wr_q);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stats_q <= '0;
+      dring_wr_q <= '0;
     end else begin
+      dring_wr_q <= dring_wr_i;
       for (int unsigned stat = 0; stat < Stats; stat++) begin
         logic [CounterWidth:0] sum;
-        sum = {1'b0, stats_q[stat]} + (CounterWidth + 1)'(stat_step[stat]);
+        sum = {1'b0, stats_q[stat]} + {1'b0, stat_step[stat]};
         stats_q[stat] <= sum[CounterWidth] ? '1 : sum[CounterWidth-1:0];
       end
     end

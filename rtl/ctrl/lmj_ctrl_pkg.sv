@@ -31,7 +31,7 @@ package lmj_ctrl_pkg;
   localparam reg_addr_t AddrErrorLog = 12'h058;
   localparam reg_addr_t AddrIdleTimeout = 12'h05c;
   localparam reg_addr_t AddrStatFirst = 12'h060;
-  localparam reg_addr_t AddrStatLast = 12'h078;
+  localparam reg_addr_t AddrStatLast = 12'h094;
 
   localparam reg_data_t Version = 32'h0001_0000;
 
@@ -79,7 +79,8 @@ package lmj_ctrl_pkg;
     ReasonPacket = 8'd4,
     ReasonDescriptor = 8'd5,
     ReasonRefused = 8'd6,
-    ReasonAborted = 8'd7
+    ReasonAborted = 8'd7,
+    ReasonEcc = 8'd8
   } reason_e;
 
   typedef struct packed {
@@ -89,7 +90,7 @@ package lmj_ctrl_pkg;
   } error_log_t;
 
   // statistics counters in register order
-  localparam int unsigned Stats = 7;
+  localparam int unsigned Stats = 14;
   localparam int unsigned StatDiscarded = 0;
   localparam int unsigned StatFilled = 1;
   localparam int unsigned StatDropped = 2;
@@ -97,6 +98,13 @@ package lmj_ctrl_pkg;
   localparam int unsigned StatBusErrors = 4;
   localparam int unsigned StatEccCorrected = 5;
   localparam int unsigned StatEccUncorrected = 6;
+  localparam int unsigned StatSamples = 7;
+  localparam int unsigned StatBandLines = 8;
+  localparam int unsigned StatStripes = 9;
+  localparam int unsigned StatCubes = 10;
+  localparam int unsigned StatBytes = 11;
+  localparam int unsigned StatLpddrErrors = 12;
+  localparam int unsigned StatMassErrors = 13;
 
   typedef logic [Stats-1:0][ApbDataWidth-1:0] stats_t;
 

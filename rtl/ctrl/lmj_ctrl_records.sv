@@ -21,7 +21,7 @@ module lmj_ctrl_records #(
     input  logic                   [     15:0] fill_columns_i,
     input  lmj_pkg::coef_done_t                coef_done_i,
     input  lmj_pkg::tag_event_t                loader_error_i,
-    input  lmj_pkg::tag_event_t                ecc_error_i,
+    input  lmj_pkg::tag_event_t    [lmj_pkg::EccUnits-1:0] ecc_error_i,
     input  lmj_pkg::tag_event_t                drop_i,
     input  logic                               buffer_release_i,
     input  logic                   [      1:0] buffer_release_id_i,
@@ -78,8 +78,10 @@ module lmj_ctrl_records #(
       if (loader_error_i.valid && loader_error_i.tag == tag_t'(slot)) begin
         records_d[slot].flags.lpddr_error = 1'b1;
       end
-      if (ecc_error_i.valid && ecc_error_i.tag == tag_t'(slot)) begin
-        records_d[slot].flags.ecc_error = 1'b1;
+      for (int unsigned unit = 0; unit < EccUnits; unit++) begin
+        if (ecc_error_i[unit].valid && ecc_error_i[unit].tag == tag_t'(slot)) begin
+          records_d[slot].flags.ecc_error = 1'b1;
+        end
       end
       if (drop_i.valid && drop_i.tag == tag_t'(slot)) begin
         records_d[slot].flags.dropped = 1'b1;

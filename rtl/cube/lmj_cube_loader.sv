@@ -21,7 +21,8 @@ module lmj_cube_loader
     output logic                                cube_read_done_o,
     output tag_t                                cube_read_tag_o,
     output logic         [       CubeWidth-1:0] cube_read_cube_o,
-    output logic                                idle_o
+    output logic                                idle_o,
+    output ecc_event_t                          ecc_o
 );
 
   localparam int unsigned Lanes = Cfg.num_lanes;
@@ -61,8 +62,8 @@ module lmj_cube_loader
   logic staging_read;
   logic staging_valid_q;
   logic [AxiDataWidth:0] staging_rdata;
-  logic unused_ecc_single;
-  logic unused_ecc_double;
+  logic staging_ecc_single;
+  logic staging_ecc_double;
 
   // cubes whose data is returning
   typedef struct packed {
@@ -180,9 +181,27 @@ module lmj_cube_loader
       .wr_req_i    (r_fire),
       .wr_addr_i   (write_ptr_q),
       .wdata_i     ({axi_rsp_i.r.resp != AxiRespOkay, axi_rsp_i.r.data}),
-      .ecc_single_o(unused_ecc_single),
-      .ecc_double_o(unused_ecc_double)
+      .ecc_single_o(staging_ecc_single),
+      .ecc_double_o(staging_ecc_double)
   );
+
+  // memory errors, tagged with the cube being unpacked
+  ecc_event_t ecc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_q <= '0;
+    end else begin
+      ecc_q <= '{
+          single: staging_ecc_single,
+          double: staging_ecc_double,
+          has_tag: staging_ecc_double && unpack_valid,
+          tag: unpack_job.tag
+      };
+    end
+  end
+
+  assign ecc_o = ecc_q;
 
   assign staging_read = unpack_room && (stored_q != '0);
 

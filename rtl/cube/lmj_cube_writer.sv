@@ -17,7 +17,8 @@ module lmj_cube_writer
     input  axi_rsp_t                           axi_rsp_i,
     output coef_done_t                         done_o,
     output tag_event_t                         aborted_o,
-    output logic                               idle_o
+    output logic                               idle_o,
+    output ecc_event_t                         ecc_o
 );
 
   localparam int unsigned Levels = 3;
@@ -39,6 +40,7 @@ module lmj_cube_writer
   logic [Levels-1:0] level_idle;
   logic [Sources-1:0] source_valid;
   logic [Sources-1:0] source_ready;
+  ecc_event_t [Sources-1:0] row_ecc;
   run_t source_run[Sources];
 
   // issue queue and address channel
@@ -114,12 +116,23 @@ module lmj_cube_writer
         .out_valid_o      (source_valid[2*level+1:2*level]),
         .out_ready_i      (source_ready[2*level+1:2*level]),
         .out_o            (level_run),
-        .idle_o           (level_idle[level])
+        .idle_o           (level_idle[level]),
+        .ecc_o            (row_ecc[2*level+1:2*level])
     );
 
     assign source_run[2*level]   = level_run[0];
     assign source_run[2*level+1] = level_run[1];
   end
+
+  // memory errors of the six row buffers
+  lmj_ecc_merge #(
+      .Count(Sources)
+  ) u_ecc_merge (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .events_i(row_ecc),
+      .event_o (ecc_o)
+  );
 
   // one run a clock from the six row collectors
   lmj_rr_arbiter #(

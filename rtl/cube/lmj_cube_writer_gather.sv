@@ -19,7 +19,8 @@ module lmj_cube_writer_gather
     output logic        [                 1:0] out_valid_o,
     input  logic        [                 1:0] out_ready_i,
     output run_t        [                 1:0] out_o,
-    output logic                               idle_o
+    output logic                               idle_o,
+    output ecc_event_t  [                 1:0] ecc_o
 );
 
   localparam int unsigned RowLow = 0;
@@ -102,7 +103,8 @@ module lmj_cube_writer_gather
         .out_valid_o   (out_valid_o[row]),
         .out_ready_i   (out_ready_i[row]),
         .out_o         (out_o[row]),
-        .idle_o        (row_idle[row])
+        .idle_o        (row_idle[row]),
+        .ecc_o         (ecc_o[row])
     );
   end
 

@@ -16,7 +16,8 @@ module lmj_cube_writer_row
     output logic                               out_valid_o,
     input  logic                               out_ready_i,
     output run_t                               out_o,
-    output logic                               idle_o
+    output logic                               idle_o,
+    output ecc_event_t                         ecc_o
 );
 
   // geometry of the level
@@ -83,8 +84,8 @@ module lmj_cube_writer_row
   logic read_issue;
   logic read_room;
   logic [PairBits-1:0] ram_rdata;
-  logic [1:0] unused_ecc_single;
-  logic [1:0] unused_ecc_double;
+  logic [1:0] bank_ecc_single;
+  logic [1:0] bank_ecc_double;
 
   // placement of the head run
   logic [3:0] cube_k;
@@ -241,10 +242,31 @@ module lmj_cube_writer_row
         .wr_req_i    (fill_write && (pixel[0] == 1'(bank))),
         .wr_addr_i   ({target_half, pixel[PixelBits-1:1]}),
         .wdata_i     (item_i.coef),
-        .ecc_single_o(unused_ecc_single[bank]),
-        .ecc_double_o(unused_ecc_double[bank])
+        .ecc_single_o(bank_ecc_single[bank]),
+        .ecc_double_o(bank_ecc_double[bank])
     );
   end
+
+  // memory errors, tagged with the run that was read two clocks before
+  tag_t [1:0] read_tag_q;
+  ecc_event_t ecc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_tag_q <= '0;
+      ecc_q <= '0;
+    end else begin
+      read_tag_q <= {read_tag_q[0], head.tag};
+      ecc_q <= '{
+          single: |bank_ecc_single,
+          double: |bank_ecc_double,
+          has_tag: |bank_ecc_double,
+          tag: read_tag_q[1]
+      };
+    end
+  end
+
+  assign ecc_o = ecc_q;
 
   // drain reads, one coefficient a clock
   assign read_last  = !head.has_run || (read_index_q == LastIndex);

@@ -14,7 +14,8 @@ module lmj_dwt_along #(
     output logic                                        next_valid_o,
     input  logic                                        next_ready_i,
     output lmj_pkg::dwt_beat_t                          next_o,
-    output logic                                        idle_o
+    output logic                                        idle_o,
+    output lmj_pkg::ecc_event_t                         ecc_o
 );
 
   import lmj_pkg::*;
@@ -477,9 +478,27 @@ module lmj_dwt_along #(
 
   assign idle_o = idle_q;
 
+  // memory errors, tagged with the line read a clock before
+  lmj_pkg::ecc_event_t ecc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_q <= '0;
+    end else begin
+      ecc_q <= '{
+          single: |store_ecc_single,
+          double: |store_ecc_double,
+          has_tag: |store_ecc_double,
+          tag: info_q[1].tag
+      };
+    end
+  end
+
+  assign ecc_o = ecc_q;
+
   // unused inputs and status
   logic unused_signals;
-  assign unused_signals = ^{store_ecc_single, store_ecc_double, in_i.first, in_i.last, in_i.line,
+  assign unused_signals = ^{in_i.first, in_i.last, in_i.line,
                             next_ready_i, next_in, next_push, next_in_ready, write_count,
                             lift_unsupported};
 

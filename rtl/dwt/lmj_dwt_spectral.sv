@@ -11,7 +11,8 @@ module lmj_dwt_spectral #(
     output logic                                        out_valid_o,
     input  logic                                        out_ready_i,
     output lmj_pkg::dwt_beat_t                          out_o,
-    output logic                                        idle_o
+    output logic                                        idle_o,
+    output lmj_pkg::ecc_event_t                         ecc_o
 );
 
   import lmj_pkg::*;
@@ -617,9 +618,23 @@ module lmj_dwt_spectral #(
 
   assign idle_o = !active_q && !tail_valid_q && !marker_valid_q && (reserved_q == '0) && !lanes_busy;
 
-  // secded status is not reported yet
-  logic unused_ecc;
-  assign unused_ecc = ^{column_ecc_single, column_ecc_double, tail_ecc_single, tail_ecc_double};
+  // memory errors, tagged with the stripe of each store
+  lmj_pkg::ecc_event_t ecc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_q <= '0;
+    end else begin
+      ecc_q <= '{
+          single: column_ecc_single || tail_ecc_single,
+          double: column_ecc_double || tail_ecc_double,
+          has_tag: column_ecc_double || tail_ecc_double,
+          tag: column_ecc_double ? stripe_tag_q : tail_tag_q
+      };
+    end
+  end
+
+  assign ecc_o = ecc_q;
 
 `ifndef SYNTHESIS
   assert_push_room :

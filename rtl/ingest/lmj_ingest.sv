@@ -32,8 +32,9 @@ module lmj_ingest #(
     output logic                                                        stat_fill_o,
     output logic                                                        stat_drop_o,
     output logic                                                        log_valid_o,
-    output logic                   [lmj_ingest_pkg::LogReasonWidth-1:0] log_reason_o,
-    output logic                   [       lmj_pkg::StripeNumWidth-1:0] log_stripe_o
+    output lmj_pkg::ingest_log_e                                       log_reason_o,
+    output logic                   [       lmj_pkg::StripeNumWidth-1:0] log_stripe_o,
+    output lmj_pkg::ecc_event_t                                         ecc_o
 );
 
   import lmj_pkg::*;
@@ -106,6 +107,9 @@ module lmj_ingest #(
   );
 
   // input fifo, emptied by abort
+  logic fifo_ecc_single;
+  logic fifo_ecc_double;
+
   lmj_fifo_sram #(
       .T    (entry_t),
       .Depth(Cfg.ingest_fifo_depth)
@@ -119,8 +123,23 @@ module lmj_ingest #(
       .out_valid_o(fifo_valid),
       .out_ready_i(fifo_ready),
       .out_data_o (fifo_entry),
-      .count_o    (fifo_count)
+      .count_o    (fifo_count),
+      .ecc_single_o(fifo_ecc_single),
+      .ecc_double_o(fifo_ecc_double)
   );
+
+  // memory errors, with no stripe because words are read ahead of assembly
+  lmj_pkg::ecc_event_t ecc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_q <= '0;
+    end else begin
+      ecc_q <= '{single: fifo_ecc_single, double: fifo_ecc_double, has_tag: 1'b0, tag: '0};
+    end
+  end
+
+  assign ecc_o = ecc_q;
 
   lmj_ingest_assembly #(
       .Cfg    (Cfg),

@@ -29,7 +29,7 @@ module lmj_ingest_assembly #(
     output logic                                                        stat_fill_o,
     output logic                                                        stat_drop_o,
     output logic                                                        log_valid_o,
-    output logic                   [lmj_ingest_pkg::LogReasonWidth-1:0] log_reason_o,
+    output lmj_pkg::ingest_log_e                                       log_reason_o,
     output logic                   [       lmj_pkg::StripeNumWidth-1:0] log_stripe_o
 );
 
@@ -296,7 +296,7 @@ module lmj_ingest_assembly #(
   logic stat_fill_q;
   logic stat_drop_q;
   logic log_valid_q;
-  logic [LogReasonWidth-1:0] log_reason_q;
+  lmj_pkg::ingest_log_e log_reason_q;
   logic [StripeNumWidth-1:0] log_stripe_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -311,7 +311,7 @@ module lmj_ingest_assembly #(
       stat_fill_q <= 1'b0;
       stat_drop_q <= 1'b0;
       log_valid_q <= 1'b0;
-      log_reason_q <= '0;
+      log_reason_q <= lmj_pkg::IngestLogNone;
       log_stripe_q <= '0;
     end else begin
       rec_write_q <= 1'b0;

@@ -21,10 +21,8 @@ package lmj_ingest_pkg;
   localparam int unsigned FlagExtraBit = 1;
 
   // error log reasons
-  localparam logic [7:0] LogNoBuffer = 8'd1;
-  localparam logic [7:0] LogOverflow = 8'd2;
-
-  localparam int unsigned LogReasonWidth = 8;
+  localparam lmj_pkg::ingest_log_e LogNoBuffer = lmj_pkg::IngestLogNoBuffer;
+  localparam lmj_pkg::ingest_log_e LogOverflow = lmj_pkg::IngestLogOverflow;
 
   function automatic logic fills_before(input entry_kind_e kind);
     return (kind == EntryFillSample) || (kind == EntryFillSampleFillBand);

@@ -14,7 +14,8 @@ module lmj_lane #(
     output logic                  done_valid_o,
     input  logic                  done_ready_i,
     output lmj_pkg::cube_done_t   done_o,
-    output logic                  busy_o
+    output logic                  busy_o,
+    output lmj_pkg::ecc_event_t   ecc_o
 );
 
   logic pending;
@@ -32,6 +33,12 @@ module lmj_lane #(
   logic [lmj_pkg::OctreeWordWidth-1:0] octree_rdata;
 
   logic sequencer_busy;
+  logic sequencer_ecc_single;
+  logic sequencer_ecc_double;
+  logic store_active_single;
+  logic store_active_double;
+  logic store_idle_single;
+  logic store_idle_double;
   logic coder_busy;
   logic stop;
   logic dec_valid;
@@ -71,7 +78,11 @@ module lmj_lane #(
       .leaf_rdata_o  (leaf_rdata),
       .octree_req_i  (octree_req),
       .octree_addr_i (octree_addr),
-      .octree_rdata_o(octree_rdata)
+      .octree_rdata_o(octree_rdata),
+      .ecc_active_single_o(store_active_single),
+      .ecc_active_double_o(store_active_double),
+      .ecc_idle_single_o(store_idle_single),
+      .ecc_idle_double_o(store_idle_double)
   );
 
   lmj_sequencer #(
@@ -93,7 +104,9 @@ module lmj_lane #(
       .octree_req_o  (octree_req),
       .octree_addr_o (octree_addr),
       .octree_rdata_i(octree_rdata),
-      .busy_o        (sequencer_busy)
+      .busy_o        (sequencer_busy),
+      .ecc_single_o  (sequencer_ecc_single),
+      .ecc_double_o  (sequencer_ecc_double)
   );
 
   lmj_lane_coder #(
@@ -120,6 +133,34 @@ module lmj_lane #(
   );
 
   assign busy_o = sequencer_busy || coder_busy || waiting_q || pending;
+
+  // memory errors, tagged with the cube being coded
+  lmj_pkg::tag_t coding_tag_q;
+  lmj_pkg::ecc_event_t ecc_q;
+  logic coding_single;
+  logic coding_double;
+
+  assign coding_single = store_active_single || sequencer_ecc_single;
+  assign coding_double = store_active_double || sequencer_ecc_double;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      coding_tag_q <= '0;
+      ecc_q <= '0;
+    end else begin
+      if (start) begin
+        coding_tag_q <= waiting_cube_q.job.tag;
+      end
+      ecc_q <= '{
+          single: coding_single || store_idle_single,
+          double: coding_double || store_idle_double,
+          has_tag: coding_double,
+          tag: coding_tag_q
+      };
+    end
+  end
+
+  assign ecc_o = ecc_q;
 
 `ifndef SYNTHESIS
   assert_start_free :

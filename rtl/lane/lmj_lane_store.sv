@@ -18,7 +18,11 @@ module lmj_lane_store #(
     output logic         [  lmj_pkg::LeafWordWidth-1:0] leaf_rdata_o,
     input  logic                                        octree_req_i,
     input  logic         [lmj_pkg::OctreeAddrWidth-1:0] octree_addr_i,
-    output logic         [lmj_pkg::OctreeWordWidth-1:0] octree_rdata_o
+    output logic         [lmj_pkg::OctreeWordWidth-1:0] octree_rdata_o,
+    output logic                                        ecc_active_single_o,
+    output logic                                        ecc_active_double_o,
+    output logic                                        ecc_idle_single_o,
+    output logic                                        ecc_idle_double_o
 );
 
   localparam int unsigned Buffers = 2;
@@ -138,9 +142,33 @@ module lmj_lane_store #(
     fill_rsp_o.buffer_free = !idle_loaded_q;
   end
 
-  // secded status has no consumer until the wrapper fits it
+  // memory errors by buffer role
+  logic ecc_active_single_q;
+  logic ecc_active_double_q;
+  logic ecc_idle_single_q;
+  logic ecc_idle_double_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_active_single_q <= 1'b0;
+      ecc_active_double_q <= 1'b0;
+      ecc_idle_single_q <= 1'b0;
+      ecc_idle_double_q <= 1'b0;
+    end else begin
+      ecc_active_single_q <= ecc_single[active_q];
+      ecc_active_double_q <= ecc_double[active_q];
+      ecc_idle_single_q <= ecc_single[!active_q];
+      ecc_idle_double_q <= ecc_double[!active_q];
+    end
+  end
+
+  assign ecc_active_single_o = ecc_active_single_q;
+  assign ecc_active_double_o = ecc_active_double_q;
+  assign ecc_idle_single_o = ecc_idle_single_q;
+  assign ecc_idle_double_o = ecc_idle_double_q;
+
   logic unused_status;
-  assign unused_status = ^{ecc_single, ecc_double, Cfg};
+  assign unused_status = ^{Cfg};
 
 `ifndef SYNTHESIS
   assert_fill_free :

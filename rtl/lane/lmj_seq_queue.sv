@@ -14,7 +14,9 @@ module lmj_seq_queue #(
     input  logic                  wr_req_i,
     input  logic [EntryWidth-1:0] wdata_i,
     output logic [CountWidth-1:0] count_o,
-    output logic [CountWidth-1:0] next_count_o
+    output logic [CountWidth-1:0] next_count_o,
+    output logic                  ecc_single_o,
+    output logic                  ecc_double_o
 );
 
   logic read_bank_q;
@@ -95,9 +97,22 @@ module lmj_seq_queue #(
 
   assign rdata_o = bank_rdata[rdata_bank_q];
 
-  // secded status is not used until the wrapper fits it
-  logic unused_ecc;
-  assign unused_ecc = ^{bank_ecc_single, bank_ecc_double};
+  // memory errors
+  logic ecc_single_q;
+  logic ecc_double_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_single_q <= 1'b0;
+      ecc_double_q <= 1'b0;
+    end else begin
+      ecc_single_q <= |bank_ecc_single;
+      ecc_double_q <= |bank_ecc_double;
+    end
+  end
+
+  assign ecc_single_o = ecc_single_q;
+  assign ecc_double_o = ecc_double_q;
 
 `ifndef SYNTHESIS
   assert_read_not_empty :

@@ -19,7 +19,9 @@ module lmj_sequencer #(
     output logic                                                     octree_req_o,
     output logic      [                lmj_pkg::OctreeAddrWidth-1:0] octree_addr_o,
     input  logic      [                lmj_pkg::OctreeWordWidth-1:0] octree_rdata_i,
-    output logic                                                     busy_o
+    output logic                                                     busy_o,
+    output logic                                                     ecc_single_o,
+    output logic                                                     ecc_double_o
 );
 
   import lmj_seq_pkg::*;
@@ -58,6 +60,8 @@ module lmj_sequencer #(
   logic [LspCountWidth-1:0] lsp_count_q;
   logic lsp_ecc_single;
   logic lsp_ecc_double;
+  logic [Classes-1:0] queue_ecc_single;
+  logic [Classes-1:0] queue_ecc_double;
 
   logic fetch_leaf_req;
   leaf_addr_t fetch_leaf_addr;
@@ -213,7 +217,9 @@ module lmj_sequencer #(
         .wr_req_i    (queue_wr_req[set_class] && !flush),
         .wdata_i     (entry_wdata),
         .count_o     (count),
-        .next_count_o(next_count)
+        .next_count_o(next_count),
+        .ecc_single_o(queue_ecc_single[set_class]),
+        .ecc_double_o(queue_ecc_double[set_class])
     );
 
     assign queue_rdata[set_class] = coef_addr_t'(entry_rdata) << Shift;
@@ -265,9 +271,25 @@ module lmj_sequencer #(
       .count_o    (output_count)
   );
 
+  // memory errors
+  logic ecc_single_q;
+  logic ecc_double_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_single_q <= 1'b0;
+      ecc_double_q <= 1'b0;
+    end else begin
+      ecc_single_q <= lsp_ecc_single || (|queue_ecc_single);
+      ecc_double_q <= lsp_ecc_double || (|queue_ecc_double);
+    end
+  end
+
+  assign ecc_single_o = ecc_single_q;
+  assign ecc_double_o = ecc_double_q;
+
   logic unused_status;
-  assign unused_status = ^{lsp_ecc_single, lsp_ecc_double, output_count, fetch_idle, roots_i,
-                           job_i};
+  assign unused_status = ^{output_count, fetch_idle, roots_i, job_i};
 
 `ifndef SYNTHESIS
   bit in_lsp[lmj_pkg::CubeCoefs];

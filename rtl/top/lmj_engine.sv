@@ -59,10 +59,35 @@ module lmj_engine #(
   logic stat_fill;
   logic stat_drop;
   logic log_valid;
-  logic [7:0] log_reason;
+  ingest_log_e log_reason;
   logic [StripeNumWidth-1:0] log_stripe;
   logic drop_overflow;
   logic drop_last;
+  ecc_event_t [EccUnits-1:0] ecc_events;
+  logic [Lanes-1:0] done_valid;
+  logic [Lanes-1:0] done_ready;
+
+  ecc_event_t [Levels-1:0] spectral_ecc;
+  ecc_event_t [Levels-1:0] along_ecc;
+
+  // memory errors of the three levels of each transform step
+  lmj_ecc_merge #(
+      .Count(Levels)
+  ) u_spectral_ecc (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_n),
+      .events_i(spectral_ecc),
+      .event_o (ecc_events[EccSpectral])
+  );
+
+  lmj_ecc_merge #(
+      .Count(Levels)
+  ) u_along_ecc (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_n),
+      .events_i(along_ecc),
+      .event_o (ecc_events[EccAlong])
+  );
 
   logic dwt_idle;
   logic pipeline_idle;
@@ -105,7 +130,7 @@ module lmj_engine #(
   lpddr_client_e lpddr_write_error_client;
 
   // ingest reports a drop with its reason, a tag only when the stripe had started
-  assign drop_overflow = log_reason == 8'd2;
+  assign drop_overflow = log_reason == IngestLogOverflow;
   assign drop_last = log_stripe == job_stripes - StripeNumWidth'(1);
 
   // a stripe aborted in the transform frees its buffer like a completed one
@@ -148,19 +173,22 @@ module lmj_engine #(
       .fill_segments_i      (fill_segments),
       .fill_columns_i       (fill_columns),
       .drop_valid_i         (stat_drop),
-      .drop_overflow_i      (drop_overflow),
       .drop_tagged_i        (drop_overflow),
       .drop_tag_i           (ingest_flag_tag),
-      .drop_stripe_i        (log_stripe),
       .drop_last_i          (drop_last),
+      .ingest_log_valid_i   (log_valid),
+      .ingest_log_reason_i  (log_reason),
+      .ingest_log_stripe_i  (log_stripe),
+      .sample_taken_i       (sensor_req_i.tvalid && sensor_rsp_o.tready),
+      .band_line_taken_i    (sensor_req_i.tvalid && sensor_rsp_o.tready && sensor_req_i.tlast),
+      .cube_coded_i         (done_valid & done_ready),
       .sample_discarded_i   (stat_discard),
       .sample_filled_i      (stat_fill),
       .coef_done_i          (coef_event),
       .loader_error_i       (loader_error),
       .buffer_release_i     (buffer_release.valid),
       .buffer_release_id_i  (records[buffer_release.tag].coef_buffer),
-      .ecc_corrected_i      (1'b0),
-      .ecc_uncorrected_i    ('0),
+      .ecc_i                (ecc_events),
       .lpddr_read_error_i   (lpddr_read_error),
       .lpddr_write_error_i  (lpddr_write_error),
       .records_o            (records),
@@ -232,7 +260,8 @@ module lmj_engine #(
       .stat_drop_o    (stat_drop),
       .log_valid_o    (log_valid),
       .log_reason_o   (log_reason),
-      .log_stripe_o   (log_stripe)
+      .log_stripe_o   (log_stripe),
+      .ecc_o          (ecc_events[EccIngest])
   );
 
   // three transform levels
@@ -272,7 +301,8 @@ module lmj_engine #(
         .out_valid_o(spectral_valid),
         .out_ready_i(spectral_ready),
         .out_o      (spectral_beat),
-        .idle_o     (stage_idle[3*level])
+        .idle_o     (stage_idle[3*level]),
+        .ecc_o      (spectral_ecc[level])
     );
 
     lmj_dwt_cross #(
@@ -307,7 +337,8 @@ module lmj_engine #(
         .next_valid_o(level_valid[level+1]),
         .next_ready_i(level_ready[level+1]),
         .next_o      (level_beat[level+1]),
-        .idle_o      (stage_idle[3*level+2])
+        .idle_o      (stage_idle[3*level+2]),
+        .ecc_o       (along_ecc[level])
     );
   end
 
@@ -353,7 +384,8 @@ module lmj_engine #(
       .axi_rsp_i   (client_rsp[ClientCubeWriter]),
       .done_o      (coef_done),
       .aborted_o   (coef_aborted),
-      .idle_o      (cube_writer_idle)
+      .idle_o      (cube_writer_idle),
+      .ecc_o       (ecc_events[EccCubeWriter])
   );
 
   // cube loader
@@ -388,7 +420,8 @@ module lmj_engine #(
       .cube_read_done_o(cube_read_done),
       .cube_read_tag_o (cube_read_tag),
       .cube_read_cube_o(cube_read_cube),
-      .idle_o          (loader_idle)
+      .idle_o          (loader_idle),
+      .ecc_o           (ecc_events[EccCubeLoader])
   );
 
   always_comb begin
@@ -403,8 +436,6 @@ module lmj_engine #(
   // coder lanes
   axi_req_t lane_req[Lanes];
   axi_rsp_t lane_rsp[Lanes];
-  logic [Lanes-1:0] done_valid;
-  logic [Lanes-1:0] done_ready;
   cube_done_t [Lanes-1:0] done;
   logic [Lanes-1:0] lane_busy;
 
@@ -425,7 +456,8 @@ module lmj_engine #(
         .done_valid_o  (done_valid[lane]),
         .done_ready_i  (done_ready[lane]),
         .done_o        (done[lane]),
-        .busy_o        (lane_busy[lane])
+        .busy_o        (lane_busy[lane]),
+        .ecc_o         (ecc_events[EccLaneFirst+lane])
     );
 
     assign lane_free[lane] = fill_rsp[lane].buffer_free;
@@ -503,7 +535,6 @@ module lmj_engine #(
   logic unused_top;
   assign unused_top = ^{
     ingest_active,
-    log_valid,
     lpddr_read_error_client,
     lpddr_write_error_client,
     cube_read_done,

@@ -103,8 +103,12 @@ Each line is a missed target, a failing test or a feature not yet built.
 - Fixed-rate stripes are cut at an equal share of the budget, so the 97 to
   100% budget fill needs the slope-threshold allocator, which is not built.
 - The 9/7 filter is not built, and START refuses a 9/7 job.
-- SECDED is not built. The RAM wrappers' ECC outputs are tied low and the
-  ECC counters stay at zero.
+- SECDED is built into the RAM wrappers and tested with injected errors in
+  `dv/common` only. No unit or top-level test injects an error into the
+  engine, so the path from a unit's RAM to the counters, the error log and
+  the trailer flag is tested in the control testbench alone. The pass
+  recorder's point RAM and the packetizer's two deep FIFOs correct errors but
+  do not report them.
 - Fixed-quality mode is coded by the lanes and tested in the sequencer's
   testbench only.
 - The mutation table has 30 rows, but `make mutants` is not in CI: its first
