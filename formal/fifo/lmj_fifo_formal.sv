@@ -153,9 +153,10 @@ module lmj_fifo_formal #(
     assign rest = PositionWidth'(ahead_q);
     assign ram_rest = rest - head_entries - pending_entries;
     assign queue_rest = ram_rest - ram_entries;
-    assign pending_word = gen_sram.u_dut.u_ram.gen_flops.rdata_q;
-    assign ram_word = gen_sram.u_dut.u_ram.gen_flops.storage_q[
-        RamAddrWidth'(gen_sram.u_dut.ram_read_addr_q + RamAddrWidth'(ram_rest >> 1))];
+    // stored words keep their data in the low bits, below the check bits
+    assign pending_word = word_t'(gen_sram.u_dut.u_ram.gen_flops.rcode_q);
+    assign ram_word = word_t'(gen_sram.u_dut.u_ram.gen_flops.storage_q[
+        RamAddrWidth'(gen_sram.u_dut.ram_read_addr_q + RamAddrWidth'(ram_rest >> 1))]);
     assign queue_word = gen_sram.u_dut.queue_data_q[queue_rest[1]];
 
     always_comb begin
@@ -191,6 +192,44 @@ module lmj_fifo_formal #(
         == RamAddrWidth'(gen_sram.u_dut.ram_read_addr_q + gen_sram.u_dut.ram_words_q));
     assign tracked_stored_ok = (track_q == TrackIdle) || (stored == tracked_q);
 
+    // live words and a pending read hold valid check bits, so the decoder passes them unchanged
+    localparam int unsigned CodeWidth = 2 * Width + lmj_secded_pkg::check_bits(2 * Width);
+
+    logic [RamDepth-1:0] live_code_ok;
+    logic [CodeWidth-1:0] pending_code;
+    logic [CodeWidth-1:0] pending_expected;
+    logic codes_ok;
+
+    assign pending_code = gen_sram.u_dut.u_ram.gen_flops.rcode_q;
+
+    lmj_secded_enc #(
+        .DataWidth(2 * Width)
+    ) u_pending_code (
+        .data_i(word_t'(pending_code)),
+        .code_o(pending_expected)
+    );
+
+    for (genvar word = 0; word < RamDepth; word++) begin : gen_live_code
+      logic [CodeWidth-1:0] code;
+      logic [CodeWidth-1:0] expected;
+      logic live;
+
+      assign code = gen_sram.u_dut.u_ram.gen_flops.storage_q[word];
+      assign live = 32'(RamAddrWidth'(RamAddrWidth'(word) - gen_sram.u_dut.ram_read_addr_q))
+          < 32'(gen_sram.u_dut.ram_words_q);
+      assign live_code_ok[word] = !live || (code == expected);
+
+      lmj_secded_enc #(
+          .DataWidth(2 * Width)
+      ) u_code (
+          .data_i(word_t'(code)),
+          .code_o(expected)
+      );
+    end
+
+    assign codes_ok = (&live_code_ok)
+        && (!gen_sram.u_dut.read_pending_q || (pending_code == pending_expected));
+
 `ifdef FORMAL
     stage_count :
     assert property (@(posedge clk_i) !rst_ni || stage_count_ok);
@@ -206,6 +245,9 @@ module lmj_fifo_formal #(
 
     tracked_stored :
     assert property (@(posedge clk_i) !rst_ni || tracked_stored_ok);
+
+    codes_valid :
+    assert property (@(posedge clk_i) !rst_ni || codes_ok);
 `else
     stage_count :
     assert property (@(posedge clk_i) disable iff (!rst_ni) stage_count_ok)
@@ -226,6 +268,10 @@ module lmj_fifo_formal #(
     tracked_stored :
     assert property (@(posedge clk_i) disable iff (!rst_ni) tracked_stored_ok)
     else $error("tracked entry %0h not where it belongs", tracked_q);
+
+    codes_valid :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) codes_ok)
+    else $error("a live word has wrong check bits");
 `endif
   end
 
