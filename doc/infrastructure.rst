@@ -110,6 +110,12 @@ reported again. The two outputs are never asserted together. The data of a
 read with an uncorrectable error is the stored data bits unchanged, and the
 user must not rely on it.
 
+The check bits are computed from ``wdata_i`` in the clock of the write, and
+the correction follows the storage in the clock after the read. Each adds a
+tree of XOR gates about log2 of the word width deep to the caller's path, so a
+caller whose write data or read data already takes most of the period must
+register it before the wrapper or after it.
+
 Note that a read of a word that was never written returns whatever the
 array held at power-up, which can report either event. Units must not read
 words they have not written.

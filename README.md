@@ -61,8 +61,8 @@ it.
 | sequencer decisions per clock, dense and sparse cube | 1.000 and 0.997 | `make test-sequencer` |
 | lane alone at 3.0 ns, slow corner (synthesis estimate) | +96 ps worst slack, interval loop +597.6 ps | `make synth-lane` |
 | lane size | 36,193 cells, 10,339 registers, 3.32 Mbit of macros | `make synth-lane` |
-| engine at 3.0 ns, slow corner (synthesis estimate) | -4 ps worst slack (packetizer CRC input) | `make synth` |
-| engine size | 308,199 cells, 34.1 Mbit of macros | `make synth` |
+| engine at 3.0 ns, slow corner (synthesis estimate) | -59 ps worst slack (packetizer CRC state) | `make synth` |
+| engine size | 353,835 cells, 34.4 Mbit of macros with SECDED check bits | `make synth` |
 | cube writer, levels mixed, 40 to 300 cycle write latency | 705 input samples per 1,000 clocks | `make test-cube-writer` |
 | cube loader, back-to-back cubes | 4,682 clocks per cube | `make test-cube-loader` |
 | formal proofs (FIFOs, arbiters, LPDDR port) | 28 proved, all unbounded | `make formal` |
@@ -94,9 +94,10 @@ Each line is a missed target, a failing test or a feature not yet built.
   300 cycle write latency, below the one sample per clock that every stage
   must sustain, because the specification's limit of 16 writes outstanding
   bounds it (`make test-cube-writer`).
-- The engine misses 3.0 ns by 4 ps in synthesis, on the packetizer's path
-  into the CRC (`make synth`). No layout, equivalence check or gate-level
-  simulation has been run.
+- The engine misses 3.0 ns by 59 ps in synthesis, on the packetizer's path
+  through the CRC state (`make synth`). It missed by 4 ps before the SECDED
+  encoders and decoders added about 45,000 cells. No layout, equivalence
+  check or gate-level simulation has been run.
 - The throughput targets (100 Msamples/s at 0.5, 1.0 and 2.0 bits per
   sample over 16 stripes, lossless at 50 Msamples/s) are not measured,
   because the top-level tests do not pass.
