@@ -371,7 +371,11 @@ two adjacent bits, so every stored bit position is flipped. The testbench
 expects corrected data and a single event after one flip, a double event
 after two, and no event otherwise, each in its own clock, and requires at
 least as many single and as many double events as the array has words.
-``lmj_ecc_merge`` is driven with random events from six sources and compared
+In the 32-entry deep FIFO test about 2 % of clocks flip one bit of a RAM
+word that has not been flipped since its last write. Every entry must still
+leave the FIFO unchanged, at least one corrected error must be reported and no
+uncorrectable one. ``lmj_ecc_merge`` is driven with random events from six
+sources and compared
 with a reference merge in the testbench. The unit testbenches of ingest, the
 transform stages, the cube writer and loader, the sequencer and the lane
 assert that no memory error is reported while nothing flips a stored bit.

@@ -41,7 +41,8 @@ module tb;
       .UseSram(1'b1),
       .Seed(12),
       .Cycles(20000),
-      .CheckRate(1'b1)
+      .CheckRate(1'b1),
+      .InjectPercent(2)
   ) u_fifo_sram_small (
       .clk_i   (clk),
       .rst_ni  (rst_n),

@@ -4,7 +4,8 @@ module tb_fifo_check #(
     parameter bit UseSram = 1'b0,
     parameter int unsigned Seed = 1,
     parameter int unsigned Cycles = 20000,
-    parameter bit CheckRate = 1'b0
+    parameter bit CheckRate = 1'b0,
+    parameter int unsigned InjectPercent = 0
 ) (
     input  logic        clk_i,
     input  logic        rst_ni,
@@ -52,11 +53,56 @@ module tb_fifo_check #(
         .ecc_double_o(ecc_double)
     );
 
-    // nothing flips a stored bit here, so no memory error may be reported
-    assert_no_ecc_event :
-    assert property (@(posedge clk_i) disable iff (!rst_ni)
-      ecc_single === 1'b0 && ecc_double === 1'b0)
-    else $error("memory error reported");
+    if (InjectPercent == 0) begin : gen_no_flips
+      // nothing flips a stored bit here, so no memory error may be reported
+      assert_no_ecc_event :
+      assert property (@(posedge clk_i) disable iff (!rst_ni)
+        ecc_single === 1'b0 && ecc_double === 1'b0)
+      else $error("memory error reported");
+    end else begin : gen_flips
+      // One bit of a word is flipped at most once between writes, so every error is
+      // correctable and the data checks below must still pass.
+      localparam int unsigned RamDepth = Depth / 2;
+      localparam int unsigned CodeWidth = 2 * Width + lmj_secded_pkg::check_bits(2 * Width);
+
+      tb_random::generator flip_random = new(Seed + 100);
+      bit flipped[RamDepth];
+      int unsigned singles_seen;
+
+      initial begin
+        singles_seen = 0;
+        for (int unsigned word = 0; word < RamDepth; word++) flipped[word] = 1'b0;
+      end
+
+      always @(negedge clk_i) begin
+        int unsigned word;
+        int unsigned index;
+        if (rst_ni && !done_o && flip_random.chance(InjectPercent)) begin
+          word  = flip_random.below(RamDepth);
+          index = flip_random.below(CodeWidth);
+          if (!flipped[word]) begin
+            flipped[word] = 1'b1;
+            u_dut.u_ram.gen_flops.storage_q[word][index] <=
+                ~u_dut.u_ram.gen_flops.storage_q[word][index];
+          end
+        end
+      end
+
+      always @(posedge clk_i) begin
+        if (rst_ni && u_dut.u_ram.req_i && u_dut.u_ram.we_i) flipped[u_dut.u_ram.addr_i] = 1'b0;
+        if (rst_ni && ecc_single) singles_seen++;
+      end
+
+      assert_no_double :
+      assert property (@(posedge clk_i) disable iff (!rst_ni) ecc_double === 1'b0)
+      else $error("uncorrectable error from single flips");
+
+      initial begin
+        wait (done_o);
+        check(singles_seen != 0, "no corrected error seen");
+        $display("fifo %0dx%0d: %0d corrected errors", Depth, Width, singles_seen);
+      end
+    end
   end else begin : gen_fifo
     lmj_fifo #(
         .T    (entry_t),
