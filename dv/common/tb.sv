@@ -1,6 +1,6 @@
 module tb;
 
-  localparam int unsigned Units = 9;
+  localparam int unsigned Units = 10;
 
   logic clk;
   logic rst_n;
@@ -41,7 +41,8 @@ module tb;
       .UseSram(1'b1),
       .Seed(12),
       .Cycles(20000),
-      .CheckRate(1'b1)
+      .CheckRate(1'b1),
+      .InjectPercent(2)
   ) u_fifo_sram_small (
       .clk_i   (clk),
       .rst_ni  (rst_n),
@@ -127,7 +128,7 @@ module tb;
       .Depth        (512),
       .TwoPort      (1'b1),
       .BankedByMsb  (1'b1),
-      .ExpectedMacro(2),
+      .ExpectedMacro(4),
       .Seed         (25),
       .Cycles       (20000)
   ) u_1r1w_banks (
@@ -143,6 +144,19 @@ module tb;
       .done_o  (done[8]),
       .passed_o(passed[8]),
       .failed_o(failed[8])
+  );
+
+  // memory error events
+  tb_ecc_merge_check #(
+      .Count (6),
+      .Seed  (31),
+      .Cycles(5000)
+  ) u_ecc_merge (
+      .clk_i   (clk),
+      .rst_ni  (rst_n),
+      .done_o  (done[9]),
+      .passed_o(passed[9]),
+      .failed_o(failed[9])
   );
 
   // summary

@@ -13,8 +13,8 @@ $(COMMON_BUILD)/files.f: $(COMMON_SOURCES)
 	@mkdir -p $(@D)
 	cat $^ >$@
 
-$(COMMON_BUILD)/tb: $(COMMON_BUILD)/files.f $(LMJ_RTL) $(wildcard dv/common/*.sv)
-	$(call verilator_build,$@,--coverage-line --top-module tb rtl/common/common.vlt -f $<)
+$(COMMON_BUILD)/tb: $(COMMON_BUILD)/files.f $(LMJ_RTL) $(wildcard dv/common/*.sv dv/common/*.vlt)
+	$(call verilator_build,$@,--coverage-line --top-module tb rtl/common/common.vlt dv/common/tb.vlt -f $<)
 
 test-common-build: $(COMMON_BUILD)/tb
 
