@@ -452,18 +452,23 @@ module lmj_dwt_spectral #(
 
   assign idle_o = !front_busy && !lanes_busy;
 
-  // memory errors, tagged with the stripe of each store
+  // memory errors, tagged with the stripe last seen at the input
   lmj_pkg::ecc_event_t ecc_q;
+  tag_t ecc_tag_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ecc_q <= '0;
+      ecc_tag_q <= '0;
     end else begin
+      if (in_valid_i && in_ready_o) begin
+        ecc_tag_q <= in_i.tag;
+      end
       ecc_q <= '{
           single: column_ecc_single || tail_ecc_single,
           double: column_ecc_double || tail_ecc_double,
           has_tag: column_ecc_double || tail_ecc_double,
-          tag: column_ecc_double ? stripe_tag_q : tail_tag_q
+          tag: ecc_tag_q
       };
     end
   end
