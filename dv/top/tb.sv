@@ -42,19 +42,24 @@ module tb;
 
   string test_name;
   int seed;
-  longint unsigned cycle;
+  longint unsigned cycle = 0;
 
   // ring state of the software consumer
-  int unsigned dring_size;
-  int unsigned desc_count;
-  logic [15:0] desc_cons;
-  int unsigned dring_rd;
-  int unsigned consumed;
+  int unsigned dring_size = 0;
+  int unsigned desc_count = 0;
+  logic [15:0] desc_cons = 0;
+  int unsigned dring_rd = 0;
+  int unsigned consumed = 0;
   int unsigned consume_interval;
   int unsigned consume_batch;
   bit consumer_on;
   int expect_error_desc;
-  int unsigned consume_errors;
+  int unsigned consume_errors = 0;
+  int unsigned resets = 0;
+  bit check_budget_fill = 1'b0;
+
+  // descriptor writes seen on the mass-memory bus
+  int unsigned descriptor_writes = 0;
 
   initial begin
     clk = 1'b0;
@@ -62,6 +67,12 @@ module tb;
   end
 
   always @(posedge clk) cycle <= cycle + 1;
+
+  always @(posedge clk) begin
+    if (rst_n && mass_req.aw_valid && mass_rsp.aw_ready && mass_req.aw.addr >= DescBase) begin
+      descriptor_writes <= descriptor_writes + 1;
+    end
+  end
 
   lmj_engine u_dut (
       .clk_i       (clk),
@@ -141,6 +152,7 @@ module tb;
   task automatic reset_engine(input int unsigned cycles);
     @(negedge clk);
     rst_n = 1'b0;
+    resets++;
     wait_cycles(cycles);
     @(negedge clk);
     rst_n = 1'b1;
@@ -230,7 +242,10 @@ module tb;
   task automatic consume_once();
     logic [31:0] produced;
     int unsigned taken;
+    int unsigned resets_before;
+    resets_before = resets;
     reg_read(RegDescProd, produced);
+    if (resets != resets_before) return;
     taken = 0;
     while (desc_cons != produced[15:0] && (consume_batch == 0 || taken < consume_batch)) begin
       int length;
@@ -251,7 +266,7 @@ module tb;
       consumed++;
       taken++;
     end
-    if (taken != 0) begin
+    if (taken != 0 && resets == resets_before) begin
       reg_write(RegDringRd, dring_rd);
       reg_write(RegDescCons, 32'(desc_cons));
     end
@@ -306,7 +321,7 @@ module tb;
              job.packets
              ));
     void'(tb_missing(job.job_id, 1));
-    if (job.mode == JobFixedRate) tb_budget_report(job.job_id);
+    if (job.mode == JobFixedRate) tb_budget_report(job.job_id, int'(check_budget_fill));
     if (!alone) return;
     wait_idle(100000, idle);
     tb_check(idle, $sformatf("job %0d: engine not idle after the last packet", job.job_id));
@@ -467,8 +482,8 @@ module tb;
              "%s: %0d APB transfers without pready", what, u_apb.timeouts));
   endtask
 
-  task automatic report_rate(input string what, input job_t job,
-                             input longint unsigned start_cycle);
+  task automatic report_rate(input string what, input job_t job, input longint unsigned start_cycle,
+                             input int target);
     logic [31:0] dropped;
     longint unsigned samples;
     longint unsigned input_cycles;
@@ -486,6 +501,8 @@ module tb;
              job.bands, job.stripes, dropped, samples, input_cycles);
     $display("rate: %s sustained input %.1f Msamples/s, end to end %.1f Msamples/s at 333 MHz",
              what, input_rate / 1.0e6, total_rate / 1.0e6);
+    tb_check(input_rate >= real'(target) * 1.0e6, $sformatf(
+             "%s: sustained input %.1f Msamples/s, below %0d", what, input_rate / 1.0e6, target));
   endtask
 
   // tests
@@ -565,39 +582,100 @@ module tb;
     finish_job(earlier, 0, 1'b0);
     finish_job(later, earlier.packets, 1'b0);
     finish_job(last_job, earlier.packets + later.packets);
+    reg_read(RegStatDropped, data);
+    tb_check(data == 0, $sformatf("%0d stripes dropped", data));
+    reg_read(RegErrorLog, data);
+    $display("ERROR_LOG %08x", data);
   endtask
 
-  // reset with traffic in flight, then a whole job, with APB and sensor busy in the first clock
-  task automatic test_reset();
+  function automatic string phase_name(input int phase);
+    case (phase)
+      PhaseIngest: return "ingest";
+      PhaseTransform: return "the transform";
+      PhaseCoding: return "coding";
+      PhasePacketizing: return "packetizing";
+      default: return "a descriptor write";
+    endcase
+  endfunction
+
+  // Waits for a phase of a one-stripe job whose sensor stream began at first_beat. Each phase
+  // is told from the ports: the transform runs between the stripe's last beat and the first
+  // LPDDR read, coding from that read to the first mass-memory write.
+  task automatic wait_phase(input int phase, input job_t job, input longint unsigned first_beat,
+                            output bit reached);
+    longint unsigned stripe_beats;
+    longint unsigned deadline;
+    int unsigned reads_before;
+    int unsigned mass_before;
+    int unsigned descriptors_before;
+    stripe_beats = longint'(StripeLines) * job.bands * Pixels;
+    deadline = cycle + job_timeout(job);
+    reads_before = u_lpddr.reads_accepted;
+    mass_before = u_mass.writes_accepted;
+    descriptors_before = descriptor_writes;
+    case (phase)
+      PhaseIngest: begin
+        while (u_sensor.beats < first_beat + stripe_beats / 2 && cycle < deadline) wait_cycles(1);
+        reached = u_sensor.beats < first_beat + stripe_beats;
+      end
+      PhaseTransform: begin
+        while (u_sensor.beats < first_beat + stripe_beats && cycle < deadline) wait_cycles(1);
+        wait_cycles(100);
+        reached = u_lpddr.reads_accepted == reads_before && u_lpddr.writes.size() > 0;
+      end
+      PhaseCoding: begin
+        while (!(u_lpddr.reads_accepted > reads_before + 4 && u_lpddr.reads.size() > 0 &&
+                 u_lpddr.writes.size() > 0) && cycle < deadline) begin
+          wait_cycles(1);
+        end
+        reached = cycle < deadline && u_mass.writes_accepted == mass_before;
+      end
+      PhasePacketizing: begin
+        while (u_mass.writes_accepted < mass_before + 3 && cycle < deadline) wait_cycles(1);
+        reached = cycle < deadline && descriptor_writes == descriptors_before;
+      end
+      default: begin
+        while (descriptor_writes == descriptors_before && cycle < deadline) wait_cycles(1);
+        reached = cycle < deadline;
+      end
+    endcase
+    tb_check(reached, $sformatf("stimulus did not land in %s", phase_name(phase)));
+    $display("%s: %0d beats, %0d LPDDR reads, %0d mass writes, %0d descriptors, clock %0d",
+             phase_name(phase), u_sensor.beats - first_beat, u_lpddr.reads_accepted - reads_before,
+             u_mass.writes_accepted - mass_before, descriptor_writes - descriptors_before, cycle);
+  endtask
+
+  // reset in one phase of a job, then an APB read and a sensor beat in the first clock after
+  // reset, then a whole job (DR-4)
+  task automatic test_reset(input int phase);
     job_t earlier;
     job_t later;
     logic [31:0] data;
     bit slverr;
+    bit reached;
+    longint unsigned first_beat;
     program_rings(32'h0100_0000, 1024);
-    earlier = make_job(0, PatternScene, 16, 2, JobLossless, 31);
+    earlier = make_job(0, PatternScene, 16, 1, JobLossless, 31);
     prepare(earlier);
     program_job(earlier);
     start_when_accepted(earlier, 100000);
     consumer_on = 1'b1;
     u_sensor.rate_permille = 1000;
+    first_beat = u_sensor.beats;
     fork
-      u_sensor.send_lines(earlier.slot, 0, earlier.stripes * StripeLines, earlier.bands);
+      u_sensor.send_lines(earlier.slot, 0, StripeLines, earlier.bands);
       begin
-        // reads and writes both in flight, or whatever is in flight after the second stripe
-        longint unsigned deadline;
-        deadline = cycle + 2 * StripeLines * 16 * Pixels + 20000;
-        while (!(u_lpddr.reads.size() > 0 && u_lpddr.writes.size() > 0) && cycle < deadline)
-        wait_cycles(1);
+        wait_phase(phase, earlier, first_beat, reached);
         consumer_on = 1'b0;
-        $display("reset with %0d LPDDR reads and %0d writes in flight", u_lpddr.reads.size(),
-                 u_lpddr.writes.size());
+        $display("reset with %0d LPDDR reads and %0d writes, %0d mass writes in flight",
+                 u_lpddr.reads.size(), u_lpddr.writes.size(), u_mass.writes.size());
         reset_engine(5);
       end
     join
     tb_forget_jobs();
     consumed = 0;
     expect_error_desc = -1;
-    later = make_job(1, PatternScene, 16, 1, JobFixedRate, 32);
+    later = make_job(1, PatternScene, 32, 1, JobFixedRate, 32);
     prepare(later);
 
     // first clock after reset
@@ -615,8 +693,61 @@ module tb;
     expect_reg(RegStatus, 32'h7, 32'h6, "STATUS after reset");
     expect_reg(RegDescProd, '1, 0, "DESC_PROD after reset");
     expect_reg(RegDringWr, '1, 0, "DRING_WR after reset");
-    expect_reg(RegStatDiscarded, '1, 16 * Pixels, "STAT_DISCARDED after a line outside a job");
+    expect_reg(RegStatDiscarded, '1, later.bands * Pixels,
+               "STAT_DISCARDED after a line outside a job");
     program_rings(32'h0100_0000, 1024);
+    consumer_on = 1'b1;
+    run_job(later, 295);
+  endtask
+
+  // abort in one phase of a job, then a job with another band count and mode
+  task automatic test_abort(input int phase);
+    job_t aborted;
+    job_t later;
+    logic [31:0] data;
+    bit reached;
+    bit idle;
+    longint unsigned first_beat;
+    program_rings(32'h0100_0000, 1024);
+    aborted = make_job(0, PatternScene, 16, 1, JobLossless, 91);
+    later   = make_job(1, PatternScene, 32, 1, JobFixedRate, 92);
+    prepare(aborted);
+    program_job(aborted);
+    start_when_accepted(aborted, 100000);
+    consumer_on = 1'b1;
+    u_sensor.rate_permille = 1000;
+    first_beat = u_sensor.beats;
+    fork
+      u_sensor.send_lines(aborted.slot, 0, StripeLines, aborted.bands);
+      begin
+        wait_phase(phase, aborted, first_beat, reached);
+        reg_write(RegCtrl, 32'h2);
+      end
+    join
+
+    // the engine drains; what it published before the abort is checked by the consumer
+    wait_idle(job_timeout(aborted), idle);
+    tb_check(idle, "engine not idle after ABORT");
+    wait_cycles(2000);
+    consumer_on = 1'b0;
+    wait_cycles(consume_interval + 1000);
+    consume_once();
+    reg_read(RegStatus, data);
+    tb_check(!data[StatusActive] && data[StatusEngineIdle], $sformatf(
+             "STATUS %08x after an aborted job drained", data));
+    reg_read(RegIrqStatus, data);
+    tb_check(data[IrqJobDone], $sformatf("IRQ_STATUS %08x without job done after ABORT", data));
+    expect_reg(RegErrorLog, 32'hFF, ReasonAborted, "abort reason");
+    reg_write(RegIrqStatus, '1);
+    $display("abort in %s: %0d of %0d packets published", phase_name(phase), consumed,
+             aborted.packets);
+    tb_check(consumed < aborted.packets, "every packet published although the job was aborted");
+
+    // the rings continue at DRING_WR
+    reg_read(RegDringWr, data);
+    dring_rd = data;
+    reg_write(RegDringRd, dring_rd);
+    tb_ring_resync(data);
     consumer_on = 1'b1;
     run_job(later, 295);
   endtask
@@ -643,6 +774,8 @@ module tb;
     bit reached;
     bit idle;
     int unsigned victim;
+    int unsigned mass_writes;
+    longint unsigned deadline;
     program_rings(32'h0100_0000, 1024);
     job = make_job(0, PatternScene, 16, 1, JobFixedRate, 51);
     prepare(job);
@@ -667,9 +800,23 @@ module tb;
       expect_reg(RegErrorLog, 32'hFF, ReasonMassPacket, "payload error reason");
     end else begin
       wait_packets(victim, job_timeout(job), reached);
-      wait_idle(job_timeout(job), idle);
-      tb_check(idle, "engine not idle after a descriptor error");
+
+      // the job ends with the error and the packetizer writes nothing more until ABORT
+      deadline = cycle + job_timeout(job);
+      do begin
+        wait_cycles(500);
+        reg_read(RegStatus, data);
+      end while (!data[StatusError] && cycle < deadline);
+      tb_check(data[StatusError] && !data[StatusActive], $sformatf(
+               "STATUS %08x after a descriptor error", data));
       wait_cycles(2000);
+      mass_writes = u_mass.writes_accepted;
+      wait_cycles(20000);
+      tb_check(
+          u_mass.writes_accepted == mass_writes, $sformatf(
+          "%0d mass-memory writes after a descriptor error", u_mass.writes_accepted - mass_writes));
+      consumer_on = 1'b0;
+      wait_cycles(consume_interval + 1000);
       consume_once();
       tb_check(consumed == victim, $sformatf(
                "%0d packets published past a descriptor error at %0d", consumed, victim));
@@ -681,6 +828,10 @@ module tb;
       expect_reg(RegErrorLog, 32'hFF, ReasonMassDescriptor, "descriptor error reason");
       expect_reg(RegStatBusErrors, '1, 1, "STAT_BUS_ERRORS");
       tb_check(u_mass.write_errors_sent == 1, "descriptor error not sent");
+      reg_write(RegCtrl, 32'h2);
+      wait_idle(job_timeout(job), idle);
+      tb_check(idle, "engine not idle after ABORT following a descriptor error");
+      expect_reg(RegDescProd, '1, victim, "DESC_PROD after ABORT");
     end
   endtask
 
@@ -694,6 +845,97 @@ module tb;
     consume_batch = 1;
     consumer_on = 1'b1;
     run_job(job, 1000);
+  endtask
+
+  // the consumer stops until the engine drops a stripe for want of a buffer
+  task automatic test_ring_drop();
+    job_t job;
+    logic [31:0] data;
+    logic [31:0] dropped;
+    bit dropped_seen;
+    bit idle;
+    int logged_stripe;
+    int empty_stripes;
+    int last_complete;
+    program_rings(32'h0001_0000, 2);
+    job = make_job(0, PatternScene, 16, 8, JobFixedRate, 63);
+    prepare(job);
+    program_job(job);
+    start_when_accepted(job, 100000);
+    consumer_on = 1'b0;
+    u_sensor.rate_permille = 1000;
+    dropped_seen = 1'b0;
+    logged_stripe = -1;
+    fork
+      u_sensor.send_lines(job.slot, 0, job.stripes * StripeLines, job.bands);
+      begin
+        longint unsigned sent_all;
+        sent_all = longint'(job.stripes) * StripeLines * job.bands * Pixels;
+        while (!dropped_seen && u_sensor.beats < sent_all) begin
+          wait_cycles(2000);
+          reg_read(RegIrqStatus, data);
+          dropped_seen = data[IrqDropped];
+        end
+        tb_check(dropped_seen, "no stripe dropped with the consumer stopped");
+        reg_read(RegErrorLog, data);
+        tb_check(32'(data[7:0]) == ReasonNoBuffer, $sformatf(
+                 "ERROR_LOG %08x after the first drop, expected reason %0d", data, ReasonNoBuffer));
+        logged_stripe = int'(data[23:8]);
+        $display("stripe %0d dropped at clock %0d, consumer resumes", logged_stripe, cycle);
+        reg_write(RegIrqStatus, 32'h1 << IrqDropped);
+        consumer_on = 1'b1;
+      end
+    join
+    wait_idle(job_timeout(job), idle);
+    tb_check(idle, "engine not idle after the job");
+    wait_cycles(2000);
+    consumer_on = 1'b0;
+    wait_cycles(consume_interval + 1000);
+    consume_once();
+
+    // every stripe is whole or absent, and the stripes after the drop are whole
+    empty_stripes = 0;
+    last_complete = -1;
+    for (int stripe = 0; stripe < job.stripes; stripe++) begin
+      int published;
+      published = tb_stripe_published(job.job_id, stripe);
+      if (published == 0) begin
+        empty_stripes++;
+        tb_drop_stripe(job.job_id, stripe);
+      end else begin
+        tb_check(published == job.bands, $sformatf(
+                 "stripe %0d: %0d of %0d packets", stripe, published, job.bands));
+        last_complete = stripe;
+      end
+    end
+    reg_read(RegStatDropped, dropped);
+    $display("%0d stripes dropped, %0d without packets", dropped, empty_stripes);
+    tb_check(int'(dropped) == empty_stripes, $sformatf(
+             "STAT_DROPPED %0d with %0d stripes absent", dropped, empty_stripes));
+    tb_check(logged_stripe >= 0 && tb_stripe_published(job.job_id, logged_stripe) == 0, $sformatf(
+             "logged stripe %0d has packets", logged_stripe));
+    tb_check(last_complete > logged_stripe, "no whole stripe after the drop");
+    void'(tb_missing(job.job_id, 1));
+    tb_budget_report(job.job_id, 0);
+  endtask
+
+  // fixed quality with the quality plane at the job's top plane, in the middle or at plane 0
+  task automatic test_quality(input int bands, input int place);
+    job_t job;
+    int   top_planes;
+    program_rings(32'h0100_0000, 1024);
+    job = make_job(0, PatternScene, bands, 2, JobFixedQuality, 95);
+    prepare(job);
+    top_planes = tb_job_top_plane(job.job_id);
+    tb_check(top_planes > 1, $sformatf("top plane count %0d", top_planes));
+    case (place)
+      0: job.quality = top_planes - 1;
+      1: job.quality = top_planes / 2;
+      default: job.quality = 0;
+    endcase
+    $display("quality plane %0d, top plane count %0d", job.quality, top_planes);
+    consumer_on = 1'b1;
+    run_job(job, bands > 16 ? 1000 : 295);
   endtask
 
   // one faulty line in the middle of a stripe, filled or trimmed by ingest
@@ -731,32 +973,88 @@ module tb;
              "no packet of the stripe has the %s flag", kind == FaultLong ? "overlong" : "fill"));
   endtask
 
-  // sustained rate with one sample per clock
-  task automatic test_rate(input int bands, input int mode, input int stripes);
+  // a burst of missing band-lines at 192 bands and the flight rate: 96 missing are filled,
+  // 191 missing overflow the input FIFO and drop the stripe
+  task automatic test_missing_burst(input int missing);
+    job_t job;
+    logic [31:0] data;
+    bit idle;
+    program_rings(32'h0100_0000, 1024);
+    job = make_job(0, PatternScene, 192, missing > 96 ? 2 : 1, JobLossless, 85);
+    u_sensor.fault_kind = FaultMissingBands;
+    u_sensor.fault_line = 13;
+    u_sensor.fault_band = job.bands - missing;
+    tb_fault(FaultMissingBands, u_sensor.fault_line, u_sensor.fault_band, 0);
+    consumer_on = 1'b1;
+    if (missing <= 96) begin
+      run_job(job, 295);
+      expect_reg(RegStatFilled, '1, missing * Pixels, "STAT_FILLED");
+      expect_reg(RegStatDropped, '1, 0, "STAT_DROPPED");
+      tb_check((tb_stripe_flags(job.job_id, 0) & 1) != 0,
+               "no packet of the stripe has the fill flag");
+      return;
+    end
+    prepare(job);
+    program_job(job);
+    start_when_accepted(job, 100000);
+    u_sensor.rate_permille = 295;
+    u_sensor.send_lines(job.slot, 0, job.stripes * StripeLines, job.bands);
+    wait_idle(job_timeout(job), idle);
+    tb_check(idle, "engine not idle after the job");
+    wait_cycles(2000);
+    consumer_on = 1'b0;
+    wait_cycles(consume_interval + 1000);
+    consume_once();
+    expect_reg(RegStatDropped, '1, 1, "STAT_DROPPED");
+    expect_reg(RegErrorLog, 32'hFF_FFFF, ReasonOverflow, "overflow reason and stripe");
+    reg_read(RegIrqStatus, data);
+    tb_check(data[IrqDropped], $sformatf("IRQ_STATUS %08x without the drop bit", data));
+    tb_check(tb_stripe_published(job.job_id, 0) == 0, "packets published from the dropped stripe");
+    tb_drop_stripe(job.job_id, 0);
+    void'(tb_missing(job.job_id, 1));
+  endtask
+
+  // sustained input rate over a long job at a target rate in Msamples/s at 333 MHz
+  task automatic test_rate(input int bands, input int mode, input int stripes,
+                           input int budget_per_band, input int target);
     job_t job;
     longint unsigned start_cycle;
     logic [31:0] dropped;
+    int unsigned permille;
     bit idle;
     program_rings(32'h0100_0000, 1024);
     job = make_job(0, PatternScene, bands, stripes, mode, 71);
+    job.budget = bands * budget_per_band;
     prepare(job);
     program_job(job);
     start_when_accepted(job, 100000);
     consumer_on = 1'b1;
-    u_sensor.rate_permille = 1000;
+    check_budget_fill = 1'b1;
+    u_lpddr.read_latency_min = 40;
+    u_lpddr.read_latency_max = 300;
+    u_lpddr.ready_percent = 75;
+
+    // the sensor offers slightly above the target, so the measured rate can be held to it
+    if (!$value$plusargs("rate_permille=%d", permille)) permille = (target * 1000 + 332) / 333 + 5;
+    u_sensor.rate_permille = permille;
     start_cycle = cycle;
     u_sensor.send_lines(job.slot, 0, job.stripes * StripeLines, job.bands);
     wait_idle(job_timeout(job), idle);
-    wait_cycles(5000);
+    tb_check(idle, "engine not idle after the job");
+    wait_cycles(2000);
+    consumer_on = 1'b0;
+    wait_cycles(consume_interval + 1000);
     consume_once();
     reg_read(RegStatDropped, dropped);
-    tb_check(tb_missing(job.job_id, 0) == int'(dropped) * job.bands, $sformatf(
-             "%0d packets missing with %0d stripes dropped", tb_missing(job.job_id, 0), dropped));
-    report_rate(mode == JobLossless ? "lossless" : "fixed rate", job, start_cycle);
+    tb_check(dropped == 0, $sformatf(
+             "%0d stripes dropped at %0d samples per 1,000 clocks", dropped, permille));
+    void'(tb_missing(job.job_id, 1));
+    if (mode == JobFixedRate) tb_budget_report(job.job_id, 1);
+    report_rate(mode == JobLossless ? "lossless" : "fixed rate", job, start_cycle, target);
   endtask
 
   initial begin
-    rst_n = 1'b0;
+    rst_n = 1'b1;
     consume_interval = 500;
     consume_batch = 0;
     consumer_on = 1'b0;
@@ -765,30 +1063,66 @@ module tb;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     tb_seed(seed);
     $display("test %s, seed %0d", test_name, seed);
-    reset_engine(10);
+
+    // power-on reset falls before the first clock edge, so that rst_ni itself has an edge
+    #(HalfPeriod / 2) rst_n = 1'b0;
+    wait_cycles(10);
+    @(negedge clk);
+    rst_n = 1'b1;
     wait_cycles(4);
 
+    // one call site per task, because the simulator build copies a task into every caller
     case (test_name)
       "registers": test_registers();
-      "main16_lossless": test_main(16, JobLossless, 2, 295);
-      "main16_rate": test_main(16, JobFixedRate, 2, 1000);
-      "main192_lossless": test_main(192, JobLossless, 2, 1000);
-      "main192_rate": test_main(192, JobFixedRate, 2, 295);
-      "zero_region": test_pattern(PatternZeroSegment, 32, JobLossless);
-      "hot_pixel": test_pattern(PatternHotPixel, 16, JobLossless);
+      "main16_lossless", "main16_rate", "main64_lossless", "main192_lossless", "main192_rate",
+      "random_start": begin
+        int bands;
+        bands = test_name == "main64_lossless" ? 64 : test_name.substr(0, 6) == "main19" ? 192 : 16;
+        test_main(bands,
+                  test_name == "main16_lossless" || test_name == "main64_lossless" ||
+                  test_name == "main192_lossless" ? JobLossless : JobFixedRate,
+                  test_name == "random_start" || bands == 64 ? 1 : 2,
+                  test_name == "main16_lossless" || test_name == "main192_rate" ? 295 : 1000);
+      end
+      "zero_region", "hot_pixel": begin
+        test_pattern(test_name == "zero_region" ? PatternZeroSegment : PatternHotPixel,
+                     test_name == "zero_region" ? 32 : 16, JobLossless);
+      end
       "tiny_budget": test_tiny_budget();
       "back_to_back": test_back_to_back();
-      "reset": test_reset();
-      "random_start": test_main(16, JobFixedRate, 1, 1000);
       "slow_response": test_slow_response();
-      "payload_error": test_mass_error(1'b0);
-      "descriptor_error": test_mass_error(1'b1);
+      "payload_error", "descriptor_error": test_mass_error(test_name == "descriptor_error");
       "ring_full": test_ring_full();
-      "short_line": test_line_fault(FaultShort);
-      "long_line": test_line_fault(FaultLong);
-      "missing_bands": test_line_fault(FaultMissingBands);
-      "rate_lossless": test_rate(16, JobLossless, 6);
-      "rate_fixed": test_rate(16, JobFixedRate, 6);
+      "ring_drop": test_ring_drop();
+      "short_line", "long_line", "missing_bands": begin
+        test_line_fault(
+            test_name == "short_line" ? FaultShort :
+                        test_name == "long_line" ? FaultLong : FaultMissingBands);
+      end
+      "missing96_192", "missing191_192":
+      test_missing_burst(test_name == "missing96_192" ? 96 : 191);
+      "quality_top", "quality_middle", "quality_zero", "quality192_middle": begin
+        test_quality(test_name == "quality192_middle" ? 192 : 16,
+                     test_name == "quality_top" ? 0 : test_name == "quality_zero" ? 2 : 1);
+      end
+      "reset_ingest", "reset_transform", "reset_coding", "reset_packetizing", "reset_descriptor",
+      "abort_ingest", "abort_transform", "abort_coding", "abort_packetizing": begin
+        string place;
+        int phase;
+        place = test_name.substr(6, test_name.len() - 1);
+        phase = place == "ingest" ? PhaseIngest : place == "transform" ? PhaseTransform :
+            place == "coding" ? PhaseCoding : place == "packetizing" ? PhasePacketizing :
+            PhaseDescriptor;
+        if (test_name.substr(0, 5) == "reset") test_reset(phase);
+        else test_abort(phase);
+      end
+      "rate_fixed_half", "rate_fixed_one", "rate_fixed_two", "rate_lossless": begin
+        int budget_per_band;
+        budget_per_band = test_name == "rate_fixed_half" ? 1024 :
+            test_name == "rate_fixed_two" ? 4096 : 2048;
+        test_rate(16, test_name == "rate_lossless" ? JobLossless : JobFixedRate, 16,
+                  budget_per_band, test_name == "rate_lossless" ? 50 : 100);
+      end
       default: tb_check(0, {"unknown test ", test_name});
     endcase
 

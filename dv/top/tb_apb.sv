@@ -10,9 +10,14 @@ module tb_apb
 
   localparam int unsigned TimeoutCycles = 2000;
 
-  bit busy;
-  int unsigned timeouts;
-  int unsigned transfers;
+  bit busy = 0;
+  int unsigned timeouts = 0;
+  int unsigned transfers = 0;
+
+  // An internal reset net that starts low has no edge, so the engine's flops behind it keep
+  // their initial values until the first clock edge in reset. Checks start after that edge.
+  bit armed = 0;
+  always @(posedge clk_i) if (!rst_ni) armed <= 1'b1;
 
   initial req_o = '0;
 
@@ -66,17 +71,17 @@ module tb_apb
   endtask
 
 `ifndef SYNTHESIS
-  int unsigned assert_failures;
+  int unsigned assert_failures = 0;
 
   a_quiet_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !rsp_i.pready)
+  assert property (@(posedge clk_i) armed && !rst_ni |-> !rsp_i.pready)
   else begin
     assert_failures++;
     $error("%m: pready high in reset");
   end
 
   a_held :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
       req_o.psel && req_o.penable && !rsp_i.pready |=> $stable(
       req_o
   ))

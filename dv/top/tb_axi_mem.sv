@@ -52,24 +52,31 @@ module tb_axi_mem
   int unsigned slow_delay = 0;
 
   // counters read by the testbench
-  int unsigned reads_accepted;
-  int unsigned writes_accepted;
-  int unsigned write_errors_sent;
-  int unsigned read_errors_sent;
-  int unsigned hazards;
-  int unsigned protocol_errors;
-  int unsigned slow_responses;
-  int unsigned peak_reads;
-  int unsigned peak_writes;
-  longint unsigned last_write_cycle;
+  int unsigned reads_accepted = 0;
+  int unsigned writes_accepted = 0;
+  int unsigned write_errors_sent = 0;
+  int unsigned read_errors_sent = 0;
+  int unsigned hazards = 0;
+  int unsigned protocol_errors = 0;
+  int unsigned slow_responses = 0;
+  int unsigned peak_reads = 0;
+  int unsigned peak_writes = 0;
+  longint unsigned last_write_cycle = 0;
 
   write_burst_t writes[$];
   read_burst_t reads[$];
-  longint unsigned cycle;
-  bit read_active;
-  int unsigned read_index;
-  int unsigned read_beat;
-  int unsigned b_index;
+  longint unsigned cycle = 0;
+  bit read_active = 0;
+  int unsigned read_index = 0;
+  int unsigned read_beat = 0;
+  int unsigned b_index = 0;
+
+  // An internal reset net that starts low has no edge, so the engine's flops behind it keep
+  // their initial values until the first clock edge in reset. Checks start after that edge.
+  bit armed = 0;
+  always @(posedge clk_i) if (!rst_ni) armed <= 1'b1;
+
+  initial rsp_o = '0;
 
   function automatic int unsigned burst_bytes(input axi_ax_t ax);
     return (int'(ax.len) + 1) << ax.size;
@@ -116,7 +123,7 @@ module tb_axi_mem
       read_beat = 0;
       b_index = 0;
       rsp_o <= '0;
-    end else begin
+    end else if (armed) begin
       axi_rsp_t next;
       int unsigned index;
       cycle++;
@@ -271,11 +278,11 @@ module tb_axi_mem
   end
 
 `ifndef SYNTHESIS
-  int unsigned assert_failures;
+  int unsigned assert_failures = 0;
 
   // protocol rules of the master
   property p_held(logic valid, logic ready, logic [255:0] payload);
-    @(posedge clk_i) disable iff (!rst_ni) valid && !ready |=> valid && $stable(
+    @(posedge clk_i) disable iff (!rst_ni || !armed) valid && !ready |=> valid && $stable(
         payload
     );
   endproperty
@@ -300,7 +307,7 @@ module tb_axi_mem
   end
 
   a_aw_4k :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
       req_i.aw_valid |-> 32'(req_i.aw.addr[11:0]) + burst_bytes(
       req_i.aw
   ) <= 4096)
@@ -309,7 +316,7 @@ module tb_axi_mem
     $error("%m: write burst at %08x crosses 4 KB", req_i.aw.addr);
   end
   a_ar_4k :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
       req_i.ar_valid |-> 32'(req_i.ar.addr[11:0]) + burst_bytes(
       req_i.ar
   ) <= 4096)
@@ -319,14 +326,14 @@ module tb_axi_mem
   end
 
   a_aw_shape :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
       req_i.aw_valid |-> req_i.aw.burst == AxiBurstIncr && req_i.aw.size == AxiSize16)
   else begin
     assert_failures++;
     $error("%m: write burst type %0d size %0d", req_i.aw.burst, req_i.aw.size);
   end
   a_ar_shape :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed)
       req_i.ar_valid |-> req_i.ar.burst == AxiBurstIncr && req_i.ar.size == AxiSize16)
   else begin
     assert_failures++;
@@ -334,7 +341,7 @@ module tb_axi_mem
   end
 
   a_r_ready :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) rsp_o.r_valid |-> req_i.r_ready)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) rsp_o.r_valid |-> req_i.r_ready)
   else begin
     assert_failures++;
     $error("%m: rready low with read data");
@@ -342,7 +349,7 @@ module tb_axi_mem
 
   if (!ReadsAllowed) begin : gen_write_only
     a_no_reads :
-    assert property (@(posedge clk_i) disable iff (!rst_ni) !req_i.ar_valid)
+    assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) !req_i.ar_valid)
     else begin
       assert_failures++;
       $error("%m: read request to a write-only memory");
@@ -350,7 +357,7 @@ module tb_axi_mem
   end
 
   a_quiet_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |->
+  assert property (@(posedge clk_i) armed && !rst_ni |->
       !req_i.aw_valid && !req_i.w_valid && !req_i.ar_valid && !req_i.b_ready && !req_i.r_ready)
   else begin
     assert_failures++;

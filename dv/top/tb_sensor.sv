@@ -18,12 +18,17 @@ module tb_sensor
   int fault_length = 0;
 
   // counters
-  longint unsigned beats;
-  longint unsigned cycle;
-  longint unsigned first_beat_cycle;
-  longint unsigned last_beat_cycle;
-  int unsigned cycles_out_of_reset;
-  bit stopped;
+  longint unsigned beats = 0;
+  longint unsigned cycle = 0;
+  longint unsigned first_beat_cycle = 0;
+  longint unsigned last_beat_cycle = 0;
+  int unsigned cycles_out_of_reset = 0;
+  bit stopped = 0;
+
+  // An internal reset net that starts low has no edge, so the engine's flops behind it keep
+  // their initial values until the first clock edge in reset. Checks start after that edge.
+  bit armed = 0;
+  always @(posedge clk_i) if (!rst_ni) armed <= 1'b1;
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -99,18 +104,18 @@ module tb_sensor
   endtask
 
 `ifndef SYNTHESIS
-  int unsigned assert_failures;
+  int unsigned assert_failures = 0;
 
   // the sensor is never stalled once the engine is out of reset
   a_never_stalled :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) cycles_out_of_reset >= 3 |-> rsp_i.tready)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || !armed) cycles_out_of_reset >= 3 |-> rsp_i.tready)
   else begin
     assert_failures++;
     $error("%m: tready low outside reset");
   end
 
   a_quiet_in_reset :
-  assert property (@(posedge clk_i) !rst_ni |-> !rsp_i.tready)
+  assert property (@(posedge clk_i) armed && !rst_ni |-> !rsp_i.tready)
   else begin
     assert_failures++;
     $error("%m: tready high in reset");

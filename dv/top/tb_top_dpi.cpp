@@ -74,11 +74,11 @@ struct Expected {
   uint32_t bands;
   uint32_t budget;
   uint32_t pattern_slot;
-  uint8_t flag_mask = 0;  // header flag bits that the model does not produce
   std::vector<uint8_t> packet;
   std::vector<uint8_t> descriptor;
   bool seen = false;
   bool retired = false;  // replaced by a later prepare of the same job
+  bool dropped = false;  // its stripe was dropped by the engine
 };
 
 struct JobData {
@@ -330,7 +330,6 @@ int tb_job_prepare(int slot, int seed, int pattern, int bands, int stripes, int 
   if (kind == 1 || kind == 3) fill_pattern(job, pattern, uint32_t(seed));
 
   lmj_job_params_t params{};
-  const uint8_t mask = fault_line >= 0 ? 3 : 0;
   params.bands = job.bands;
   params.mode = job.mode;
   params.filter = 0;
@@ -341,11 +340,15 @@ int tb_job_prepare(int slot, int seed, int pattern, int bands, int stripes, int 
   params.slot_bytes = uint32_t(slot_bytes);
   params.engine_id = 0x4C4D0001u;
 
+  // the model fills the faulty line itself and sets the header flags
+  lmj_line_fault_t fault{uint32_t(kind), uint32_t(fault_line), uint32_t(fault_band), uint32_t(fault_length)};
+  const uint32_t faults = kind != 0 && fault_line >= 0 ? 1 : 0;
   uint32_t ring_bytes = 0, descriptors = 0;
-  lmj_run_job(job.samples.data(), job.stripes, &params, nullptr, 0, &ring_bytes, nullptr, 0, &descriptors);
+  lmj_run_job_faults(sent.data(), job.stripes, &params, &fault, faults, nullptr, 0, &ring_bytes, nullptr, 0,
+                     &descriptors);
   std::vector<uint8_t> ring(ring_bytes), table(size_t(descriptors) * 16);
-  const int status = lmj_run_job(job.samples.data(), job.stripes, &params, ring.data(), ring_bytes,
-                                 &ring_bytes, table.data(), descriptors, &descriptors);
+  const int status = lmj_run_job_faults(sent.data(), job.stripes, &params, &fault, faults, ring.data(), ring_bytes,
+                                        &ring_bytes, table.data(), descriptors, &descriptors);
   if (status != 0) return status;
 
   for (Expected &old : expected)
@@ -363,7 +366,6 @@ int tb_job_prepare(int slot, int seed, int pattern, int bands, int stripes, int 
     e.bands = job.bands;
     e.budget = job.budget;
     e.pattern_slot = uint32_t(slot);
-    e.flag_mask = mask;
     expected_index[key_of(e.job_id, e.stripe, e.cube)] = expected.size();
     expected.push_back(std::move(e));
   }
@@ -418,6 +420,7 @@ int tb_consume(unsigned desc_base, unsigned desc_count, unsigned desc_index, uns
   if (found == expected_index.end()) return int(length);
   Expected &e = expected[found->second];
   check(!e.seen, id + ": published twice");
+  check(!e.dropped, id + ": published from a stripe the engine dropped");
   e.seen = true;
   if (last_order_key >= 0 && (order >> 32) == (last_order_key >> 32))
     check(order > last_order_key, id + ": out of order");
@@ -453,14 +456,8 @@ int tb_consume(unsigned desc_base, unsigned desc_count, unsigned desc_index, uns
   seen_desc[0] = seen_desc[1] = seen_desc[2] = seen_desc[3] = 0;
 
   stripe_flags[key_of(job, stripe, 0)] |= packet[28];
-  std::vector<uint8_t> seen_packet = packet;
-  std::vector<uint8_t> want_packet = e.packet;
-  if (e.flag_mask && seen_packet.size() == want_packet.size()) {
-    // the model sets no fill flags, so those bits and the CRC over them are left out
-    seen_packet[28] &= uint8_t(~e.flag_mask);
-    want_packet[28] &= uint8_t(~e.flag_mask);
-    for (size_t i = length - 4; i < length; i++) seen_packet[i] = want_packet[i] = 0;
-  }
+  const std::vector<uint8_t> &seen_packet = packet;
+  const std::vector<uint8_t> &want_packet = e.packet;
   bool same = seen_packet == want_packet;
   if (!same) {
     size_t first = 0;
@@ -479,7 +476,7 @@ int tb_consume(unsigned desc_base, unsigned desc_count, unsigned desc_index, uns
 int tb_missing(int job_id, int report) {
   int missing = 0;
   for (const Expected &e : expected) {
-    if (e.job_id != (uint32_t(job_id) & 0xFF) || e.seen || e.retired) continue;
+    if (e.job_id != (uint32_t(job_id) & 0xFF) || e.seen || e.retired || e.dropped) continue;
     missing++;
     if (report) check(false, where(e) + ": packet never published");
   }
@@ -487,8 +484,8 @@ int tb_missing(int job_id, int report) {
   return missing;
 }
 
-// fixed-rate budget use of every stripe of a job, printed only
-void tb_budget_report(int job_id) {
+// fixed-rate budget use of every stripe of a job, printed, and checked against 97 to 100% on request
+void tb_budget_report(int job_id, int check_fill) {
   for (const auto &entry : stripe_bytes) {
     if ((entry.first >> 32) != (uint32_t(job_id) & 0xFF)) continue;
     const uint32_t stripe = uint32_t(entry.first >> 8) & 0xFFFF;
@@ -498,7 +495,39 @@ void tb_budget_report(int job_id) {
     if (e.mode != LMJ_MODE_FIXED_RATE || e.budget == 0) continue;
     std::printf("budget: job %d stripe %u used %u of %u bytes (%.1f%%) in %u packets\n", job_id, stripe,
                 entry.second, e.budget, 100.0 * entry.second / e.budget, stripe_packets[entry.first]);
+    if (check_fill)
+      check(uint64_t(entry.second) * 100 >= uint64_t(e.budget) * 97 && entry.second <= e.budget,
+            "job " + std::to_string(job_id) + " stripe " + std::to_string(stripe) + ": budget use " +
+                std::to_string(entry.second) + " of " + std::to_string(e.budget) + " bytes, outside 97 to 100%");
   }
+}
+
+// packets of one stripe the consumer has taken
+int tb_stripe_published(int job_id, int stripe) {
+  int count = 0;
+  for (const Expected &e : expected)
+    if (e.job_id == (uint32_t(job_id) & 0xFF) && e.stripe == uint32_t(stripe) && !e.retired && e.seen) count++;
+  return count;
+}
+
+// a stripe the engine dropped is not expected, and none of its packets may appear later
+void tb_drop_stripe(int job_id, int stripe) {
+  for (Expected &e : expected)
+    if (e.job_id == (uint32_t(job_id) & 0xFF) && e.stripe == uint32_t(stripe) && !e.retired) e.dropped = true;
+}
+
+// largest top plane count over the cubes of a prepared job
+int tb_job_top_plane(int job_id) {
+  int top = -1;
+  for (const Expected &e : expected)
+    if (e.job_id == (uint32_t(job_id) & 0xFF) && !e.retired && e.packet.size() > 13) top = std::max(top, int(e.packet[13]));
+  return top;
+}
+
+// after an abort the ring continues at DRING_WR, past packets that were never published
+void tb_ring_resync(unsigned written) {
+  ring_written = written;
+  last_order_key = -1;
 }
 
 void tb_ring_reset() {

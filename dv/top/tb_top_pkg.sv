@@ -21,6 +21,13 @@ package tb_top_pkg;
   localparam int FaultLong = 2;
   localparam int FaultMissingBands = 3;
 
+  // places in a job where an abort or a reset lands
+  localparam int PhaseIngest = 0;
+  localparam int PhaseTransform = 1;
+  localparam int PhaseCoding = 2;
+  localparam int PhasePacketizing = 3;
+  localparam int PhaseDescriptor = 4;
+
   // register offsets
   localparam logic [11:0] RegId = 12'h000;
   localparam logic [11:0] RegVersion = 12'h004;
@@ -68,9 +75,12 @@ package tb_top_pkg;
   localparam int IrqRefused = 5;
 
   // error log reasons
+  localparam int ReasonNoBuffer = 1;
+  localparam int ReasonOverflow = 2;
   localparam int ReasonMassPacket = 4;
   localparam int ReasonMassDescriptor = 5;
   localparam int ReasonRefused = 6;
+  localparam int ReasonAborted = 7;
 
   import "DPI-C" function void tb_mem_write(
     input int memory,
@@ -143,7 +153,20 @@ package tb_top_pkg;
     input int job_id,
     input int report
   );
-  import "DPI-C" function void tb_budget_report(input int job_id);
+  import "DPI-C" function void tb_budget_report(
+    input int job_id,
+    input int check_fill
+  );
+  import "DPI-C" function int tb_stripe_published(
+    input int job_id,
+    input int stripe
+  );
+  import "DPI-C" function void tb_drop_stripe(
+    input int job_id,
+    input int stripe
+  );
+  import "DPI-C" function int tb_job_top_plane(input int job_id);
+  import "DPI-C" function void tb_ring_resync(input int unsigned written);
   import "DPI-C" function void tb_ring_reset();
   import "DPI-C" function int unsigned tb_ring_written();
   import "DPI-C" function void tb_forget_jobs();

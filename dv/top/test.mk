@@ -13,39 +13,35 @@ TOP_TB_FILES := $(shell cat dv/top/tb.f)
 TOP_WAIVERS := dv/top/tb.vlt $(wildcard rtl/lint.vlt rtl/*/*.vlt)
 TOP_MODEL_SOURCES := $(addprefix dv/model/,transform.cpp cube.cpp coder.cpp packet.cpp scene.cpp api.cpp)
 TOP_CXX_SOURCES := $(TOP_MODEL_SOURCES) dv/top/tb_top_dpi.cpp
-TOP_VERILATOR_FLAGS := --binary --timing --assert -j 0 --top-module tb \
+TOP_BUILD_JOBS ?= 0
+# one build for every test: random_start picks random initial values at run time
+TOP_VERILATOR_FLAGS := --binary --timing --assert -j $(TOP_BUILD_JOBS) --top-module tb \
+  --coverage-line --coverage-user --x-assign unique --x-initial unique \
   -CFLAGS -std=c++17 -o tb
 
-# under six minutes on eight cores
-TOP_CI_TESTS := registers main16_lossless main16_rate zero_region hot_pixel tiny_budget \
-  back_to_back reset slow_response payload_error descriptor_error ring_full short_line long_line \
-  missing_bands
-TOP_LONG_TESTS := main192_lossless main192_rate rate_lossless rate_fixed
+TOP_CI_TESTS := registers main16_lossless main16_rate main64_lossless zero_region hot_pixel \
+  tiny_budget back_to_back random_start slow_response payload_error descriptor_error ring_full \
+  ring_drop short_line long_line missing_bands quality_top quality_middle quality_zero \
+  reset_ingest reset_transform reset_coding reset_packetizing reset_descriptor \
+  abort_ingest abort_transform abort_coding abort_packetizing
+TOP_LONG_TESTS := main192_lossless main192_rate quality192_middle missing96_192 missing191_192
+TOP_RATE_TESTS := rate_fixed_half rate_fixed_one rate_fixed_two rate_lossless
 TOP_SIM_TESTS := registers
-
 
 .PHONY: test-top test-top-long test-top-rate test-top-random-sim
 
 $(TOP_BUILD)/engine/tb: $(TOP_TB_FILES) $(TOP_CXX_SOURCES) $(TOP_WAIVERS) $(TOP_FILELIST) $(TOP_RTL)
 	@mkdir -p $(@D)
-	$(VERILATOR) $(TOP_VERILATOR_FLAGS) --coverage-line --coverage-user $(TOP_WAIVERS) \
-	  -f $(TOP_FILELIST) -f $(TOP_MACROS) -f dv/top/tb.f $(TOP_CXX_SOURCES) -Mdir $(@D)
-
-# every register and memory of the engine starts from a random value
-$(TOP_BUILD)/random/tb: $(TOP_TB_FILES) $(TOP_CXX_SOURCES) $(TOP_WAIVERS) $(TOP_FILELIST) $(TOP_RTL)
-	@mkdir -p $(@D)
-	$(VERILATOR) $(TOP_VERILATOR_FLAGS) --x-assign unique --x-initial unique $(TOP_WAIVERS) \
+	$(VERILATOR) $(TOP_VERILATOR_FLAGS) $(TOP_WAIVERS) \
 	  -f $(TOP_FILELIST) -f $(TOP_MACROS) -f dv/top/tb.f $(TOP_CXX_SOURCES) -Mdir $(@D)
 
 $(TOP_BUILD)/files.f: $(TOP_FILELIST) $(TOP_MACROS) dv/top/tb.f
 	@mkdir -p $(@D)
 	{ cat $(TOP_FILELIST) $(TOP_MACROS) dv/top/tb.f; } > $@
 
-test-top: $(TOP_BUILD)/engine/tb $(TOP_BUILD)/random/tb $(TOP_BUILD)/files.f
+test-top: $(TOP_BUILD)/engine/tb $(TOP_BUILD)/files.f
 	dv/top/run_tests.sh $(TOP_BUILD)/engine/tb $(TOP_BUILD)/ci $(TOP_SEED) $(TOP_JOBS) \
 	  "$(TOP_CI_TESTS)"
-	dv/top/run_tests.sh $(TOP_BUILD)/random/tb $(TOP_BUILD)/random_start $(TOP_SEED) 1 \
-	  random_start +verilator+rand+reset+2
 	$(foreach test,$(TOP_SIM_TESTS),\
 	  $(call sim_run,$(TOP_BUILD)/files.f,tb,$(TOP_SEED),$(TOP_CXX_SOURCES) +test=$(test)) &&) true
 
@@ -53,12 +49,12 @@ test-top-long: $(TOP_BUILD)/engine/tb
 	dv/top/run_tests.sh $(TOP_BUILD)/engine/tb $(TOP_BUILD)/long $(TOP_SEED) $(TOP_JOBS) \
 	  "$(TOP_LONG_TESTS)" +max_cycles=400000000
 
-# sustained input rate at one sample per clock, lossless and fixed rate
+# 16 stripes of 16 bands at the target input rates, budget use checked
 test-top-rate: $(TOP_BUILD)/engine/tb
-	dv/top/run_tests.sh $(TOP_BUILD)/engine/tb $(TOP_BUILD)/rate $(TOP_SEED) 2 \
-	  "rate_lossless rate_fixed" +max_cycles=400000000
+	dv/top/run_tests.sh $(TOP_BUILD)/engine/tb $(TOP_BUILD)/rate $(TOP_SEED) $(TOP_JOBS) \
+	  "$(TOP_RATE_TESTS)" +max_cycles=400000000
 
-# the engine from a random start state in the team simulator; random_start is a known failure
+# the engine from a random start state in the simulator
 test-top-random-sim: $(TOP_BUILD)/files.f
 	$(call sim_run_random,$(TOP_BUILD)/files.f,tb,$(TOP_SEED),lmj_engine,\
 	  $(TOP_CXX_SOURCES) +test=random_start)
