@@ -1077,7 +1077,8 @@ module tb;
       "main16_lossless", "main16_rate", "main64_lossless", "main192_lossless", "main192_rate",
       "random_start": begin
         int bands;
-        bands = test_name == "main64_lossless" ? 64 : test_name.substr(0, 6) == "main19" ? 192 : 16;
+        bands = test_name == "main64_lossless" ? 64 :
+            test_name.substr(0, 6) == "main192" ? 192 : 16;
         test_main(bands,
                   test_name == "main16_lossless" || test_name == "main64_lossless" ||
                   test_name == "main192_lossless" ? JobLossless : JobFixedRate,
@@ -1113,7 +1114,7 @@ module tb;
         phase = place == "ingest" ? PhaseIngest : place == "transform" ? PhaseTransform :
             place == "coding" ? PhaseCoding : place == "packetizing" ? PhasePacketizing :
             PhaseDescriptor;
-        if (test_name.substr(0, 5) == "reset") test_reset(phase);
+        if (test_name.substr(0, 4) == "reset") test_reset(phase);
         else test_abort(phase);
       end
       "rate_fixed_half", "rate_fixed_one", "rate_fixed_two", "rate_lossless": begin
