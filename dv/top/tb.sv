@@ -743,6 +743,9 @@ module tb;
              aborted.packets);
     tb_check(consumed < aborted.packets, "every packet published although the job was aborted");
 
+    // an engine that did not drain would refuse the next START and hang the test to its watchdog
+    if (!idle) return;
+
     // the rings continue at DRING_WR
     reg_read(RegDringWr, data);
     dring_rd = data;
