@@ -124,7 +124,7 @@ Each line is a missed target, a failing test or a feature not yet built.
 
 The test command, which CI runs, is
 
-    $ make -j4 lint test elab formal
+    $ make -j$(nproc) lint test elab formal coverage mutants
 
 `make lint` runs Verilator with -Wall and slang on the engine's file list,
 `make test` runs every unit testbench and the top-level testbench in
