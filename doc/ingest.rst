@@ -183,7 +183,7 @@ bit (pixel / 32) in fill_columns_o, and pulses stat_fill_o.
    * - band-line longer than 512
      - no tlast on pixel 511
      - beats up to tlast discarded and counted, overlong flag once per
-       band-line
+       line
    * - tuser before B band-lines
      - tuser inside an unfinished line
      - the new line's first sample carries fill of the old line's rest

@@ -139,6 +139,8 @@ module tb;
   bit stripe_overlong[int];
   bit stripe_extra[int];
   int expected_discards;
+  int expected_overlong_flags;
+  int seen_overlong_flags;
   string expected_logs[$];
 
   // observations
@@ -213,7 +215,9 @@ module tb;
     int length;
     int stripe;
     logic [15:0] data;
+    bit stripe_overlong_line;
     stripe = line / StripeLines;
+    stripe_overlong_line = 1'b0;
     expected_value[line] = new[bands * Pixels];
     expected_fill[line] = new[bands * Pixels];
     foreach (expected_value[line][index]) begin
@@ -236,7 +240,11 @@ module tb;
         end
       end
       if (band >= bands) stripe_extra[stripe] = 1'b1;
-      if (band < bands && length > Pixels) stripe_overlong[stripe] = 1'b1;
+      if (band < bands && length > Pixels) begin
+        if (!stripe_overlong_line) expected_overlong_flags++;
+        stripe_overlong_line = 1'b1;
+        stripe_overlong[stripe] = 1'b1;
+      end
       if (band == cut_band) begin
         push_idle(IdleTimeout + 50);
         break;
@@ -276,6 +284,7 @@ module tb;
         if (cb.log_reason == 8'd1) starts_seen++;
       end
       seen_discards += int'(cb.stat_discard);
+      seen_overlong_flags += int'(cb.flag_set.overlong);
       seen_fills += int'(cb.stat_fill);
       seen_drops += int'(cb.stat_drop);
       if (!cb.sensor_rsp.tready && cb.sensor_req.tvalid) ready_errors++;
@@ -399,6 +408,8 @@ module tb;
       stripe_had_fill[stripe] = 1'b0;
     end
     expected_discards = 0;
+    expected_overlong_flags = 0;
+    seen_overlong_flags = 0;
     expected_logs.delete();
     seen_logs.delete();
     cur_stripe = 0;
@@ -511,6 +522,9 @@ module tb;
     check(seen_discards == expected_discards, $sformatf(
           "%s: %0d samples counted discarded, expected %0d", name, seen_discards, expected_discards
           ));
+    check(seen_drops != 0 || aborted_job || seen_overlong_flags == expected_overlong_flags, $sformatf(
+          "%s: %0d overlong flag events, expected one for each of %0d lines", name,
+          seen_overlong_flags, expected_overlong_flags));
     check(seen_fills == emitted_fills, $sformatf(
           "%s: %0d samples counted filled, %0d emitted", name, seen_fills, emitted_fills));
     check(seen_logs == expected_logs, $sformatf(
