@@ -787,8 +787,8 @@ module tb;
       u_mass.write_error_lo = DescBase + 16 * victim;
       u_mass.write_error_hi = DescBase + 16 * victim + 16;
     end else begin
-      // the first ring bytes of packet 5: every packet of this job is one share long
-      u_mass.write_error_lo = DringBase + victim * (job.budget / job.bands);
+      // the first ring bytes of packet 5, placed by the model's packet lengths
+      u_mass.write_error_lo = DringBase + tb_packet_offset(job.job_id, 0, victim);
       u_mass.write_error_hi = u_mass.write_error_lo + 16;
       expect_error_desc = victim;
     end

@@ -524,6 +524,16 @@ int tb_job_top_plane(int job_id) {
   return top;
 }
 
+// ring bytes of the job's expected packets that come before (stripe, cube)
+int tb_packet_offset(int job_id, int stripe, int cube) {
+  long long bytes = 0;
+  for (const Expected &e : expected)
+    if (e.job_id == (uint32_t(job_id) & 0xFF) && !e.retired &&
+        (e.stripe < uint32_t(stripe) || (e.stripe == uint32_t(stripe) && e.cube < uint32_t(cube))))
+      bytes += (long long)e.packet.size();
+  return int(bytes);
+}
+
 // after an abort the ring continues at DRING_WR, past packets that were never published
 void tb_ring_resync(unsigned written) {
   ring_written = written;

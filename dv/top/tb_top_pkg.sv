@@ -166,6 +166,11 @@ package tb_top_pkg;
     input int stripe
   );
   import "DPI-C" function int tb_job_top_plane(input int job_id);
+  import "DPI-C" function int tb_packet_offset(
+      input int job_id,
+      input int stripe,
+      input int cube
+  );
   import "DPI-C" function void tb_ring_resync(input int unsigned written);
   import "DPI-C" function void tb_ring_reset();
   import "DPI-C" function int unsigned tb_ring_written();
