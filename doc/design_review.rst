@@ -1,7 +1,8 @@
 Design review
 =============
 
-The plan was reviewed twice before design work. Each row gives the failing
+The plan was reviewed twice before design work, and the landed design was
+read once more afterwards. Each row gives the failing
 case, its severity, the fix now in the specification, and the test or run
 that covers it. "Not yet covered" means no test exercises the case yet.
 
@@ -32,8 +33,9 @@ that covers it. "Not yet covered" means no test exercises the case yet.
      - A cube is done, and a coefficient stripe complete, only after the
        last write response for its data.
      - ``test-cube-writer`` (done withheld while write responses are held
-       back) and ``test-coder`` (done after the last write response); the
-       top-level ``slow_response`` test is a known failure
+       back), ``test-coder`` (done after the last write response) and the
+       top-level ``slow_response`` test (long write responses on the last
+       cube's slot, packets checked against the model)
    * - DR-3
      - A fixed-rate cube near its slot end starts a pass of a few hundred
        bytes and writes into the next cube's slot, and lossless had no stop.
@@ -50,8 +52,11 @@ that covers it. "Not yet covered" means no test exercises the case yet.
      - serious
      - ``rst_ni`` also resets the AXI4, AXI4-Stream and APB interfaces, so
        no transaction survives it.
-     - reset in mid-traffic in ``test-lpddr-port`` and ``test-ingest``; the
-       top-level ``reset`` test is a known failure
+     - reset in mid-traffic in ``test-lpddr-port`` and ``test-ingest``, and
+       the top-level ``reset_ingest``, ``reset_transform``, ``reset_coding``,
+       ``reset_packetizing`` and ``reset_descriptor`` tests (reset at each
+       phase, then a full job, and an APB access and a sensor beat in the
+       first clock after reset)
    * - DR-5
      - A new job with another band count, filter and mode starts while the
        previous one drains and changes the configuration under it.
@@ -59,8 +64,9 @@ that covers it. "Not yet covered" means no test exercises the case yet.
      - Job registers are copied at START, each stripe carries its record,
        and every unit configures from that record.
      - ``test-control`` (job context copied at START, START refused while
-       ingest or the transform is busy); the top-level ``back_to_back``
-       test is a known failure
+       ingest or the transform is busy), the stage tests with 9/7 and 5/3
+       stripes of other band counts in turn, and the top-level
+       ``back_to_back`` test, whose third job is a known failure
    * - DR-6
      - At 256 bands and one sample per clock, a line store that reads three
        lines and rewrites two cannot keep up on single-port RAMs.
@@ -74,17 +80,25 @@ that covers it. "Not yet covered" means no test exercises the case yet.
      - 9/7 at the last line of a stripe completes four rows at once while
        the next stripe's first four lines complete none.
      - serious
-     - The level-1 along-track store is sized for six lines at 256 bands.
-       The 9/7 path itself is not built yet.
-     - not yet covered (the store is sized, the 9/7 path is not built)
+     - The along-track stage keeps six stores. At line Y-1 it sends one
+       pair and stores the inputs of the last pair, which it lifts and
+       sends from the stores after the stripe, while the next stripe's
+       first lines are taken. The spectral and cross-track stages drain
+       their tails the same way.
+     - ``test-dwt-along`` runs ``l1_97``, ``l2_97`` and ``l3_97`` (two 9/7
+       stripes at 256 bands back to back at one sample per clock, in_ready
+       never low) and the mixed runs; 9/7 is not yet enabled at START, so
+       no top-level test covers it
    * - DR-8
      - The threshold is found after the early cubes' pass recorders are
        reused, and stripes mix in one histogram.
      - moderate
      - Each slot starts with its hull record, which the packetizer reads
-       back. Histograms by stripe parity come with the slope allocator.
-     - ``test-packetizer`` reads every hull record header back; the
-       histograms are not built
+       back whole. The rate allocator keeps one slope histogram per stripe
+       parity, filled from the lanes' hull records and cleared by its scan.
+     - ``test-rate-alloc`` (both parities interleaved against a reference
+       in the testbench), ``test-packetizer`` and the top-level
+       ``main16_rate`` and ``tiny_budget`` tests
    * - DR-9
      - A single-port size-1 queue of 6,000 entries with 500 significant
        needs 11,500 accesses for 6,000 decisions.
@@ -114,8 +128,9 @@ that covers it. "Not yet covered" means no test exercises the case yet.
      - moderate
      - The budget counts check bits and wide words. SECDED itself is not
        built yet.
-     - ``make synth`` reports macro bits per unit (34.1 Mbit without check
-       bits); not yet covered for SECDED, which is not built
+     - ``make synth`` reports 34.45 Mbit of macros with SECDED check bits,
+       22.5 Mbit of them stored words, against the specification's budget
+       of about 37 Mbit
 
 .. list-table:: Second review
    :header-rows: 1
