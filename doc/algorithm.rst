@@ -425,13 +425,80 @@ Modes and truncation
      - at the cube cap
      - allocated length
 
-In fixed-rate mode each cube has an equal share of the stripe budget:
-share = floor(budget / B) rounded down to a multiple of 16, and a payload
-limit of share - 48 (zero if the share is under 48, in which case the stripe
-is flagged over budget). The cube cap register is in quarter shares, so the
-cap in bytes is floor(cap * limit / 4). The allocator grants each cube
-min(stream length, limit) bytes. The cut may fall anywhere in the stream,
-the flush included, and the prefix rule applies.
+In fixed-rate mode the lane codes each cube up to its cap. With G the
+stripe budget and B the band count, the share is floor(G / B) rounded down
+to a multiple of 16, the limit is the share less 48 (0 when the share is
+under 48), and the cap in bytes is floor(cube_cap x limit / 4), where
+cube_cap is in quarter shares. The rate allocator then chooses every payload
+length of the stripe as described below. The cut may fall anywhere in the
+stream, the flush included, and the prefix rule applies.
+
+Rate allocation
+---------------
+
+A fixed-rate stripe has N = B cubes, numbered c = 0 to N - 1 in packet
+order, and a budget of G bytes that counts every byte the stripe writes to
+the data ring. A packet with a payload of p bytes takes 48 + u(p) bytes,
+where u(p) is p rounded up to a multiple of 16. All sums below are exact
+integers.
+
+Points of a cube. The hull record gives K points P_0 to P_(K-1), with
+lengths L_h and distortions D_h, and the stream length S. P_0 is (0, 0),
+and lengths and distortions rise strictly from point to point. When S is
+greater than L_(K-1), a tail point P_K with length S is appended. The
+segment h (h at least 1) runs from P_(h-1) to P_h.
+
+Slope bins. For an integer x of at least 1, e(x) is the position of its
+leading one and m(x) is the three bits below that one, with bits below bit
+0 taken as zero, so m(x) = floor(x x 2^(3 - e(x))) - 8. The quantized
+logarithm is q(x) = 8 e(x) + m(x), for example q(1) = 0, q(12) = 28 and
+q(1,000) = 79. A hull segment h goes into bin::
+
+    b_h = q(D_h - D_(h-1)) - q(L_h - L_(h-1)) + 256
+
+and the tail segment goes into bin 0. Because distortions are 64-bit and
+lengths 32-bit, b_h lies between 1 and 767 and no bin is clamped. The bin
+used for the segment is the running minimum a_h = min(a_(h-1), b_h), with
+a_1 = b_1, so the bins of a cube never rise along its points. Two segments
+of one cube can fall out of order under the quantization, and the running
+minimum keeps every threshold's selection a prefix of each cube.
+
+Histogram. For every segment h of every cube of the stripe,
+u(L_h) - u(L_(h-1)) is added to bin a_h. The histogram H has 768 bins, 0 to
+767, and starts at zero for every stripe. Adding padded differences makes
+the sum over a prefix of a cube equal to its padded length.
+
+Threshold. For k from 0 to 768, C(k) is the sum of H[j] over j >= k, so
+C(768) = 0. The threshold T is the smallest k for which 48N + C(k) <= G.
+When 48N > G no k qualifies, T is 768 and the stripe is over budget. The
+leftover is R = G - 48N - C(T), or 0 for an over-budget stripe.
+
+Cut of a cube. P_0 counts as being in every bin. The base length l_c of
+cube c is the length of its last point whose bin a_h is at least T, and its
+extent E_c is the length of its last point whose bin is at least T - 1 (for
+T = 0, the last point, which is S). Thus l_c <= E_c <= S.
+
+Grant. Cubes take the leftover in cube order. With R_0 = R::
+
+    p_c = min(E_c, u(l_c) + 16 floor(R_c / 16))
+    R_(c+1) = R_c - (u(p_c) - u(l_c))
+
+The payload length of cube c is p_c, and its packet length is 48 + u(p_c).
+Cube c therefore fills its own padding with stream bytes as far as its
+extent allows, and then takes whole 16-byte steps of the leftover into its
+segments of bin T - 1, the last of them cut inside its pass.
+
+Packets. Every packet of an over-budget stripe has header bit 4 set and an
+empty payload (the rules above give p_c = 0). Otherwise bit 4 is clear.
+Lossless and fixed-quality stripes send every stream whole and never set
+bit 4.
+
+Outcome. A stripe that is not over budget writes G - R_N bytes, never more
+than G. When its cubes hold more than the budget, that is when the sum of
+48 + u(S) over its cubes exceeds G, T is at least 1, bin T - 1 holds more
+than R, and the grant leaves R_N below 16, so the stripe writes at least
+G - 15 bytes (97% of budgets of 500 bytes or more). A stripe whose cubes
+hold less sends every stream whole, because T is then 0.
 
 Lossless bound
 --------------

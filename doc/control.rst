@@ -120,17 +120,18 @@ Complete stripes are dispatched in the order of their ``coef_done_i``. A
 stripe starts when its stream area is free, that is when the previous
 stripe of the same area has published its last packet. At the start its tag
 is passed to the packetizer (``order_valid_o``), the area is marked busy and
-the share unit computes the cap. Lossless and fixed-quality cubes carry
-``cap_bytes`` of all ones.
+the cap is computed. Lossless and fixed-quality cubes carry ``cap_bytes`` of
+all ones.
 
-The share unit (``lmj_ctrl_share``) divides the budget by B with a
-restoring divider, one quotient bit a clock. Because B is a multiple of 16,
-it divides budget/16 by B/16, which is 1 to 16, so the quotient is exactly
+Dispatch divides the budget by B for the fixed-rate cap with a restoring
+divider, one quotient bit a clock. Because B is a multiple of 16, it divides
+budget/16 by B/16, which is 1 to 16, so the quotient is exactly
 floor(budget / B). The share is this quotient rounded down to a multiple of
-16. The limit is the share less 48, or 0 with the over-budget flag when the
-share is under 48. The cap in bytes is floor(cube_cap x limit / 4), formed
-by shift and add over the eight cap bits and saturated to 32 bits. A result
-takes 38 clocks.
+16, and the limit is the share less 48, or 0 when the share is under 48. The
+cap in bytes is floor(cube_cap x limit / 4), formed by shift and add over the
+eight cap bits and saturated to 32 bits. A result takes 38 clocks. Payload
+lengths are not derived from the share, because the rate allocator chooses
+them.
 
 Each cube goes to the loader as a ``cube_job_t`` naming a lane whose idle
 buffer is free (``lane_free_i``) and not yet promised. Lanes are taken round
@@ -189,14 +190,16 @@ The packetizer is built from a reader (``lmj_pkt_reader``), an assembler
 The reader takes stripe tags in dispatch order. Each lane's reports enter a
 two-entry queue, so a lane can go on while an earlier cube is still being
 coded elsewhere, and the reader takes the report of the next cube in order
-from whichever queue holds it at its head. For each stripe the share unit
-gives the payload limit, and for each cube the reader computes the payload
-length, min(stream length, limit) in fixed rate and the stream length
-otherwise, and the packet length. It then waits until the data ring and the
-descriptor ring have room. Room is counted from an allocation pointer that
+from whichever queue holds it at its head. For a lossless or fixed-quality
+cube the payload length is the stream length of the report. For a
+fixed-rate cube the reader first reads the whole hull record and cuts the
+cube as the rate allocator chapter describes, using the result of the
+stripe's parity, which it waits for before the stripe's first cube. It then
+computes the packet length and waits until the data ring and the descriptor
+ring have room. Room is counted from an allocation pointer that
 runs ahead of DRING_WR by the packets already started, so the condition of
 the interface is met with margin. The reader then issues the hull record
-read (one beat) and the payload reads in bursts of up to 16 beats on read
+header read (one beat) and the payload reads in bursts of up to 16 beats on read
 ID 0. A read is issued only when the read buffer has room for its whole
 burst, counting beats in flight, so read data is always accepted.
 

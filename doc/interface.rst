@@ -395,7 +395,11 @@ Packets
 
 Each cube becomes one packet in the data ring: a 32-byte header, the payload
 padded with zero bytes to a multiple of 16, and a 16-byte trailer. The packet
-length is 48 plus the padded payload.
+length is 48 plus the padded payload. The payload is the whole stream in
+lossless and fixed-quality mode. In fixed-rate mode its length comes from
+the rate allocation in the algorithm chapter, and the packets of a stripe
+take at most the budget, with an empty payload in every packet when the
+budget is below 48 bytes per cube.
 
 .. list-table:: Header
    :header-rows: 1
@@ -430,7 +434,8 @@ length is 48 plus the padded payload.
      - stream length in the slot
    * - 28
      - flags: bit 0 filled samples, bit 1 overlong or extra lines, bit 2
-       saturation, bit 3 slot overflow, bit 4 stripe over budget
+       saturation, bit 3 slot overflow, bit 4 stripe over budget (fixed
+       rate, budget below 48 bytes per cube)
    * - 29 to 31
      - zero
 

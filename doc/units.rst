@@ -38,8 +38,11 @@ and ready is low.
      - cube store, sequencer, coder, pass recorder, stream writer
    * - lmj_stream_arbiter
      - merges the four lanes' stream writes into one LPDDR client
+   * - lmj_rate_alloc
+     - slope histograms by stripe parity, threshold search (chapter
+       ``rate_alloc.rst``)
    * - lmj_packetizer
-     - allocation, packet header, payload, trailer, CRC, rings
+     - cube cut, packet header, payload, trailer, CRC, rings
 
 Stripe records
 --------------
@@ -140,7 +143,7 @@ carries its context in ``context_index`` and distortion events
 an implied last child is not coded. The coder takes a beat only when the sequencer offers one, and
 tells the sequencer to stop when the cube ends early (cap or slot). The pass
 recorder keeps the points, reduces them to the hull and hands the hull record
-to the stream writer, which writes the stream into the slot during coding
+to the stream writer and, as ``hull_beat_t`` beats, to the rate allocator, which writes the stream into the slot during coding
 and the hull record at the end, and reports ``cube_done_t`` after the last
 write response.
 
@@ -148,8 +151,9 @@ Packetizer
 ----------
 
 The packetizer takes ``cube_done_t`` reports, handles the cubes of each
-stripe in cube order, reads each cube's hull record header and payload from
-its slot (LPDDR client 3), computes the payload length, and writes header,
+stripe in cube order, reads each cube's hull record and payload from
+its slot (LPDDR client 3), computes the payload length (from the hull record
+and the allocator's threshold in fixed-rate mode), and writes header,
 payload, padding and trailer to the data ring, then the descriptor. It
 reports each published packet and each finished stripe to control, which
 frees the stripe's stream area and record slot.
