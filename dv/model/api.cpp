@@ -113,6 +113,33 @@ int lmj_transform_stripe(const int32_t *samples, uint32_t bands, int32_t *mallat
   return 0;
 }
 
+int lmj_transform_stripe_filter(const int32_t *samples, uint32_t bands, uint32_t filter, int32_t *mallat) {
+  if (!samples || !mallat || bands % 16 || bands < 16 || bands > 256 || filter > LMJ_FILTER_97) return -1;
+  Volume v(kStripeLines, int(bands), kStripPixels);
+  for (size_t i = 0; i < v.data.size(); i++) v.data[i] = samples[i];
+  transform_all(v, 1, Filter(filter));
+  for (size_t i = 0; i < v.data.size(); i++) mallat[i] = int32_t(v.data[i]);
+  return 0;
+}
+
+int lmj_inverse_stripe(const int32_t *mallat, uint32_t bands, uint32_t filter, int32_t *samples) {
+  if (!samples || !mallat || bands % 16 || bands < 16 || bands > 256 || filter > LMJ_FILTER_97) return -1;
+  const size_t count = size_t(kStripeLines) * bands * kStripPixels;
+  if (filter == LMJ_FILTER_53) {
+    Volume v(kStripeLines, int(bands), kStripPixels);
+    for (size_t i = 0; i < count; i++) v.data[i] = mallat[i];
+    inverse_all(v);
+    for (size_t i = 0; i < count; i++) samples[i] = int32_t(v.data[i]);
+    return 0;
+  }
+  RealVolume v(kStripeLines, int(bands), kStripPixels);
+  for (size_t i = 0; i < count; i++) v.data[i] = mallat[i];
+  inverse_all_real(v);
+  const Volume back = rounded(v);
+  for (size_t i = 0; i < count; i++) samples[i] = int32_t(back.data[i]);
+  return 0;
+}
+
 int lmj_extract_cube(const int32_t *mallat, uint32_t bands, uint32_t cube, int32_t *coefs,
                      uint32_t *saturated) {
   if (!mallat || !coefs || bands % 16 || bands < 16 || bands > 256 || cube >= bands) return -1;
@@ -135,7 +162,23 @@ int lmj_scene(uint32_t seed, uint32_t bands, uint32_t lines, uint16_t *samples) 
 int lmj_run_job(const uint16_t *samples, uint32_t stripes, const lmj_job_params_t *job,
                 uint8_t *ring, uint32_t ring_capacity, uint32_t *ring_bytes, uint8_t *descriptors,
                 uint32_t descriptor_capacity, uint32_t *descriptor_count) {
+  return lmj_run_job_faults(samples, stripes, job, nullptr, 0, ring, ring_capacity, ring_bytes, descriptors,
+                            descriptor_capacity, descriptor_count);
+}
+
+int lmj_run_job_faults(const uint16_t *samples, uint32_t stripes, const lmj_job_params_t *job,
+                       const lmj_line_fault_t *faults, uint32_t fault_count, uint8_t *ring,
+                       uint32_t ring_capacity, uint32_t *ring_bytes, uint8_t *descriptors,
+                       uint32_t descriptor_capacity, uint32_t *descriptor_count) {
   if (!samples || !job || !stripes || job->bands % 16 || job->bands < 16 || job->bands > 256) return -1;
+  if (fault_count && !faults) return -1;
+  if (job->filter > LMJ_FILTER_97 || (job->filter == LMJ_FILTER_97 && job->mode == LMJ_MODE_LOSSLESS)) return -1;
+  std::vector<LineFault> line_faults;
+  for (uint32_t i = 0; i < fault_count; i++) {
+    const LineFault f{faults[i].kind, faults[i].line, faults[i].band, faults[i].length};
+    if (!fault_valid(f, job->bands, stripes * kStripeLines)) return -1;
+    line_faults.push_back(f);
+  }
   JobParams p;
   p.bands = job->bands;
   p.mode = job->mode;
@@ -149,7 +192,7 @@ int lmj_run_job(const uint16_t *samples, uint32_t stripes, const lmj_job_params_
   const size_t count = size_t(stripes) * kStripeLines * job->bands * kStripPixels;
   JobOutput out;
   try {
-    out = run_job(std::vector<uint16_t>(samples, samples + count), stripes, p);
+    out = run_job(std::vector<uint16_t>(samples, samples + count), stripes, p, line_faults);
   } catch (const std::exception &) {
     return -3;
   }
@@ -158,6 +201,36 @@ int lmj_run_job(const uint16_t *samples, uint32_t stripes, const lmj_job_params_
   if (out.ring.size() > ring_capacity || out.descriptors.size() > size_t(descriptor_capacity) * 16) return -2;
   if (ring) std::memcpy(ring, out.ring.data(), out.ring.size());
   if (descriptors) std::memcpy(descriptors, out.descriptors.data(), out.descriptors.size());
+  return 0;
+}
+
+int lmj_allocate_stripe(const uint8_t *hull_records, uint32_t cubes, uint32_t budget, lmj_alloc_result_t *result,
+                        uint32_t *payloads, uint64_t *histogram) {
+  if (!hull_records || !cubes || !result) return -1;
+  auto get32 = [](const uint8_t *b) { return uint32_t(b[0] | b[1] << 8 | b[2] << 16 | uint32_t(b[3]) << 24); };
+  std::vector<CutPoints> points;
+  try {
+    for (uint32_t c = 0; c < cubes; c++) {
+      const uint8_t *record = hull_records + size_t(c) * kHullRecordBytes;
+      const uint32_t count = record[4];
+      if (get32(record) != kHullMagic || !count || 16 + 16 * count > uint32_t(kHullRecordBytes)) return -1;
+      std::vector<HullPoint> hull;
+      for (uint32_t h = 0; h < count; h++) {
+        const uint8_t *point = record + 16 + 16 * h;
+        hull.push_back(HullPoint{get32(point), point[4], get32(point + 8) | uint64_t(get32(point + 12)) << 32});
+      }
+      points.push_back(cut_points(hull, get32(record + 8)));
+    }
+  } catch (const std::exception &) {
+    return -1;
+  }
+  const RateAllocation a = allocate_stripe(points, budget);
+  result->threshold = a.threshold;
+  result->leftover = uint32_t(a.leftover);
+  result->over_budget = a.over_budget ? 1 : 0;
+  result->written = uint32_t(a.written);
+  if (payloads) std::copy(a.payload.begin(), a.payload.end(), payloads);
+  if (histogram) std::copy(a.histogram.begin(), a.histogram.end(), histogram);
   return 0;
 }
 

@@ -82,6 +82,20 @@ int lmj_decode_prefix(const uint8_t *bytes, uint32_t length, uint32_t top_planes
 /* Transform of one stripe, [32][bands][512] in, full Mallat array of the same shape out. */
 int lmj_transform_stripe(const int32_t *samples, uint32_t bands, int32_t *mallat);
 
+/* filters, as in JOB_MODE bit 4 */
+#define LMJ_FILTER_53 0u
+#define LMJ_FILTER_97 1u
+
+/* The same with either filter; 9/7 is the fixed-point lifting. */
+int lmj_transform_stripe_filter(const int32_t *samples, uint32_t bands, uint32_t filter, int32_t *mallat);
+
+/*
+ * Inverse of a whole Mallat array. 5/3 is exact; 9/7 runs in double
+ * precision with the real constants and rounds each sample to the nearest
+ * integer.
+ */
+int lmj_inverse_stripe(const int32_t *mallat, uint32_t bands, uint32_t filter, int32_t *samples);
+
 /* Cube c of a transformed stripe, in cube order. */
 int lmj_extract_cube(const int32_t *mallat, uint32_t bands, uint32_t cube, int32_t *coefs,
                      uint32_t *saturated);
@@ -104,11 +118,51 @@ typedef struct {
 /*
  * Whole job: samples [stripes][32][bands][512] in, the data ring's packets
  * back to back and the 16-byte descriptors out. Returns -2 when a buffer is
- * too small; the needed sizes are still written.
+ * too small; the needed sizes are still written. A lossless 9/7 job is
+ * refused with -1, as START refuses it.
  */
 int lmj_run_job(const uint16_t *samples, uint32_t stripes, const lmj_job_params_t *job,
                 uint8_t *ring, uint32_t ring_capacity, uint32_t *ring_bytes, uint8_t *descriptors,
                 uint32_t descriptor_capacity, uint32_t *descriptor_count);
+
+/* line faults, as sent by the sensor */
+#define LMJ_FAULT_SHORT 1u         /* band-line band ends after length samples */
+#define LMJ_FAULT_LONG 2u          /* band-line band has length extra samples */
+#define LMJ_FAULT_MISSING_BANDS 3u /* tuser after band band-lines; length unused */
+#define LMJ_FAULT_EXTRA_BANDS 4u   /* length band-lines after the line's last; band unused */
+#define LMJ_FAULT_TRUNCATED 5u     /* line ends after length samples of band-line band */
+
+typedef struct {
+  uint32_t kind;
+  uint32_t line; /* line in the job */
+  uint32_t band;
+  uint32_t length;
+} lmj_line_fault_t;
+
+/*
+ * The same job with line faults. samples holds the sensor's value at every
+ * position; the model fills what ingest fills and sets the header's fill and
+ * overlong flags. Returns -1 for a fault outside the job or the line.
+ */
+int lmj_run_job_faults(const uint16_t *samples, uint32_t stripes, const lmj_job_params_t *job,
+                       const lmj_line_fault_t *faults, uint32_t fault_count, uint8_t *ring,
+                       uint32_t ring_capacity, uint32_t *ring_bytes, uint8_t *descriptors,
+                       uint32_t descriptor_capacity, uint32_t *descriptor_count);
+
+typedef struct {
+  uint32_t threshold; /* T, 0 to 768 */
+  uint32_t leftover;  /* R */
+  uint32_t over_budget;
+  uint32_t written; /* data ring bytes of the stripe's packets */
+} lmj_alloc_result_t;
+
+/*
+ * Rate allocation of one fixed-rate stripe from its cubes' hull records, in
+ * cube order, LMJ_HULL_RECORD_BYTES apart. payloads receives one length per
+ * cube and histogram, when given, the 768 bins before the scan.
+ */
+int lmj_allocate_stripe(const uint8_t *hull_records, uint32_t cubes, uint32_t budget, lmj_alloc_result_t *result,
+                        uint32_t *payloads, uint64_t *histogram);
 
 /* IEEE 802.3 CRC-32. */
 uint32_t lmj_crc32(const uint8_t *bytes, uint32_t length);

@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <cmath>
 #include <cstdio>
 #include <cstdlib>
 #include <fstream>
@@ -146,6 +147,92 @@ bool read_volume(const std::string &path, Volume &v) {
   for (auto &value : v.data)
     if (!(in >> value)) return false;
   return true;
+}
+
+bool read_real_volume(const std::string &path, RealVolume &v) {
+  std::ifstream in(path);
+  int y, b, w;
+  if (!(in >> y >> b >> w)) return false;
+  v = RealVolume(y, b, w);
+  for (auto &value : v.data)
+    if (!(in >> value)) return false;
+  return true;
+}
+
+void test_transform97() {
+  for (int level = 1; level <= 3; level++) {
+    const int bands = 32;
+    Rng rng(600 + level);
+    Volume v(kStripeLines >> (level - 1), bands >> (level - 1), kStripPixels >> (level - 1));
+    for (auto &value : v.data) value = rng.range(-8192, 8191);
+    const std::string in = work_dir() + "/dwt97_in.txt";
+    const std::string out = work_dir() + "/dwt97_out.txt";
+    write_volume(in, v);
+    const std::string cmd = "python3 " + model_dir() + "/dwt_ref.py --filter 97 --bands " + std::to_string(bands) +
+                            " --level " + std::to_string(level) + " --in " + in + " --out " + out + " --stage ";
+    for (const char *stage : {"level", "all"}) {
+      Volume expected;
+      const bool ran = std::system((cmd + stage).c_str()) == 0 && read_volume(out, expected);
+      Volume got = v;
+      if (std::string(stage) == "level")
+        transform_level(got, level, kFilter97);
+      else
+        transform_all(got, level, kFilter97);
+      check(ran && expected.data == got.data, std::string("transform97_vs_dwt_ref_") + stage + "_" + std::to_string(level));
+    }
+
+    RealVolume expected;
+    const bool ran = std::system((cmd + "all --float").c_str()) == 0 && read_real_volume(out, expected);
+    RealVolume got(v.lines, v.bands, v.pixels);
+    for (size_t i = 0; i < v.data.size(); i++) got.data[i] = double(v.data[i]);
+    transform_all_real(got, level);
+    double error = 0;
+    for (size_t i = 0; ran && i < got.data.size(); i++) error = std::max(error, std::fabs(got.data[i] - expected.data[i]));
+    check(ran && error < 1e-6, "transform97_real_vs_dwt_ref_" + std::to_string(level), std::to_string(error));
+  }
+
+  // constant 100 by hand: D1 = -217, S1 = 123, D2 = 0, S2 = 123, L = r(13318 * 123) = 100, H = 0
+  std::vector<int64_t> flat(8, 100);
+  lift97(flat);
+  check(flat == std::vector<int64_t>({100, 100, 100, 100, 0, 0, 0, 0}), "lift97_known_vector");
+}
+
+void test_inverse() {
+  const uint32_t bands = 32;
+  const std::vector<uint16_t> s = scene(8, bands, kStripeLines);
+  Volume v(kStripeLines, int(bands), kStripPixels);
+  for (size_t i = 0; i < s.size(); i++) v.data[i] = int64_t(s[i]) - kSampleOffset;
+
+  Volume exact = v;
+  transform_all(exact);
+  inverse_all(exact);
+  check(exact.data == v.data, "inverse53_exact");
+
+  RealVolume real(v.lines, v.bands, v.pixels);
+  for (size_t i = 0; i < v.data.size(); i++) real.data[i] = double(v.data[i]);
+  transform_all_real(real);
+  inverse_all_real(real);
+  double error = 0;
+  for (size_t i = 0; i < v.data.size(); i++) error = std::max(error, std::fabs(real.data[i] - double(v.data[i])));
+  check(error < 1e-6, "inverse97_real", std::to_string(error));
+
+  // the fixed-point transform undone in double precision, with either set of constants
+  Volume fixed = v;
+  transform_all(fixed, 1, kFilter97);
+  for (const bool quantized : {false, true}) {
+    RealVolume back(v.lines, v.bands, v.pixels);
+    for (size_t i = 0; i < v.data.size(); i++) back.data[i] = double(fixed.data[i]);
+    inverse_all_real(back, quantized);
+    double worst = 0;
+    double sum = 0;
+    for (size_t i = 0; i < v.data.size(); i++) {
+      const double e = std::fabs(back.data[i] - double(v.data[i]));
+      worst = std::max(worst, e);
+      sum += e;
+    }
+    std::printf("  fixed-point 9/7 undone with %s constants: mean error %.4f, largest %.4f\n",
+                quantized ? "fixed-point" : "real", sum / double(v.data.size()), worst);
+  }
 }
 
 void test_transform() {
@@ -396,9 +483,10 @@ void test_crc() {
   check(crc32(reinterpret_cast<const uint8_t *>(text), 9) == 0xCBF43926u, "crc_check_value");
 }
 
-void test_job(uint32_t mode, uint32_t budget, const std::string &name) {
+void test_job(uint32_t mode, uint32_t budget, const std::string &name, Filter filter = kFilter53) {
   JobParams job;
   job.bands = 16;
+  job.filter = filter;
   job.mode = mode;
   job.budget = budget;
   job.cube_cap = 6;
@@ -407,7 +495,7 @@ void test_job(uint32_t mode, uint32_t budget, const std::string &name) {
   const uint32_t stripes = 2;
   std::vector<uint16_t> samples = scene(12, job.bands, kStripeLines * stripes);
   const JobOutput out = run_job(samples, stripes, job);
-  const Allocation alloc = allocate(job);
+  const bool over_budget = mode == kFixedRate && budget < 48 * job.bands;
   check(out.descriptors.size() == 16 * job.bands * stripes, name + "_descriptor_count");
 
   bool ok = true;
@@ -423,15 +511,12 @@ void test_job(uint32_t mode, uint32_t budget, const std::string &name) {
     const uint32_t padded = (payload + 15) & ~15u;
     ok = ok && get32(p) == kPacketMagic && length == 48 + padded && length % 16 == 0;
     ok = ok && get32(p + 32 + padded + 12) == crc32(p, 32 + padded + 12) && get32(p + 32 + padded + 4) == payload;
-    if (mode == kFixedRate) ok = ok && payload <= alloc.limit && payload <= get32(p + 24);
-    if (mode == kFixedRate && alloc.over_budget) ok = ok && (p[28] & 16) && payload == 0;
+    if (mode == kFixedRate) ok = ok && payload <= get32(p + 24) && bool(p[28] & 16) == over_budget;
+    if (over_budget) ok = ok && payload == 0;
     if (mode != kFixedRate) ok = ok && payload == get32(p + 24);
 
     // the payload decodes to the cube, exactly when lossless
-    Volume v(kStripeLines, 16, kStripPixels);
-    const size_t base = size_t(n / 16) * kStripeLines * 16 * kStripPixels;
-    for (size_t i = 0; i < v.data.size(); i++) v.data[i] = int64_t(samples[base + i]) - kSampleOffset;
-    transform_all(v);
+    const Volume v = transform_stripe(samples, size_t(n / 16) * kStripeLines * 16 * kStripPixels, job);
     bool saturated = false;
     const std::vector<int32_t> cube = extract_cube(v, int(n % 16), saturated);
     const DecodeResult r = decode_prefix(p + 32, payload, p[13], p[14]);
@@ -441,6 +526,306 @@ void test_job(uint32_t mode, uint32_t budget, const std::string &name) {
   }
   check(ok && at == out.ring.size(), name + "_packets");
   check(decoded_ok, name + "_payload_decodes");
+}
+
+// header byte 28 of every packet of a job, in ring order
+std::vector<uint8_t> header_flags(const JobOutput &out) {
+  std::vector<uint8_t> flags;
+  for (size_t n = 0; n < out.descriptors.size() / 16; n++) flags.push_back(out.ring[get32(&out.descriptors[16 * n]) + 28]);
+  return flags;
+}
+
+// same packets apart from the flags byte and the CRC over it
+bool same_apart_from_flags(const JobOutput &a, const JobOutput &b) {
+  if (a.ring.size() != b.ring.size() || a.descriptors != b.descriptors) return false;
+  for (size_t n = 0; n < a.descriptors.size() / 16; n++) {
+    const uint32_t at = get32(&a.descriptors[16 * n]);
+    const uint32_t length = get32(&a.descriptors[16 * n + 4]);
+    for (uint32_t i = 0; i < length - 4; i++)
+      if (i != 28 && a.ring[at + i] != b.ring[at + i]) return false;
+    if (get32(&a.ring[at + length - 4]) != crc32(&a.ring[at], length - 4)) return false;
+  }
+  return true;
+}
+
+struct FaultCase {
+  std::string name;
+  uint32_t bands;
+  LineFault fault;
+  std::vector<uint32_t> fill_cubes;  // of the faulty stripe
+  bool overlong;
+};
+
+void test_line_faults() {
+  // cube c covers segment c / 16 and columns 32 (c % 16) to 32 (c % 16) + 31
+  std::vector<uint32_t> cubes_9_to_15, cubes_16_to_31, cubes_16_to_47, all_32;
+  for (uint32_t c = 9; c < 16; c++) cubes_9_to_15.push_back(c);
+  for (uint32_t c = 16; c < 32; c++) cubes_16_to_31.push_back(c);
+  for (uint32_t c = 16; c < 48; c++) cubes_16_to_47.push_back(c);
+  for (uint32_t c = 0; c < 32; c++) all_32.push_back(c);
+  const std::vector<FaultCase> cases = {
+      // 300 samples of 512: pixels 300 to 511 filled, columns 9 to 15
+      {"short", 16, {kFaultShort, 13, 5, 300}, cubes_9_to_15, false},
+      // band 20 is in segment 1
+      {"short_segment_1", 32, {kFaultShort, 13, 20, 300}, {25, 26, 27, 28, 29, 30, 31}, false},
+      {"short_last_sample", 16, {kFaultShort, 0, 15, 511}, {15}, false},
+      {"long", 16, {kFaultLong, 13, 5, 40}, {}, true},
+      // band-lines 20 to 47 filled whole: segments 1 and 2, every column
+      {"missing_bands", 48, {kFaultMissingBands, 13, 20, 40}, cubes_16_to_47, false},
+      {"missing_last_band", 32, {kFaultMissingBands, 31, 31, 0}, cubes_16_to_31, false},
+      {"extra_bands", 16, {kFaultExtraBands, 7, 0, 2}, {}, true},
+      // from band 3 pixel 100 to the line end: segments 0 and 1, every column
+      {"truncated", 32, {kFaultTruncated, 2, 3, 100}, all_32, false},
+      // band 31 from pixel 480: segment 1, column 15 only
+      {"truncated_last_column", 32, {kFaultTruncated, 2, 31, 480}, {31}, false},
+      // band 25 from pixel 300, then band-lines 26 to 31 whole: segment 1, every column
+      {"truncated_segment_1", 32, {kFaultTruncated, 30, 25, 300}, cubes_16_to_31, false},
+  };
+
+  for (const FaultCase &fc : cases) {
+    for (uint32_t stripe = 0; stripe < 2; stripe++) {
+      const std::string name = "fault_" + fc.name + "_stripe_" + std::to_string(stripe);
+      JobParams job;
+      job.bands = fc.bands;
+      job.mode = kLossless;
+      job.job_id = 3;
+      LineFault fault = fc.fault;
+      fault.line += stripe * kStripeLines;
+      const std::vector<uint16_t> sent = scene(40 + fc.bands, fc.bands, 2 * kStripeLines);
+
+      // what ingest makes of the line, written out from the fault table
+      std::vector<uint16_t> repaired = sent;
+      const uint32_t line_end = fc.bands * kStripPixels;
+      uint32_t first = line_end;
+      if (fault.kind == kFaultShort) first = fault.band * kStripPixels + fault.length;
+      if (fault.kind == kFaultMissingBands) first = fault.band * kStripPixels;
+      if (fault.kind == kFaultTruncated) first = fault.band * kStripPixels + fault.length;
+      const uint32_t last = fault.kind == kFaultShort ? (fault.band + 1) * kStripPixels : line_end;
+      for (uint32_t position = first; position < last; position++)
+        repaired[size_t(fault.line) * line_end + position] = 8192;
+
+      const JobOutput faulty = run_job(sent, 2, job, {fault});
+      const JobOutput clean = run_job(repaired, 2, job);
+      check(same_apart_from_flags(faulty, clean), name + "_packets");
+
+      const std::vector<uint8_t> flags = header_flags(faulty);
+      bool ok = flags.size() == 2 * fc.bands;
+      for (uint32_t n = 0; ok && n < flags.size(); n++) {
+        const bool own = n / fc.bands == stripe;
+        const uint32_t c = n % fc.bands;
+        const bool fill = own && std::count(fc.fill_cubes.begin(), fc.fill_cubes.end(), c);
+        const uint32_t want = (fill ? 1u : 0u) | (own && fc.overlong ? 2u : 0u);
+        ok = (flags[n] & 3u) == want && (header_flags(clean)[n] & 3u) == 0;
+      }
+      check(ok, name + "_flags");
+    }
+  }
+
+  // two faults in one stripe add up
+  JobParams job;
+  job.bands = 16;
+  const std::vector<uint16_t> sent = scene(5, 16, kStripeLines);
+  const JobOutput both = run_job(sent, 1, job, {{kFaultShort, 4, 2, 64}, {kFaultLong, 9, 0, 1}});
+  const std::vector<uint8_t> flags = header_flags(both);
+  bool ok = true;
+  for (uint32_t c = 0; c < 16; c++) ok = ok && flags[c] == (c >= 2 ? 3u : 2u);
+  check(ok, "fault_short_and_long");
+
+  // repair_lines on its own: masks of a short band-line
+  std::vector<uint16_t> samples(size_t(kStripeLines) * 32 * kStripPixels, 100);
+  const std::vector<StripeFlags> record = repair_lines(samples, 1, 32, {{kFaultShort, 1, 17, 33}});
+  check(record[0].fill && record[0].fill_segments == 0x0002 && record[0].fill_columns == 0xFFFE &&
+            !record[0].overlong && !record[0].extra_bands,
+        "fault_record_masks");
+  check(std::count(samples.begin(), samples.end(), 8192) == 512 - 33, "fault_filled_count");
+
+  // bad faults are refused
+  const uint32_t lines = kStripeLines;
+  check(!fault_valid({kFaultShort, 0, 0, 0}, 16, lines) && !fault_valid({kFaultShort, 0, 0, 512}, 16, lines) &&
+            !fault_valid({kFaultShort, 0, 16, 10}, 16, lines) && !fault_valid({kFaultShort, 32, 0, 10}, 16, lines) &&
+            !fault_valid({kFaultMissingBands, 0, 0, 0}, 16, lines) &&
+            !fault_valid({kFaultMissingBands, 0, 16, 0}, 16, lines) &&
+            !fault_valid({kFaultTruncated, 0, 0, 0}, 16, lines) && !fault_valid({kFaultExtraBands, 0, 0, 0}, 16, lines) &&
+            !fault_valid({kFaultLong, 0, 0, 0}, 16, lines) && !fault_valid({0, 0, 0, 1}, 16, lines) &&
+            !fault_valid({6, 0, 0, 1}, 16, lines),
+        "fault_refused");
+}
+
+void test_quantized_log() {
+  check(quantized_log2(1) == 0 && quantized_log2(2) == 8 && quantized_log2(3) == 12 && quantized_log2(12) == 28 &&
+            quantized_log2(1000) == 79 && quantized_log2(0xFFFFFFFFu) == 255 && quantized_log2(~uint64_t(0)) == 511,
+        "alloc_quantized_log");
+}
+
+std::vector<HullPoint> hull_of(const std::vector<std::pair<uint32_t, uint64_t>> &points) {
+  std::vector<HullPoint> hull;
+  for (const auto &p : points) hull.push_back(HullPoint{p.first, 0, p.second});
+  return hull;
+}
+
+void test_allocation_by_hand() {
+  // cube 0: segments (100, 6400) and (200, 1600) give bins 100 - 52 + 256 = 304 and 84 - 60 + 256 = 280,
+  // then a tail to S = 350 in bin 0
+  // cube 1: (50, 400) and (40, 100) give bins 68 - 44 + 256 = 280 and 52 - 42 + 256 = 266, no tail
+  const CutPoints cube0 = cut_points(hull_of({{0, 0}, {100, 6400}, {300, 8000}}), 350);
+  const CutPoints cube1 = cut_points(hull_of({{0, 0}, {50, 400}, {90, 500}}), 90);
+  check(cube0.bins == std::vector<int>({kEveryBin, 304, 280, 0}) &&
+            cube0.lengths == std::vector<uint32_t>({0, 100, 300, 350}),
+        "alloc_points_tail");
+  check(cube1.bins == std::vector<int>({kEveryBin, 280, 266}) && cube1.lengths == std::vector<uint32_t>({0, 50, 90}),
+        "alloc_points");
+
+  // a steeper later segment keeps the earlier bin: (100, 400) is 272, (100, 99600) would be 336
+  const CutPoints rising = cut_points(hull_of({{0, 0}, {100, 400}, {200, 100000}}), 200);
+  check(rising.bins == std::vector<int>({kEveryBin, 272, 272}), "alloc_running_minimum");
+
+  // histogram: padded steps 112 (304), 192 + 64 (280), 32 (266), 48 (0)
+  // C(k) is 448 for k = 0, 400 up to 266, 368 up to 280, 112 up to 304, then 0
+  struct Want {
+    uint32_t budget;
+    uint32_t threshold;
+    uint64_t leftover;
+    std::vector<uint32_t> payload;
+    uint64_t written;
+    bool over;
+  };
+  const std::vector<Want> wants = {
+      {544, 0, 0, {350, 90}, 544, false},           // everything fits exactly
+      {600, 0, 56, {350, 90}, 544, false},          // room to spare
+      {516, 1, 20, {320, 90}, 512, false},          // tail of cube 0 cut at 304 + 16
+      {296, 281, 88, {192, 0}, 288, false},         // 112 + 80 of 88, 8 left for cube 1
+      {248, 281, 40, {144, 0}, 240, false},         // 112 + 32
+      {96, 305, 0, {0, 0}, 96, false},              // headers only
+      {95, 768, 0, {0, 0}, 96, true},               // over budget
+  };
+  for (const Want &w : wants) {
+    const RateAllocation a = allocate_stripe({cube0, cube1}, w.budget);
+    const std::string name = "alloc_budget_" + std::to_string(w.budget);
+    check(a.histogram[304] == 112 && a.histogram[280] == 256 && a.histogram[266] == 32 && a.histogram[0] == 48,
+          name + "_histogram");
+    check(a.threshold == w.threshold && a.leftover == w.leftover && a.payload == w.payload && a.written == w.written &&
+              a.over_budget == w.over,
+          name, "T " + std::to_string(a.threshold) + " R " + std::to_string(a.leftover) + " p " +
+                    std::to_string(a.payload[0]) + " " + std::to_string(a.payload[1]));
+  }
+
+  // a cube with no stream takes nothing: C(k) is 64 up to 280, so T = 281 and R = 40
+  const CutPoints empty = cut_points(hull_of({{0, 0}}), 0);
+  const RateAllocation a = allocate_stripe({empty, cube1}, 96 + 40);
+  check(a.threshold == 281 && a.payload == std::vector<uint32_t>({0, 32}) && a.written == 96 + 32, "alloc_empty_cube");
+}
+
+// fixed-rate stripes over the synthetic scenes against the allocation invariants
+void test_allocation_jobs() {
+  struct Run {
+    uint32_t bands;
+    uint32_t budget;
+    uint32_t cube_cap;
+    uint32_t seed;
+    bool exceeds;  // the streams hold more than the budget
+  };
+  const std::vector<Run> runs = {
+      {16, 2048 * 16 / 2, 16, 31, true},   // 0.5 bits per sample
+      {16, 2048 * 16, 16, 32, true},       // 1 bit per sample
+      {32, 2048 * 32 / 4, 16, 33, true},   // 0.25 bits per sample
+      {16, 2048 * 16, 1, 34, false},       // cap of a quarter share
+      {16, 16 * 48, 16, 35, true},         // headers only
+      {16, 16 * 48 + 10, 16, 36, true},    // headers and 10 bytes
+      {16, 16 * 48 - 1, 16, 37, true},     // over budget
+  };
+  for (const Run &run : runs) {
+    JobParams job;
+    job.bands = run.bands;
+    job.mode = kFixedRate;
+    job.budget = run.budget;
+    job.cube_cap = run.cube_cap;
+    const uint32_t stripes = 2;
+    const std::vector<uint16_t> samples = scene(run.seed, run.bands, kStripeLines * stripes);
+    const JobOutput out = run_job(samples, stripes, job);
+    const std::string name = "alloc_job_" + std::to_string(run.bands) + "_" + std::to_string(run.budget);
+    const bool over = run.budget < 48 * run.bands;
+
+    bool ok = out.descriptors.size() == 16 * run.bands * stripes;
+    bool decodes = true;
+    for (uint32_t s = 0; ok && s < stripes; s++) {
+      uint64_t written = 0;
+      uint64_t content = 0;
+      bool whole = true;
+      for (uint32_t c = 0; c < run.bands; c++) {
+        const uint8_t *d = &out.descriptors[16 * (s * run.bands + c)];
+        const uint8_t *p = &out.ring[get32(d)];
+        const uint32_t payload = get32(p + 20);
+        const uint32_t stream = get32(p + 24);
+        written += get32(d + 4);
+        content += 48 + padded(stream);
+        whole = whole && payload == stream;
+        ok = ok && payload <= stream && bool(p[28] & 16) == over && (!over || payload == 0);
+        const DecodeResult r = decode_prefix(p + 32, payload, p[13], p[14]);
+        decodes = decodes && r.passes <= p[14];
+      }
+      ok = ok && (content > run.budget) == run.exceeds;
+      if (over) {
+        ok = ok && written == 48 * run.bands;
+      } else if (content > run.budget) {
+        // the specification's fill: at least G - 15 bytes and never more than G
+        ok = ok && written <= run.budget && written + 15 >= run.budget;
+        if (run.budget >= 500) ok = ok && written >= 0.97 * run.budget;
+      } else {
+        ok = ok && whole && written == content;
+      }
+      if (!ok)
+        std::printf("  %s stripe %u: budget %u, content %llu, written %llu\n", name.c_str(), s, run.budget,
+                    (unsigned long long)content, (unsigned long long)written);
+    }
+    check(ok, name);
+    check(decodes, name + "_decodes");
+  }
+}
+
+void test_jobs97() {
+  test_job(kFixedRate, 16 * 4000, "job97_fixed_rate", kFilter97);
+  test_job(kFixedRate, 16 * 40, "job97_under_headers", kFilter97);
+  test_job(kFixedQuality, 0, "job97_fixed_quality", kFilter97);
+
+  // lossless 9/7 is refused, as START refuses it
+  JobParams job;
+  job.filter = kFilter97;
+  const std::vector<uint16_t> samples = scene(4, 16, kStripeLines);
+  bool refused = false;
+  try {
+    run_job(samples, 1, job);
+  } catch (const std::invalid_argument &) {
+    refused = true;
+  }
+  check(refused, "job97_lossless_refused");
+
+  // the fixed-point and the double-precision transform give nearly the same coefficients
+  job.mode = kFixedRate;
+  const Volume fixed = transform_stripe(samples, 0, job);
+  job.real_transform = true;
+  const Volume real = transform_stripe(samples, 0, job);
+  int64_t worst = 0;
+  for (size_t i = 0; i < fixed.data.size(); i++) worst = std::max(worst, std::abs(fixed.data[i] - real.data[i]));
+
+  // within the NumPy reference's bound for this input, plus the output rounding of the double path
+  Volume shifted(kStripeLines, 16, kStripPixels);
+  for (size_t i = 0; i < shifted.data.size(); i++) shifted.data[i] = int64_t(samples[i]) - kSampleOffset;
+  const std::string in = work_dir() + "/dwt97_scene.txt";
+  write_volume(in, shifted);
+  const std::string cmd = "python3 " + model_dir() + "/dwt_ref.py --filter 97 --bands 16 --stage all --tolerance --in " + in;
+  double bound = -1;
+  if (FILE *pipe = popen(cmd.c_str(), "r")) {
+    if (std::fscanf(pipe, "%lf", &bound) != 1) bound = -1;
+    if (pclose(pipe) != 0) bound = -1;
+  }
+  std::printf("  fixed-point against double-precision 9/7 coefficients: largest difference %lld, bound %.1f\n",
+              (long long)worst, bound);
+  check(bound > 0 && worst > 0 && double(worst) <= bound + 0.5, "job97_real_transform", std::to_string(worst));
+
+  // 9/7 coefficients stay far below the 19-bit magnitude, so no cube saturates
+  int64_t peak = 0;
+  for (int64_t value : fixed.data) peak = std::max(peak, std::abs(value));
+  check(peak < int64_t(kMagnitudeMax) / 2, "job97_magnitude", std::to_string(peak));
 }
 
 void test_api() {
@@ -515,6 +900,81 @@ void test_api() {
   check(lmj_run_job(samples.data(), 1, &job, ring.data(), 16, &ring_bytes, descriptors.data(), 64,
                     &descriptor_count) == -2,
         "api_run_job_small_ring");
+
+  // 9/7 through the C interface
+  std::vector<int32_t> mallat97(samples.size()), restored(samples.size());
+  check(lmj_transform_stripe_filter(shifted.data(), bands, LMJ_FILTER_97, mallat97.data()) == 0, "api_transform97");
+  Volume v97(kStripeLines, int(bands), kStripPixels);
+  for (size_t i = 0; i < samples.size(); i++) v97.data[i] = shifted[i];
+  transform_all(v97, 1, kFilter97);
+  check(std::equal(v97.data.begin(), v97.data.end(), mallat97.begin()), "api_transform97_matches");
+  check(lmj_inverse_stripe(mallat.data(), bands, LMJ_FILTER_53, restored.data()) == 0 && restored == shifted,
+        "api_inverse53");
+  lmj_inverse_stripe(mallat97.data(), bands, LMJ_FILTER_97, restored.data());
+  int32_t worst = 0;
+  for (size_t i = 0; i < restored.size(); i++) worst = std::max(worst, std::abs(restored[i] - shifted[i]));
+  check(worst <= 32, "api_inverse97", std::to_string(worst));
+  check(lmj_transform_stripe_filter(shifted.data(), bands, 2, mallat97.data()) == -1 &&
+            lmj_inverse_stripe(mallat97.data(), bands, 2, restored.data()) == -1,
+        "api_filter_refused");
+
+  lmj_job_params_t job97 = job;
+  job97.filter = LMJ_FILTER_97;
+  JobParams cpp97 = cpp;
+  cpp97.filter = kFilter97;
+  const JobOutput out97 = run_job(samples, 1, cpp97);
+  check(lmj_run_job(samples.data(), 1, &job97, ring.data(), uint32_t(ring.size()), &ring_bytes, descriptors.data(), 64,
+                    &descriptor_count) == 0 &&
+            ring_bytes == out97.ring.size() && std::equal(out97.ring.begin(), out97.ring.end(), ring.begin()) &&
+            out97.ring != out.ring,
+        "api_run_job97");
+  job97.mode = LMJ_MODE_LOSSLESS;
+  check(lmj_run_job(samples.data(), 1, &job97, ring.data(), uint32_t(ring.size()), &ring_bytes, descriptors.data(), 64,
+                    &descriptor_count) == -1,
+        "api_run_job97_lossless_refused");
+
+  // line faults through the C interface
+  const lmj_line_fault_t faults[2] = {{LMJ_FAULT_SHORT, 13, 5, 300}, {LMJ_FAULT_EXTRA_BANDS, 20, 0, 1}};
+  const int fault_status = lmj_run_job_faults(samples.data(), 1, &job, faults, 2, ring.data(), uint32_t(ring.size()),
+                                              &ring_bytes, descriptors.data(), 64, &descriptor_count);
+  const JobOutput faulty = run_job(samples, 1, cpp, {{kFaultShort, 13, 5, 300}, {kFaultExtraBands, 20, 0, 1}});
+  check(fault_status == 0 && ring_bytes == faulty.ring.size() &&
+            std::equal(faulty.ring.begin(), faulty.ring.end(), ring.begin()) &&
+            std::equal(faulty.descriptors.begin(), faulty.descriptors.end(), descriptors.begin()),
+        "api_run_job_faults");
+  // the allocation from hull records matches the job's payloads
+  std::vector<uint8_t> records(size_t(bands) * LMJ_HULL_RECORD_BYTES, 0);
+  std::vector<CutPoints> points;
+  const Share share = stripe_share(cpp);
+  for (uint32_t c = 0; c < bands; c++) {
+    bool clipped = false;
+    CubeParams params;
+    params.mode = kFixedRate;
+    params.cap_bytes = share.cap_bytes;
+    params.slot_bytes = cpp.slot_bytes;
+    const CubeResult r = encode_cube(extract_cube(v, int(c), clipped), params);
+    std::copy(r.hull_record.begin(), r.hull_record.end(), records.begin() + size_t(c) * LMJ_HULL_RECORD_BYTES);
+    points.push_back(cut_points(r.hull, r.stream_bytes));
+  }
+  lmj_alloc_result_t alloc{};
+  std::vector<uint32_t> payloads(bands);
+  std::vector<uint64_t> histogram(kSlopeBins);
+  const RateAllocation direct = allocate_stripe(points, cpp.budget);
+  bool same = lmj_allocate_stripe(records.data(), bands, cpp.budget, &alloc, payloads.data(), histogram.data()) == 0 &&
+              alloc.threshold == direct.threshold && alloc.leftover == direct.leftover && !alloc.over_budget &&
+              payloads == direct.payload && histogram == direct.histogram && alloc.written == direct.written;
+  for (uint32_t c = 0; c < bands; c++) same = same && get32(&out.ring[get32(&out.descriptors[16 * c]) + 20]) == payloads[c];
+  check(same, "api_allocate_stripe");
+  records[4] = 0;
+  check(lmj_allocate_stripe(records.data(), bands, cpp.budget, &alloc, payloads.data(), nullptr) == -1,
+        "api_allocate_stripe_refused");
+
+  const lmj_line_fault_t outside = {LMJ_FAULT_SHORT, 32, 5, 300};
+  check(lmj_run_job_faults(samples.data(), 1, &job, &outside, 1, ring.data(), uint32_t(ring.size()), &ring_bytes,
+                           descriptors.data(), 64, &descriptor_count) == -1 &&
+            lmj_run_job_faults(samples.data(), 1, &job, nullptr, 1, ring.data(), uint32_t(ring.size()), &ring_bytes,
+                               descriptors.data(), 64, &descriptor_count) == -1,
+        "api_run_job_faults_refused");
 }
 
 }  // namespace
@@ -522,6 +982,8 @@ void test_api() {
 int main() {
   test_geometry();
   test_transform();
+  test_transform97();
+  test_inverse();
   test_hull_rule();
   test_crc();
   test_coder();
@@ -529,6 +991,11 @@ int main() {
   test_job(kFixedRate, 16 * 4000, "job_fixed_rate");
   test_job(kFixedRate, 16 * 40, "job_under_headers");
   test_job(kFixedQuality, 0, "job_fixed_quality");
+  test_jobs97();
+  test_line_faults();
+  test_quantized_log();
+  test_allocation_by_hand();
+  test_allocation_jobs();
   test_api();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
