@@ -18,16 +18,17 @@ Each pass recorder offers a copy of its hull record on a side port
 (``hull_o``, a ``hull_beat_t``) while it hands the record to the stream
 writer: first the header beat, which carries the stream length S, then one
 beat per hull point with its length and distortion, the last one marked
-``last``. A record beat leaves the recorder only when both the stream writer
-path and the side port have room, so the record written to the slot is the
-same as before, byte for byte. The lane adds the stripe tag of its cube. The
-record is offered for every cube, whatever the mode, and the allocator
+``last``, all with the stripe tag of the cube. The recorder pushes every beat
+into both of its output queues at once and only when both have room, so the
+record written to the slot is the same as before, byte for byte. It stays
+busy until the side queue is empty, and the lane starts no cube meanwhile.
+The record is offered for every cube, whatever the mode, and the allocator
 discards records of stripes that are not fixed rate.
 
 The record of a cube reaches the allocator when the hull is complete, before
 its last stream bytes are written, and the allocator needs no other report
 from the lane. At most 49 beats per cube arrive, and a lane codes a cube
-for thousands of clocks, so the side port adds no measurable stall.
+for thousands of clocks, so a stall on the side port costs a lane little.
 
 .. list-table:: ``hull_beat_t``
    :header-rows: 1
@@ -81,20 +82,23 @@ Structure
      - round robin over the lanes, held from a header beat to the ``last``
        beat, so the beats of one record arrive together
    * - segment stage
-     - differences to the previous point, leading-one positions and three
-       mantissa bits, bin b_h, running minimum a_h, padded byte count, tail
-       segment after the last point when S is beyond it
+     - a register after the arbiter, then five stages: differences to the
+       previous point (the 64-bit one in two halves), leading-one positions
+       and three mantissa bits, bin b_h, running minimum a_h and padded byte
+       count, for every point and for a tail segment to S after the last
+       point
    * - histogram update
-     - read, add and write of one bin per clock, with forwarding from the
-       two writes in flight
+     - one segment per clock in three stages (read, fetch, add and write),
+       with the two words written since a read forwarded to it
    * - histograms
      - one ``lmj_ram_1r1w`` per stripe parity, 384 words of two 32-bit bins
        (bin 2w in bits 31:0 and bin 2w + 1 in bits 63:32 of word w)
    * - stripe counters
      - records taken per parity, compared with B of the stripe record
    * - scanner
-     - reads one word (two bins) per clock from word 383 down, accumulates
-       C(k), finds T and R, and writes each word back as zero
+     - reads one word (two bins) per clock from word 383 down, starting in
+       the clock the scan starts, accumulates C(k), finds T and R, and
+       writes each word back as zero
    * - results
      - threshold, leftover and over-budget flag per parity, valid until the
        packetizer releases them
@@ -106,33 +110,40 @@ only by stripe s + 2, which control dispatches only after the last packet of
 stripe s is published, and the scan has left that histogram at zero by then.
 
 The segment stage needs no division. Bins are at most 767 and the tail goes
-into bin 0, so no value is clamped. A bin holds at most the padded bytes of
-256 slots, which fits 32 bits for every slot size the LPDDR address space
-allows, and C(k) is carried in 40 bits.
+into bin 0, so no value is clamped. The tail segment is sent even when S
+equals the last hull length, and it then adds zero bytes, which leaves the
+histogram as the algorithm chapter defines it. A bin holds at most the
+padded bytes of 256 slots, which fits 32 bits for every slot size the LPDDR
+address space allows.
 
 Scan
 ----
 
-The scan of a parity starts when its stripe counter reaches B and the last
-segment of the stripe has been written into the histogram. The scanner
-serves one parity at a time, in the order the stripes complete. Word w gives
-bins 2w + 1 and 2w, which are compared against G - 48N in that order in the
-pipeline behind the RAM read. The first bin k whose addition would exceed
-G - 48N sets T = k + 1, and a scan that never exceeds it gives T = 0. The
-scan always runs to word 0, because it clears the histogram as it goes. An
-over-budget stripe (48N > G) is scanned in the same way and gives T = 768
-and R = 0.
+The scan of a parity starts in the clock the last segment of its stripe is
+written into the histogram. The scanner serves one parity at a time, in the
+order the stripes complete. It counts the remaining payload budget
+G - 48N - C(k) down in a signed 42-bit register, two bins a clock: word w
+gives bins 2w + 1 and 2w, in that order. The first bin k that makes the
+remainder negative sets T = k + 1, and R is the remainder before that bin.
+A scan in which the remainder stays at zero or above gives T = 0. The scan
+always runs to word 0, because it clears the histogram as it goes. An
+over-budget stripe (48N > G) starts with a negative remainder, so it gives
+T = 768, and R is set to 0.
 
-The result of a stripe is valid at most 400 clocks after the last beat of
-its last record is taken from a lane, when the scanner is free. A scan of
-the other parity that is already running can add at most 400 clocks. The
-coding of one stripe takes far longer at the flight rate, so the search is
+The result of a stripe is valid 398 clocks after the last beat of its last
+record is taken from a lane, when no other record and no scan is in
+progress (``make test-rate-alloc``). The specification's limit is 400
+clocks. Records of other lanes that the arbiter takes first add up to 50
+clocks each, and a running scan of the other parity up to 400. The coding
+of one stripe takes millions of clocks at the flight rate, so the search is
 hidden behind the coding of the next stripe and only delays the first
 packet of its own stripe.
 
-After reset and after ABORT the allocator writes zero into both histograms,
-which takes 384 clocks, and keeps ``hull_ready_o`` low meanwhile. ABORT also
-clears the counters, the queues and the results.
+After reset the allocator writes zero into both histograms, which takes 384
+clocks, and keeps ``hull_ready_o`` low meanwhile. ABORT clears the counters,
+the results and any scan at once. The allocator then takes and discards
+hull beats until every lane is idle (``lanes_idle_i``), because lanes finish
+the cubes they hold, and clears both histograms in the same way.
 
 Ports
 -----
@@ -149,6 +160,9 @@ Ports
    * - abort_i
      - in
      - one-clock abort
+   * - lanes_idle_i
+     - in
+     - no lane holds a cube, so no more hull records can come
    * - records_i
      - in
      - stripe record table (mode, band count, budget, parity)
@@ -172,7 +186,7 @@ Packetizer
 In fixed-rate mode the packetizer reader waits for the result of the
 stripe's parity before it sizes the stripe's first packet. For each cube it
 reads the whole hull record (the header beat and one beat per point), runs
-every point through the same segment logic (``lmj_rate_slope``), keeps l_c
+every point through the same segment logic (``lmj_rate_alloc_slope``), keeps l_c
 and E_c, and computes p_c from the running leftover R_c, which it keeps
 across the cubes of the stripe. It then reads the payload as before. The
 header's payload length and bit 4 follow, and the packet length is
@@ -182,7 +196,44 @@ stripe.
 Cube cap
 --------
 
-The lanes still need a cap in bytes, so the division by B that the share
-unit made moves into dispatch (``lmj_ctrl_dispatch``), with the same result
-and the same 38 clocks. The share unit and its payload limit are removed,
-because the allocator decides every fixed-rate payload.
+The lanes still need a cap in bytes, so dispatch keeps the share unit
+(``lmj_ctrl_share``) for it, with the same result and the same 38 clocks.
+The packetizer no longer uses the share unit, and its payload limit and
+over-budget outputs are left unconnected, because the allocator decides
+every fixed-rate payload.
+
+Verification
+------------
+
+``make test-rate-alloc`` runs the allocator's testbench on six seeds in
+Verilator, with line coverage, and in the four-state simulator from a
+random start state. Four lane models send hull records back to back or with
+gaps, and the allocator's ready stalls them. The points are shaped like
+coded cubes, or have distortion steps up to 2^62, or are only one to three
+points long, and half the streams run past their last hull point. Stripes
+of both parities are in flight at once, with the last cube of a stripe held
+back so that cubes of the next stripe finish first, and a fifth of the
+stripes in one run are lossless or fixed quality. Budgets cover over
+budget, exactly the headers, above the content and random fills in
+between.
+
+The testbench computes T, R and the over-budget flag from the rules of the
+algorithm chapter, summing C(k) directly for every k, and checks every
+result, that it arrives only after the stripe's last record, that it is
+held until released and that the release clears it. It also checks ABORT
+with records of two stripes in flight, a reset in mid-traffic, and that no
+beat is taken in reset or in the 384 clocks of clearing after it, from the
+first clock on. The search latency is measured on stripes sent alone.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Result
+   * - ``make test-rate-alloc``, six seeds, both simulators
+     - every check passed (6,516 to 12,531 per seed)
+   * - search latency of a stripe sent alone
+     - 398 clocks
+   * - largest result latency with other records and scans in progress
+     - 693 clocks
+

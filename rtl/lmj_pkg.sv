@@ -242,6 +242,26 @@ package lmj_pkg;
     logic lpddr_error;
   } cube_done_t;
 
+  // hull records to the rate allocator
+  localparam int unsigned HullDistortionWidth = 64;
+  localparam int unsigned SlopeBins = 768;
+  localparam int unsigned BinWidth = 10;
+  localparam int unsigned SlopeOffset = 256;
+
+  typedef struct packed {
+    tag_t tag;
+    logic header;
+    logic last;
+    logic [LengthWidth-1:0] length;
+    logic [HullDistortionWidth-1:0] distortion;
+  } hull_beat_t;
+
+  typedef struct packed {
+    logic [BinWidth-1:0] threshold;
+    logic [LengthWidth-1:0] leftover;
+    logic over_budget;
+  } alloc_result_t;
+
   // AXI4 channels
   typedef struct packed {
     logic [AxiIdWidth-1:0] id;

@@ -1,0 +1,572 @@
+module tb;
+
+  import lmj_pkg::*;
+  import tb_random::*;
+
+  localparam cfg_t Cfg = DefaultCfg;
+  localparam int unsigned Lanes = Cfg.num_lanes;
+  localparam int unsigned Slots = Cfg.record_slots;
+  localparam int unsigned Bins = 768;
+  localparam int unsigned ClearClocks = 384;
+  localparam int unsigned QuietLatency = 400;
+  localparam longint unsigned Timeout = 3_000_000;
+
+  typedef struct {
+    logic [31:0] length;
+    longint unsigned distortion;
+  } point_t;
+
+  typedef struct {
+    point_t points[$];
+    logic [31:0] stream;
+  } cube_t;
+
+  typedef struct {
+    int unsigned serial;
+    tag_t tag;
+    bit parity;
+    mode_e mode;
+    int unsigned bands;
+    logic [31:0] budget;
+    int unsigned threshold;
+    logic [31:0] leftover;
+    bit over_budget;
+    int unsigned records_taken;
+    longint unsigned last_taken;
+  } stripe_t;
+
+  typedef struct {
+    hull_beat_t  beat;
+    int unsigned stripe;
+    int unsigned delay;
+  } lane_item_t;
+
+  // clock and reset
+  logic clk_i = 1'b0;
+  logic rst_ni = 1'b1;
+  longint unsigned cycle = 0;
+
+  always #1 clk_i = ~clk_i;
+
+  always @(posedge clk_i) cycle <= cycle + 1;
+
+  // device under test
+  logic abort;
+  logic lanes_idle;
+  stripe_rec_t [Slots-1:0] records;
+  logic [Lanes-1:0] hull_valid;
+  logic [Lanes-1:0] hull_ready;
+  hull_beat_t [Lanes-1:0] hull;
+  logic [1:0] result_valid;
+  alloc_result_t [1:0] result;
+  logic [1:0] result_release;
+  logic idle;
+
+  lmj_rate_alloc #(
+      .Cfg(Cfg)
+  ) dut (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .abort_i         (abort),
+      .lanes_idle_i    (lanes_idle),
+      .records_i       (records),
+      .hull_valid_i    (hull_valid),
+      .hull_ready_o    (hull_ready),
+      .hull_i          (hull),
+      .result_valid_o  (result_valid),
+      .result_o        (result),
+      .result_release_i(result_release),
+      .idle_o          (idle)
+  );
+
+  // results
+  int unsigned passed = 0;
+  int unsigned failed = 0;
+
+  function automatic void check(input bit condition, input string what);
+    if (condition) begin
+      passed++;
+    end else begin
+      failed++;
+      $display("FAIL %0d: %s", cycle, what);
+    end
+  endfunction
+
+  generator rng;
+  int unsigned seed;
+
+  // reference, straight from the rules of the algorithm chapter
+  function automatic int unsigned quantized_log(input longint unsigned value);
+    int unsigned position;
+    int unsigned mantissa;
+    position = 0;
+    for (int index = 63; index >= 0; index--) begin
+      if (value[index]) begin
+        position = index;
+        break;
+      end
+    end
+    if (position >= 3) mantissa = int'((value >> (position - 3)) & 64'd7);
+    else mantissa = int'((value << (3 - position)) & 64'd7);
+    return 8 * position + mantissa;
+  endfunction
+
+  function automatic longint unsigned padded(input longint unsigned value);
+    return (value + 15) & ~64'd15;
+  endfunction
+
+  function automatic void reference(input cube_t cubes[$], input logic [31:0] budget,
+                                    output int unsigned threshold, output logic [31:0] leftover,
+                                    output bit over_budget);
+    longint unsigned histogram[Bins];
+    longint unsigned headers;
+    longint unsigned total;
+    foreach (histogram[bin]) histogram[bin] = 0;
+    foreach (cubes[cube]) begin
+      point_t points[$];
+      int unsigned running;
+      points = cubes[cube].points;
+      if (cubes[cube].stream > points[$].length) begin
+        points.push_back('{length: cubes[cube].stream, distortion: 0});
+      end
+      running = Bins - 1;
+      for (int unsigned index = 1; index < points.size(); index++) begin
+        int unsigned bin;
+        if (index == cubes[cube].points.size()) begin
+          bin = 0;
+        end else begin
+          bin = quantized_log(points[index].distortion - points[index-1].distortion) -
+              quantized_log(64'(points[index].length - points[index-1].length)) + 256;
+        end
+        if (bin < running) running = bin;
+        histogram[running] += padded(
+            64'(points[index].length)
+        ) - padded(
+            64'(points[index-1].length)
+        );
+      end
+    end
+    headers   = 48 * cubes.size();
+    threshold = Bins;
+    for (int unsigned bin = 0; bin <= Bins; bin++) begin
+      total = 0;
+      for (int unsigned above = bin; above < Bins; above++) total += histogram[above];
+      if (headers + total <= 64'(budget)) begin
+        threshold = bin;
+        break;
+      end
+    end
+    over_budget = headers > 64'(budget);
+    leftover = 0;
+    if (!over_budget) begin
+      total = 0;
+      for (int unsigned above = threshold; above < Bins; above++) total += histogram[above];
+      leftover = 32'(64'(budget) - headers - total);
+    end
+  endfunction
+
+  // random hull points, some shaped like coded cubes and some wild
+  function automatic cube_t make_cube(input int unsigned shape);
+    cube_t cube;
+    int unsigned count;
+    logic [31:0] length;
+    longint unsigned distortion;
+    longint unsigned step;
+    count = 1 + rng.below(48);
+    if (shape == 0) count = 1 + rng.below(3);
+    cube.points.push_back('{length: 0, distortion: 0});
+    length = 0;
+    distortion = 0;
+    step = 64'd1 << (20 + rng.below(30));
+    for (int unsigned index = 1; index < count; index++) begin
+      case (shape)
+        1: begin
+          length += 1 + rng.below(16) + index * rng.below(64);
+          distortion += 1 + step;
+          step = step - step / 64'(2 + rng.below(3));
+        end
+        2: begin
+          length += 1 + rng.below(1 << rng.below(20));
+          distortion += 1 + (rng.next64() >> (2 + rng.below(62)));
+        end
+        default: begin
+          length += 1 + rng.below(300);
+          distortion += 64'(1 + rng.below(1 << rng.below(31)));
+        end
+      endcase
+      cube.points.push_back('{length: length, distortion: distortion});
+    end
+    cube.stream = length + (rng.chance(50) ? rng.below(500) : 0);
+    return cube;
+  endfunction
+
+  // lane drivers, each sending whole records in its own order
+  lane_item_t lane_queue[Lanes][$];
+  bit driving[Lanes];
+  bit drivers_stop = 1'b0;
+  int unsigned traffic_epoch = 0;
+  bit offer_all = 1'b0;
+  int unsigned offered_in_reset = 0;
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : gen_lane
+    initial begin
+      hull_valid[lane] = 1'b0;
+      hull[lane] = '0;
+      driving[lane] = 1'b0;
+      @(posedge clk_i);
+      forever begin
+        if (lane_queue[lane].size() != 0 && !drivers_stop) begin
+          lane_item_t  item;
+          int unsigned epoch;
+          driving[lane] = 1'b1;
+          item = lane_queue[lane].pop_front();
+          epoch = traffic_epoch;
+          if (item.delay != 0) begin
+            hull_valid[lane] <= 1'b0;
+            repeat (item.delay) @(posedge clk_i);
+          end
+          // a beat of traffic that a reset ended is never offered
+          if (drivers_stop || epoch != traffic_epoch) continue;
+          hull_valid[lane] <= 1'b1;
+          hull[lane] <= item.beat;
+          @(posedge clk_i);
+          while (!hull_ready[lane] && !drivers_stop) @(posedge clk_i);
+        end else begin
+          // a header beat offered by every idle lane, for the reset checks
+          hull_valid[lane] <= offer_all;
+          if (offer_all) hull[lane] <= '{header: 1'b1, default: '0};
+          driving[lane] = 1'b0;
+          @(posedge clk_i);
+        end
+      end
+    end
+  end
+
+  always_comb begin
+    lanes_idle = 1'b1;
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      lanes_idle &= !driving[lane] && !hull_valid[lane];
+    end
+  end
+
+  // stripe bookkeeping
+  stripe_t stripes[$];
+  int unsigned stripe_of_lane_beat[Lanes][$];
+  int unsigned scheduled = 0;
+  int unsigned checked = 0;
+  longint unsigned latency_max = 0;
+  bit quiet_check = 1'b0;
+  int unsigned quiet_latency = 0;
+
+  // which stripe each accepted beat belongs to
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        if (hull_valid[lane] && hull_ready[lane]) begin
+          int unsigned index;
+          index = stripe_of_lane_beat[lane].pop_front();
+          if (hull[lane].last && index < stripes.size()) begin
+            stripes[index].records_taken++;
+            stripes[index].last_taken = cycle;
+          end
+        end
+      end
+    end else begin
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        if (hull_valid[lane]) offered_in_reset += hull_ready[lane];
+      end
+    end
+  end
+
+  task automatic push_record(input int unsigned lane, input int unsigned index, input cube_t cube,
+                             input int unsigned delay);
+    lane_item_t item;
+    item.stripe = index;
+    item.beat = '0;
+    item.beat.tag = stripes[index].tag;
+    item.beat.header = 1'b1;
+    item.beat.length = cube.stream;
+    item.delay = delay;
+    lane_queue[lane].push_back(item);
+    stripe_of_lane_beat[lane].push_back(index);
+    foreach (cube.points[point]) begin
+      item.beat = '0;
+      item.beat.tag = stripes[index].tag;
+      item.beat.last = (point == cube.points.size() - 1);
+      item.beat.length = cube.points[point].length;
+      item.beat.distortion = cube.points[point].distortion;
+      item.delay = rng.chance(80) ? 0 : rng.below(4);
+      lane_queue[lane].push_back(item);
+      stripe_of_lane_beat[lane].push_back(index);
+    end
+  endtask
+
+  // one stripe: records, cubes to random lanes, the last cube held back
+  task automatic start_stripe(input mode_e mode, input int unsigned bands,
+                              input int unsigned budget_kind, input int unsigned hold_last);
+    stripe_t stripe;
+    cube_t cubes[$];
+    stripe_rec_t record;
+    longint unsigned content;
+    int unsigned index;
+    stripe.serial = scheduled++;
+    stripe.tag = tag_t'(stripe.serial % Slots);
+    stripe.parity = stripe.serial[0];
+    stripe.mode = mode;
+    stripe.bands = bands;
+    stripe.records_taken = 0;
+    stripe.last_taken = 0;
+    content = 0;
+    for (int unsigned cube = 0; cube < bands; cube++) begin
+      cube_t made;
+      made = make_cube(rng.below(4));
+      cubes.push_back(made);
+      content += 48 + padded(64'(made.stream));
+    end
+    case (budget_kind)
+      0: stripe.budget = 32'(48 * bands - 1 - rng.below(48 * bands));
+      1: stripe.budget = 32'(48 * bands);
+      2: stripe.budget = 32'(content + rng.below(1000));
+      3: stripe.budget = 32'(48 * bands + rng.below(200));
+      default:
+      stripe.budget =
+          32'(64'(48 * bands) + (content - 64'(48 * bands)) * 64'(5 + rng.below(95)) / 100);
+    endcase
+    reference(cubes, stripe.budget, stripe.threshold, stripe.leftover, stripe.over_budget);
+    index = stripes.size();
+    stripes.push_back(stripe);
+
+    record = '0;
+    record.valid = 1'b1;
+    record.stripe = StripeNumWidth'(stripe.serial);
+    record.bands = BandCountWidth'(bands);
+    record.mode = mode;
+    record.budget = stripe.budget;
+    record.stream_area = stripe.parity;
+    records[stripe.tag] <= record;
+    @(posedge clk_i);
+
+    foreach (cubes[cube]) begin
+      int unsigned lane;
+      int unsigned delay;
+      lane  = rng.below(Lanes);
+      delay = rng.below(20);
+      if (cube == bands - 1) delay = hold_last;
+      push_record(lane, index, cubes[cube], delay);
+    end
+  endtask
+
+  // packetizer side: results in stripe order, released after a random wait
+  int unsigned release_delay = 10;
+
+  task automatic take_results(input int unsigned upto);
+    while (checked < upto) begin
+      stripe_t want;
+      longint unsigned start;
+      want = stripes[checked];
+      if (want.mode != ModeFixedRate) begin
+        start = cycle;
+        while (want.records_taken < want.bands && cycle - start < Timeout) begin
+          @(posedge clk_i);
+          want = stripes[checked];
+        end
+        check(want.records_taken == want.bands, $sformatf(
+              "stripe %0d: every record of a stripe that is not fixed rate taken", want.serial));
+        checked++;
+        continue;
+      end
+      start = cycle;
+      while (!result_valid[want.parity] && cycle - start < Timeout) @(posedge clk_i);
+      want = stripes[checked];
+      check(result_valid[want.parity], $sformatf("stripe %0d: result arrives", want.serial));
+      check(want.records_taken == want.bands, $sformatf(
+            "stripe %0d: result only after its last record (%0d of %0d)",
+            want.serial,
+            want.records_taken,
+            want.bands
+            ));
+      check(32'(result[want.parity].threshold) == want.threshold, $sformatf(
+            "stripe %0d: threshold %0d, expected %0d",
+            want.serial,
+            result[want.parity].threshold,
+            want.threshold
+            ));
+      check(result[want.parity].leftover == want.leftover, $sformatf(
+            "stripe %0d: leftover %0d, expected %0d",
+            want.serial,
+            result[want.parity].leftover,
+            want.leftover
+            ));
+      check(result[want.parity].over_budget == want.over_budget, $sformatf(
+            "stripe %0d: over budget %0d, expected %0d",
+            want.serial,
+            result[want.parity].over_budget,
+            want.over_budget
+            ));
+      if (cycle - want.last_taken > latency_max) latency_max = cycle - want.last_taken;
+      if (quiet_check) quiet_latency = 32'(cycle - want.last_taken);
+      repeat (release_delay) begin
+        @(posedge clk_i);
+        check(result_valid[want.parity], $sformatf("stripe %0d: result held", want.serial));
+      end
+      result_release[want.parity] <= 1'b1;
+      @(posedge clk_i);
+      result_release[want.parity] <= 1'b0;
+      @(posedge clk_i);
+      check(!result_valid[want.parity], $sformatf("stripe %0d: result released", want.serial));
+      checked++;
+    end
+  endtask
+
+  // stripes of both parities in flight, the next one started before the last one finished
+  task automatic run_stripes(input int unsigned count, input bit mixed_modes);
+    for (int unsigned step = 0; step < count; step++) begin
+      mode_e mode;
+      int unsigned bands;
+      mode = ModeFixedRate;
+      if (mixed_modes && rng.chance(20)) mode = rng.chance(50) ? ModeLossless : ModeFixedQuality;
+      bands = 16 * (1 + rng.below(rng.chance(20) ? 16 : 3));
+      if (scheduled >= 2) take_results(scheduled - 1);
+      start_stripe(mode, bands, rng.below(8), rng.below(600));
+    end
+    take_results(scheduled);
+  endtask
+
+  // a stripe of several cubes at a time, with no other traffic
+  task automatic quiet_stripe(input int unsigned budget_kind);
+    quiet_check = 1'b1;
+    start_stripe(ModeFixedRate, 16, budget_kind, 1500);
+    take_results(scheduled);
+    quiet_check = 1'b0;
+    check(
+        quiet_latency <= QuietLatency, $sformatf(
+        "quiet stripe result %0d clocks after its last beat, limit %0d", quiet_latency, QuietLatency
+        ));
+    $display("search latency: %0d clocks after the last beat of a stripe", quiet_latency);
+  endtask
+
+  task automatic wait_idle(input string what);
+    longint unsigned start;
+    start = cycle;
+    while (!idle && cycle - start < Timeout) @(posedge clk_i);
+    check(idle, $sformatf("%s: allocator idle", what));
+  endtask
+
+  // ready low in reset and while the histograms are cleared, offered from the first clock
+  task automatic check_clear(input string what);
+    int unsigned refused;
+    offer_all = 1'b1;
+    refused   = 0;
+    repeat (4) @(posedge clk_i);
+    rst_ni <= 1'b1;
+    @(posedge clk_i);
+    for (int unsigned clock = 0; clock < ClearClocks; clock++) begin
+      if (hull_ready == '0) refused++;
+      if (clock == ClearClocks - 2) offer_all = 1'b0;
+      @(posedge clk_i);
+    end
+    check(refused == ClearClocks, $sformatf(
+          "%s: no beat taken while the histograms clear (%0d of %0d clocks)",
+          what,
+          refused,
+          ClearClocks
+          ));
+    check(offered_in_reset == 0, $sformatf("%s: no beat taken in reset", what));
+    repeat (2) @(posedge clk_i);
+    check(hull_ready == '1 && idle, $sformatf("%s: ready once cleared", what));
+  endtask
+
+  // stop the lanes' traffic and every expectation, as a reset or an abort does
+  task automatic forget_traffic();
+    traffic_epoch++;
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      lane_queue[lane].delete();
+      stripe_of_lane_beat[lane].delete();
+    end
+    stripes.delete();
+    scheduled = 0;
+    checked   = 0;
+  endtask
+
+  // stimulus
+  initial begin
+    rst_ni = 1'b0;
+    if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    rng = new(seed);
+    abort = 1'b0;
+    records = '0;
+    result_release = '0;
+    check_clear("power-up");
+
+    // directed: over budget, budget equal to the headers, budget above the content
+    for (int unsigned kind = 0; kind < 3; kind++) quiet_stripe(kind);
+    quiet_stripe(7);
+
+    // both parities interleaved, random budgets and lane delays
+    release_delay = 10;
+    run_stripes(12, 1'b0);
+    $display("largest result latency with traffic: %0d clocks", latency_max);
+
+    // slow release holds the results, other modes pass through
+    release_delay = 2000;
+    run_stripes(6, 1'b1);
+    release_delay = 10;
+    wait_idle("after the stripes");
+
+    // abort with records of two stripes in flight, the lanes finishing theirs
+    start_stripe(ModeFixedRate, 32, 7, 0);
+    start_stripe(ModeFixedRate, 32, 7, 0);
+    repeat (50 + rng.below(200)) @(posedge clk_i);
+    abort <= 1'b1;
+    @(posedge clk_i);
+    abort <= 1'b0;
+    begin
+      longint unsigned start;
+      bit early;
+      start = cycle;
+      early = 1'b0;
+      while ((!lanes_idle || !idle) && cycle - start < Timeout) begin
+        @(posedge clk_i);
+        early |= (result_valid != '0);
+      end
+      check(!early, "abort: no result for an aborted stripe");
+    end
+    wait_idle("abort");
+    forget_traffic();
+    for (int unsigned kind = 0; kind < 8; kind++) begin
+      take_results(scheduled);
+      start_stripe(ModeFixedRate, 16 + 16 * rng.below(4), kind, rng.below(100));
+    end
+    take_results(scheduled);
+    wait_idle("after abort");
+
+    // reset in mid-traffic, then a beat offered in the first clock after it
+    start_stripe(ModeFixedRate, 48, 7, 0);
+    start_stripe(ModeFixedRate, 48, 7, 0);
+    repeat (100 + rng.below(300)) @(posedge clk_i);
+    drivers_stop = 1'b1;
+    rst_ni <= 1'b0;
+    @(posedge clk_i);
+    forget_traffic();
+    records = '0;
+    @(posedge clk_i);
+    drivers_stop = 1'b0;
+    offered_in_reset = 0;
+    check_clear("reset in traffic");
+    run_stripes(6, 1'b0);
+    wait_idle("after reset");
+
+    $display("%0d passed, %0d failed", passed, failed);
+    if (failed != 0) $error("rate allocator test failed");
+    $finish;
+  end
+
+  initial begin
+    #(64'd200_000_000);
+    $display("FAIL: simulation timeout");
+    $display("%0d passed, %0d failed", passed, failed + 1);
+    $error("rate allocator test timed out");
+    $finish;
+  end
+
+endmodule
