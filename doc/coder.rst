@@ -71,10 +71,15 @@ Ports of lmj_lane_coder
      - out
      - cube_done_t
      - completion, raised after the last write response of the cube
+   * - hull_valid_o, hull_ready_i, hull_o
+     - out
+     - hull_beat_t
+     - the hull record for the rate allocator, beat by beat
    * - busy_o
      - out
      - logic
-     - from start_i until done_o is taken
+     - from start_i until done_o is taken and the hull record has left for
+       the rate allocator
 
 Arithmetic coder
 ----------------
@@ -143,6 +148,13 @@ most about 80 tests.
 The record is then read out as 16-byte beats. Beat 0 is the header and beat
 h + 1 is hull point h, exactly as the interface chapter lays them out. The
 saturation flag is always 0 because the 5/3 path cannot saturate.
+
+Each beat also goes to the rate allocator as a ``hull_beat_t`` on
+hull_valid_o, with the stream length on the header beat and the point's
+length and distortion on the others. A beat is read out only when both the
+record queue and this queue have room, and busy_o stays high until both
+are empty, so the next cube waits for a slow allocator instead of mixing
+its record into the previous one.
 
 Stream writer
 -------------

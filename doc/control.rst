@@ -123,15 +123,15 @@ is passed to the packetizer (``order_valid_o``), the area is marked busy and
 the cap is computed. Lossless and fixed-quality cubes carry ``cap_bytes`` of
 all ones.
 
-Dispatch divides the budget by B for the fixed-rate cap with a restoring
-divider, one quotient bit a clock. Because B is a multiple of 16, it divides
-budget/16 by B/16, which is 1 to 16, so the quotient is exactly
+The share unit (``lmj_ctrl_share``) divides the budget by B with a
+restoring divider, one quotient bit a clock. Because B is a multiple of 16,
+it divides budget/16 by B/16, which is 1 to 16, so the quotient is exactly
 floor(budget / B). The share is this quotient rounded down to a multiple of
-16, and the limit is the share less 48, or 0 when the share is under 48. The
-cap in bytes is floor(cube_cap x limit / 4), formed by shift and add over the
-eight cap bits and saturated to 32 bits. A result takes 38 clocks. Payload
-lengths are not derived from the share, because the rate allocator chooses
-them.
+16. The limit is the share less 48, or 0 with the over-budget flag when the
+share is under 48. The cap in bytes is floor(cube_cap x limit / 4), formed
+by shift and add over the eight cap bits and saturated to 32 bits. A result
+takes 38 clocks. Only dispatch uses the share unit, for the cap. Payload
+lengths come from the rate allocator.
 
 Each cube goes to the loader as a ``cube_job_t`` naming a lane whose idle
 buffer is free (``lane_free_i``) and not yet promised. Lanes are taken round
@@ -192,16 +192,24 @@ two-entry queue, so a lane can go on while an earlier cube is still being
 coded elsewhere, and the reader takes the report of the next cube in order
 from whichever queue holds it at its head. For a lossless or fixed-quality
 cube the payload length is the stream length of the report. For a
-fixed-rate cube the reader first reads the whole hull record and cuts the
-cube as the rate allocator chapter describes, using the result of the
-stripe's parity, which it waits for before the stripe's first cube. It then
-computes the packet length and waits until the data ring and the descriptor
-ring have room. Room is counted from an allocation pointer that
-runs ahead of DRING_WR by the packets already started, so the condition of
-the interface is met with margin. The reader then issues the hull record
-header read (one beat) and the payload reads in bursts of up to 16 beats on read
-ID 0. A read is issued only when the read buffer has room for its whole
-burst, counting beats in flight, so read data is always accepted.
+fixed-rate cube the reader waits, before the stripe's first cube, for the
+rate allocator's result of the stripe's parity. It then reads each cube's
+whole hull record: once no read is outstanding, the header beat, and then
+as many point beats as the header gives (at most 48), in bursts of up to 16
+beats. These beats go to the reader and not to the read buffer. The reader
+runs them through the slope logic and cuts the cube as the rate allocator
+chapter describes, carrying the leftover from cube to cube, and releases
+the result after the stripe's last cube. An error response on a record beat
+sets trailer bit 0.
+
+With the payload length known, the reader computes the packet length and
+waits until the data ring and the descriptor ring have room. Room is counted
+from an allocation pointer that runs ahead of DRING_WR by the packets
+already started, so the condition of the interface is met with margin. The
+reader then issues the hull record header read (one beat) for the assembler
+and the payload reads in bursts of up to 16 beats on read ID 0. A read is
+issued only when the read buffer has room for its whole burst, counting
+beats in flight, so read data is always accepted.
 
 The assembler builds the two header words from the report, the record and
 the hull record header, copies the payload and clears the bytes past the
@@ -298,4 +306,8 @@ two-entry descriptor ring, write and read error responses, an abort in the
 middle of a stripe with reads and writes in flight, a descriptor error and
 the abort that follows it. After each abort it checks that no new request
 was issued, that at most the descriptor already issued was published, and
-that the next stripe is packetized from DRING_WR.
+that the next stripe is packetized from DRING_WR. For fixed-rate stripes the testbench
+writes whole hull records with random points, offers allocator results with
+random thresholds and leftovers (over budget included) after a random wait,
+and checks every payload length against a cut computed from the algorithm
+chapter, and that every result offered is released.

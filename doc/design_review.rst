@@ -82,9 +82,12 @@ that covers it. "Not yet covered" means no test exercises the case yet.
        reused, and stripes mix in one histogram.
      - moderate
      - Each slot starts with its hull record, which the packetizer reads
-       back. Histograms by stripe parity come with the slope allocator.
-     - ``test-packetizer`` reads every hull record header back; the
-       histograms are not built
+       back whole to cut each cube. The rate allocator keeps one histogram
+       per stripe parity, fed from the lanes' hull streams, and its scan
+       leaves the histogram empty before the parity's next stripe.
+     - ``test-rate-alloc`` with both parities interleaved and a stripe's last
+       cube held back; ``test-packetizer`` cuts every fixed-rate cube from
+       its full hull record
    * - DR-9
      - A single-port size-1 queue of 6,000 entries with 500 significant
        needs 11,500 accesses for 6,000 decisions.

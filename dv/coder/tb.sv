@@ -64,6 +64,9 @@ module tb #(
         .done_valid_o(done_valid[lane]),
         .done_ready_i(done_ready[lane]),
         .done_o      (done[lane]),
+        .hull_valid_o(),
+        .hull_ready_i(1'b1),
+        .hull_o      (),
         .busy_o      (busy[lane])
     );
   end

@@ -21,6 +21,11 @@ module tb_recorder #(
   beat_t record;
   logic [lmj_pkg::LengthWidth-1:0] stream_bytes;
   logic slot_overflow;
+  lmj_pkg::tag_t tag;
+  logic hull_valid;
+  logic hull_ready;
+  lmj_pkg::hull_beat_t hull;
+  logic busy;
 
   int unsigned passed;
   int unsigned failed;
@@ -40,13 +45,18 @@ module tb_recorder #(
       .start_i        (start),
       .top_planes_i   (top_planes),
       .load_error_i   (load_error),
+      .tag_i          (tag),
       .event_valid_i  (event_valid),
       .event_i        (event_item),
       .record_valid_o (record_valid),
       .record_ready_i (record_ready),
       .record_o       (record),
+      .hull_valid_o   (hull_valid),
+      .hull_ready_i   (hull_ready),
+      .hull_o         (hull),
       .stream_bytes_o (stream_bytes),
-      .slot_overflow_o(slot_overflow)
+      .slot_overflow_o(slot_overflow),
+      .busy_o         (busy)
   );
 
   function automatic void report(string text);
@@ -76,6 +86,8 @@ module tb_recorder #(
     int unsigned errors_before;
     int unsigned waited;
     bit done_beats;
+    bit done_hull;
+    lmj_pkg::hull_beat_t hull_beats[$];
 
     errors_before = errors;
     model = new(lmj_pkg::ModeLossless, 0, 409600);
@@ -146,6 +158,7 @@ module tb_recorder #(
     @(negedge clk);
     top_planes <= 5'(random.below(20));
     load_error <= random.chance(20);
+    tag <= lmj_pkg::tag_t'(random.below(8));
     start <= 1'b1;
     @(negedge clk);
     start <= 1'b0;
@@ -162,20 +175,31 @@ module tb_recorder #(
     end
     event_valid <= 1'b0;
 
-    // collect the record under back-pressure
+    // collect the record and its hull copy, each under its own back-pressure
     done_beats = 0;
+    done_hull = 0;
     waited = 0;
-    while (!done_beats && waited < 20000) begin
-      record_ready = random.chance(70);
+    while (!(done_beats && done_hull) && waited < 20000) begin
+      record_ready = !done_beats && random.chance(70);
+      hull_ready   = !done_hull && random.chance(number % 2 == 0 ? 90 : 20);
       if (record_valid && record_ready) begin
         for (int unsigned lane = 0; lane < 16; lane++) received.push_back(record.data[8*lane+:8]);
         done_beats = record.last;
+      end
+      if (hull_valid && hull_ready) begin
+        hull_beats.push_back(hull);
+        done_hull = hull.last;
       end
       @(negedge clk);
       waited++;
     end
     record_ready = 1'b0;
+    hull_ready   = 1'b0;
     if (!done_beats) report($sformatf("case %0d: record never ended", number));
+    if (!done_hull) report($sformatf("case %0d: hull copy never ended", number));
+    repeat (2) @(negedge clk);
+    if (busy) report($sformatf("case %0d: recorder busy after its record was taken", number));
+    if (hull_valid) report($sformatf("case %0d: hull copy longer than the record", number));
 
     model.hull_record(top_planes, load_error, expected);
     if (received.size() != expected.size()) begin
@@ -206,6 +230,31 @@ module tb_recorder #(
              model.overflow
              ));
     end
+    // the hull copy carries the header's stream length and every point of the record
+    if (hull_beats.size() * 16 != received.size()) begin
+      report($sformatf(
+             "case %0d: hull copy of %0d beats, record of %0d bytes",
+             number,
+             hull_beats.size(),
+             received.size()
+             ));
+    end else begin
+      foreach (hull_beats[beat]) begin
+        logic [127:0] word;
+        lmj_pkg::hull_beat_t want;
+        for (int unsigned lane = 0; lane < 16; lane++) word[8*lane+:8] = received[16*beat+lane];
+        want = '0;
+        want.tag = tag;
+        want.header = (beat == 0);
+        want.last = (beat == hull_beats.size() - 1) && (beat != 0);
+        want.length = (beat == 0) ? word[95:64] : word[31:0];
+        want.distortion = (beat == 0) ? '0 : word[127:64];
+        if (hull_beats[beat] != want) begin
+          report($sformatf("case %0d: hull copy beat %0d differs from the record", number, beat));
+          break;
+        end
+      end
+    end
     if (kind == 0 && points > 1 && expected[4] != 8'd2) begin
       report($sformatf("case %0d: collinear points kept %0d on the hull", number, expected[4]));
     end
@@ -227,6 +276,8 @@ module tb_recorder #(
     event_valid = 1'b0;
     event_item = '0;
     record_ready = 1'b0;
+    hull_ready = 1'b0;
+    tag = '0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
     for (int unsigned number = 0; number < Cases; number++) begin

@@ -153,6 +153,9 @@ module tb_lane;
       .done_valid_o(done_valid),
       .done_ready_i(done_ready),
       .done_o(done),
+      .hull_valid_o(),
+      .hull_ready_i(1'b1),
+      .hull_o(),
       .busy_o(busy)
   );
 `else
@@ -172,6 +175,9 @@ module tb_lane;
       .done_valid_o(done_valid),
       .done_ready_i(done_ready),
       .done_o(done),
+      .hull_valid_o(),
+      .hull_ready_i(1'b1),
+      .hull_o(),
       .busy_o(busy)
   );
 `endif

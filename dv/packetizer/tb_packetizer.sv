@@ -70,6 +70,9 @@ module tb;
   logic [31:0] desc_base;
   logic [31:0] desc_count;
   logic [15:0] desc_cons;
+  logic [1:0] alloc_valid;
+  alloc_result_t [1:0] alloc;
+  logic [1:0] alloc_release;
   logic [31:0] dring_wr;
   logic [15:0] desc_prod;
   axi_req_t lpddr_req;
@@ -107,6 +110,9 @@ module tb;
       .desc_base_i         (desc_base),
       .desc_count_i        (desc_count),
       .desc_cons_i         (desc_cons),
+      .alloc_valid_i       (alloc_valid),
+      .alloc_i             (alloc),
+      .alloc_release_o     (alloc_release),
       .dring_wr_o          (dring_wr),
       .desc_prod_o         (desc_prod),
       .lpddr_req_o         (lpddr_req),
@@ -441,12 +447,90 @@ module tb;
   int unsigned desc_wait = 0;
 
   always @(posedge clk_i) begin
-    if (32'(dut.u_reader.state_q) == 6 && dut.u_reader.settle_q == 2'd2) begin
+    if (32'(dut.u_reader.state_q) == 13 && dut.u_reader.settle_q == 2'd2) begin
       if (dut.u_reader.ring_free_q[32] || dut.u_reader.ring_free_q[31:0]
           < dut.u_reader.packet_bytes_q) begin
         ring_wait++;
       end
       if (dut.u_reader.desc_free_q == '0) desc_wait++;
+    end
+  end
+
+  // cube cut from the rules of the algorithm chapter
+  function automatic int unsigned quantized_log(input longint unsigned value);
+    int unsigned position;
+    int unsigned mantissa;
+    position = 0;
+    for (int index = 63; index >= 0; index--) begin
+      if (value[index]) begin
+        position = index;
+        break;
+      end
+    end
+    if (position >= 3) mantissa = int'((value >> (position - 3)) & 64'd7);
+    else mantissa = int'((value << (3 - position)) & 64'd7);
+    return 8 * position + mantissa;
+  endfunction
+
+  function automatic longint unsigned padded(input longint unsigned value);
+    return (value + 15) & ~64'd15;
+  endfunction
+
+  function automatic int unsigned cut_payload(
+      input int unsigned lengths[$], input longint unsigned distortions[$],
+      input int unsigned stream, input int unsigned threshold, inout longint unsigned leftover);
+    int unsigned points;
+    int running;
+    int unsigned base;
+    int unsigned extent;
+    longint unsigned quota;
+    longint unsigned payload;
+    points = lengths.size();
+    if (stream > lengths[points-1]) lengths.push_back(stream);
+    base = 0;
+    extent = 0;
+    running = 767;
+    for (int unsigned index = 1; index < lengths.size(); index++) begin
+      int bin;
+      if (index == points) begin
+        bin = 0;
+      end else begin
+        bin = quantized_log(distortions[index] - distortions[index-1]) -
+            quantized_log(64'(lengths[index] - lengths[index-1])) + 256;
+      end
+      if (bin < running) running = bin;
+      if (running >= int'(threshold)) base = lengths[index];
+      if (running + 1 >= int'(threshold)) extent = lengths[index];
+    end
+    quota   = padded(64'(base)) + (leftover & ~64'd15);
+    payload = (64'(extent) <= quota) ? 64'(extent) : quota;
+    leftover -= padded(payload) - padded(64'(base));
+    return int'(payload);
+  endfunction
+
+  // allocator results, offered per parity until released
+  bit alloc_pending[2];
+  alloc_result_t alloc_next[2];
+  int unsigned releases = 0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni || abort) begin
+      alloc_valid <= '0;
+      alloc <= '0;
+      alloc_pending[0] = 1'b0;
+      alloc_pending[1] = 1'b0;
+    end else begin
+      for (int unsigned parity = 0; parity < 2; parity++) begin
+        if (alloc_release[parity]) begin
+          check(alloc_valid[parity], "result released while offered");
+          alloc_valid[parity] <= 1'b0;
+          releases++;
+        end else if (alloc_pending[parity] && !alloc_valid[parity] && rng.chance(30)) begin
+          alloc_valid[parity] <= 1'b1;
+          alloc[parity] <= alloc_next[parity];
+          alloc_pending[parity] = 1'b0;
+        end
+      end
     end
   end
 
@@ -466,9 +550,9 @@ module tb;
     stripe_rec_t record;
     tag_t tag;
     int unsigned area;
-    int unsigned share;
-    int unsigned limit;
     bit over_budget;
+    int unsigned threshold;
+    longint unsigned leftover;
     int unsigned serial;
 
     serial = stripe_count++;
@@ -489,9 +573,28 @@ module tb;
     record.cube_cap = 8'(rng.below(256));
     record.stream_area = area[0];
     record.flags = flags;
-    share = (budget / bands) & ~32'd15;
-    over_budget = share < 48;
-    limit = over_budget ? 0 : share - 48;
+    over_budget = budget < 48 * bands;
+    case (rng.below(
+        4
+    ))
+      0: threshold = 0;
+      1: threshold = 768;
+      default: threshold = 200 + rng.below(200);
+    endcase
+    leftover = 64'(rng.chance(30) ? rng.below(64) : rng.below(4 * MaxStream));
+    if (over_budget) begin
+      threshold = 768;
+      leftover  = 0;
+    end
+    if (mode == ModeFixedRate) begin
+      while (alloc_pending[area]) @(posedge clk_i);
+      alloc_next[area] = '{
+          threshold: BinWidth'(threshold),
+          leftover: LengthWidth'(leftover),
+          over_budget: over_budget
+      };
+      alloc_pending[area] = 1'b1;
+    end
 
     for (int unsigned cube = 0; cube < bands; cube++) begin
       packet_t packet;
@@ -502,6 +605,9 @@ module tb;
       int unsigned words;
       int unsigned top;
       int unsigned passes;
+      int unsigned points;
+      int unsigned lengths[$];
+      longint unsigned distortions[$];
       logic [7:0] hull_flags;
       logic [127:0] hull;
       cube_done_t report;
@@ -525,13 +631,33 @@ module tb;
       top = rng.below(20);
       passes = rng.below(40);
       hull_flags = rng.chance(10) ? 8'(rng.below(8)) : 8'h00;
-      hull = {32'h0, stream_length, hull_flags, 8'(passes), 8'(top), 8'(rng.below(48)), HullMagic};
+      points = 1 + rng.below(48);
+      if (stream_length < points) points = (stream_length == 0) ? 1 : stream_length;
+      lengths = {0};
+      distortions = {0};
+      for (int unsigned point = 1; point < points; point++) begin
+        int unsigned span;
+        int unsigned step;
+        // lengths rise strictly and the last one reaches at most the stream length
+        span = stream_length - (points - 1 - point) - lengths[$];
+        step = 1 + rng.below(rng.chance(50) ? span : span / (points - point) + 1);
+        if (point == points - 1 && rng.chance(50)) step = span;
+        lengths.push_back(lengths[$] + ((step > span) ? span : step));
+        distortions.push_back(distortions[$] + 1 + (rng.next64() >> (8 + rng.below(56))));
+      end
+      hull = {32'h0, stream_length, hull_flags, 8'(passes), 8'(top), 8'(points), HullMagic};
       lpddr_mem[slot>>4] = hull;
+      for (int unsigned point = 0; point < points; point++) begin
+        lpddr_mem[(slot>>4)+1+point] = {
+          distortions[point], 24'h0, 8'(rng.below(40)), lengths[point]
+        };
+      end
       words = (stream_length + 15) / 16;
       for (int unsigned word = 0; word < words; word++) begin
         lpddr_mem[(slot+1024)/16+word] = {rng.next(), rng.next(), rng.next(), rng.next()};
       end
-      payload = (mode == ModeFixedRate && stream_length > limit) ? limit : stream_length;
+      payload = (mode == ModeFixedRate) ?
+          cut_payload(lengths, distortions, stream_length, threshold, leftover) : stream_length;
       padded = (payload + 15) & ~32'd15;
 
       report = '0;
@@ -558,6 +684,9 @@ module tb;
       header_flags[2] = flags.saturated || hull_flags[2];
       header_flags[3] = report.slot_overflow || flags.slot_overflow || hull_flags[0];
       header_flags[4] = (mode == ModeFixedRate) && over_budget;
+      if (mode == ModeFixedRate && over_budget) begin
+        check(payload == 0, "over-budget reference payload is empty");
+      end
       trailer_flags = '0;
       trailer_flags[0] = read_error;
       trailer_flags[1] = flags.ecc_error;
@@ -611,6 +740,8 @@ module tb;
     start = cycle;
     while ((expected.size() != 0 || !idle) && cycle - start < Timeout) @(posedge clk_i);
     check(expected.size() == 0 && idle, $sformatf("%s: every packet published and consumed", what));
+    check(alloc_valid == '0 && !alloc_pending[0] && !alloc_pending[1], $sformatf(
+          "%s: every allocator result taken and released", what));
   endtask
 
   task automatic set_rings(input int unsigned base, input int unsigned size,
@@ -711,7 +842,7 @@ module tb;
     // slow consumer against a two entry descriptor ring
     set_rings(32'h2000_0000, 32'h10_0000, 2);
     desc_wait = 0;
-    consume_delay = 300;
+    consume_delay = 1500;
     make_stripe(3, 0, 16, ModeFixedRate, 16 * 200, 1'b1, '0, 0, 0, 0, 50);
     wait_drained("descriptor ring full");
     check(desc_wait != 0, "the reader waited for a free descriptor");

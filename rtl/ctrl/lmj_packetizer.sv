@@ -5,39 +5,42 @@ module lmj_packetizer #(
     localparam int unsigned Lanes = Cfg.num_lanes,
     localparam int unsigned Slots = Cfg.record_slots
 ) (
-    input  logic                                             clk_i,
-    input  logic                                             rst_ni,
-    input  logic                                             abort_i,
-    input  lmj_pkg::stripe_rec_t [                Slots-1:0] records_i,
-    input  logic                                             order_valid_i,
-    output logic                                             order_ready_o,
-    input  lmj_pkg::tag_t                                    order_tag_i,
-    input  logic                 [                Lanes-1:0] done_valid_i,
-    output logic                 [                Lanes-1:0] done_ready_o,
-    input  lmj_pkg::cube_done_t  [                Lanes-1:0] done_i,
-    input  logic                 [lmj_pkg::AxiAddrWidth-1:0] stream_base_i,
-    input  logic                 [ lmj_pkg::LengthWidth-1:0] slot_bytes_i,
-    input  logic                 [lmj_pkg::AxiAddrWidth-1:0] dring_base_i,
-    input  logic                 [ lmj_pkg::LengthWidth-1:0] dring_size_i,
-    input  logic                 [ lmj_pkg::LengthWidth-1:0] dring_rd_i,
-    input  logic                 [lmj_pkg::AxiAddrWidth-1:0] desc_base_i,
-    input  logic                 [ lmj_pkg::LengthWidth-1:0] desc_count_i,
-    input  logic                 [                     15:0] desc_cons_i,
-    output logic                 [ lmj_pkg::LengthWidth-1:0] dring_wr_o,
-    output logic                 [                     15:0] desc_prod_o,
-    output axi_req_t                                         lpddr_req_o,
-    input  axi_rsp_t                                         lpddr_rsp_i,
-    output axi_req_t                                         mass_req_o,
-    input  axi_rsp_t                                         mass_rsp_i,
-    output logic                                             publish_o,
-    output lmj_pkg::tag_t                                    publish_tag_o,
-    output logic                                             publish_stripe_end_o,
-    output logic                                             publish_job_end_o,
-    output logic                                             packet_error_o,
-    output lmj_pkg::tag_t                                    packet_error_tag_o,
-    output logic                                             desc_error_o,
-    output lmj_pkg::tag_t                                    desc_error_tag_o,
-    output logic                                             idle_o
+    input  logic                                               clk_i,
+    input  logic                                               rst_ni,
+    input  logic                                               abort_i,
+    input  lmj_pkg::stripe_rec_t   [                Slots-1:0] records_i,
+    input  logic                                               order_valid_i,
+    output logic                                               order_ready_o,
+    input  lmj_pkg::tag_t                                      order_tag_i,
+    input  logic                   [                Lanes-1:0] done_valid_i,
+    output logic                   [                Lanes-1:0] done_ready_o,
+    input  lmj_pkg::cube_done_t    [                Lanes-1:0] done_i,
+    input  logic                   [lmj_pkg::AxiAddrWidth-1:0] stream_base_i,
+    input  logic                   [ lmj_pkg::LengthWidth-1:0] slot_bytes_i,
+    input  logic                   [lmj_pkg::AxiAddrWidth-1:0] dring_base_i,
+    input  logic                   [ lmj_pkg::LengthWidth-1:0] dring_size_i,
+    input  logic                   [ lmj_pkg::LengthWidth-1:0] dring_rd_i,
+    input  logic                   [lmj_pkg::AxiAddrWidth-1:0] desc_base_i,
+    input  logic                   [ lmj_pkg::LengthWidth-1:0] desc_count_i,
+    input  logic                   [                     15:0] desc_cons_i,
+    input  logic                   [                      1:0] alloc_valid_i,
+    input  lmj_pkg::alloc_result_t [                      1:0] alloc_i,
+    output logic                   [                      1:0] alloc_release_o,
+    output logic                   [ lmj_pkg::LengthWidth-1:0] dring_wr_o,
+    output logic                   [                     15:0] desc_prod_o,
+    output axi_req_t                                           lpddr_req_o,
+    input  axi_rsp_t                                           lpddr_rsp_i,
+    output axi_req_t                                           mass_req_o,
+    input  axi_rsp_t                                           mass_rsp_i,
+    output logic                                               publish_o,
+    output lmj_pkg::tag_t                                      publish_tag_o,
+    output logic                                               publish_stripe_end_o,
+    output logic                                               publish_job_end_o,
+    output logic                                               packet_error_o,
+    output lmj_pkg::tag_t                                      packet_error_tag_o,
+    output logic                                               desc_error_o,
+    output lmj_pkg::tag_t                                      desc_error_tag_o,
+    output logic                                               idle_o
 );
 
   import lmj_pkg::*;
@@ -81,44 +84,51 @@ module lmj_packetizer #(
   logic reader_idle;
   axi_ax_t ar;
   logic ar_valid;
+  logic record_route;
+  read_beat_t read_in;
 
   lmj_pkt_reader #(
       .Cfg      (Cfg),
       .ReadDepth(ReadDepth)
   ) u_reader (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .flush_i      (flush_q),
-      .stop_i       (aborting_q || abort_i || halted),
-      .discard_i    (aborting_q),
-      .records_i    (records_i),
-      .order_valid_i(order_valid_i),
-      .order_ready_o(order_ready_o),
-      .order_tag_i  (order_tag_i),
-      .done_valid_i (done_valid_i),
-      .done_ready_o (done_ready_o),
-      .done_i       (done_i),
-      .stream_base_i(stream_base_i),
-      .slot_bytes_i (slot_bytes_i),
-      .dring_size_i (dring_size_i),
-      .dring_rd_i   (dring_rd_i),
-      .dring_wr_i   (dring_wr_o),
-      .desc_count_i (desc_count_i),
-      .desc_cons_i  (desc_cons_i),
-      .desc_prod_i  (desc_prod_o),
-      .ar_valid_o   (ar_valid),
-      .ar_ready_i   (lpddr_rsp_i.ar_ready),
-      .ar_o         (ar),
-      .r_valid_i    (lpddr_rsp_i.r_valid),
-      .read_pop_i   (read_pop),
-      .info_valid_o (info_valid),
-      .info_ready_i (info_ready),
-      .info_o       (info),
-      .desc_valid_o (desc_valid),
-      .desc_ready_i (desc_ready),
-      .desc_o       (desc),
-      .reads_idle_o (reads_idle),
-      .idle_o       (reader_idle)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (flush_q),
+      .stop_i         (aborting_q || abort_i || halted),
+      .discard_i      (aborting_q),
+      .records_i      (records_i),
+      .order_valid_i  (order_valid_i),
+      .order_ready_o  (order_ready_o),
+      .order_tag_i    (order_tag_i),
+      .done_valid_i   (done_valid_i),
+      .done_ready_o   (done_ready_o),
+      .done_i         (done_i),
+      .stream_base_i  (stream_base_i),
+      .slot_bytes_i   (slot_bytes_i),
+      .dring_size_i   (dring_size_i),
+      .dring_rd_i     (dring_rd_i),
+      .dring_wr_i     (dring_wr_o),
+      .desc_count_i   (desc_count_i),
+      .desc_cons_i    (desc_cons_i),
+      .desc_prod_i    (desc_prod_o),
+      .alloc_valid_i  (alloc_valid_i),
+      .alloc_i        (alloc_i),
+      .alloc_release_o(alloc_release_o),
+      .ar_valid_o     (ar_valid),
+      .ar_ready_i     (lpddr_rsp_i.ar_ready),
+      .ar_o           (ar),
+      .r_valid_i      (lpddr_rsp_i.r_valid),
+      .r_beat_i       (read_in),
+      .record_route_o (record_route),
+      .read_pop_i     (read_pop),
+      .info_valid_o   (info_valid),
+      .info_ready_i   (info_ready),
+      .info_o         (info),
+      .desc_valid_o   (desc_valid),
+      .desc_ready_i   (desc_ready),
+      .desc_o         (desc),
+      .reads_idle_o   (reads_idle),
+      .idle_o         (reader_idle)
   );
 
   always_comb begin
@@ -129,8 +139,7 @@ module lmj_packetizer #(
     lpddr_req_o.b_ready = 1'b1;
   end
 
-  // read data, room reserved before each read
-  read_beat_t read_in;
+  // read data, room reserved before each read, hull records to the reader
   read_beat_t read_head;
   logic read_valid;
   logic read_space;
@@ -145,7 +154,7 @@ module lmj_packetizer #(
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (flush_q),
-      .in_valid_i (lpddr_rsp_i.r_valid),
+      .in_valid_i (lpddr_rsp_i.r_valid && !record_route),
       .in_ready_o (read_space),
       .in_data_i  (read_in),
       .out_valid_o(read_valid),
@@ -263,7 +272,8 @@ module lmj_packetizer #(
 
 `ifndef SYNTHESIS
   assert_read_room :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) lpddr_rsp_i.r_valid |-> read_space)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    lpddr_rsp_i.r_valid && !record_route |-> read_space)
   else $error("read beat arrived without room");
 
   assert_lpddr_reads_only :

@@ -24,10 +24,15 @@ module lmj_pkt_reader #(
     input  logic                      [       lmj_pkg::LengthWidth-1:0] desc_count_i,
     input  logic                      [lmj_pkt_pkg::DescIndexWidth-1:0] desc_cons_i,
     input  logic                      [lmj_pkt_pkg::DescIndexWidth-1:0] desc_prod_i,
+    input  logic                      [                            1:0] alloc_valid_i,
+    input  lmj_pkg::alloc_result_t    [                            1:0] alloc_i,
+    output logic                      [                            1:0] alloc_release_o,
     output logic                                                        ar_valid_o,
     input  logic                                                        ar_ready_i,
     output lmj_pkg::axi_ax_t                                            ar_o,
     input  logic                                                        r_valid_i,
+    input  lmj_pkt_pkg::read_beat_t                                     r_beat_i,
+    output logic                                                        record_route_o,
     input  logic                                                        read_pop_i,
     output logic                                                        info_valid_o,
     input  logic                                                        info_ready_i,
@@ -52,11 +57,21 @@ module lmj_pkt_reader #(
   localparam logic [LengthWidth-1:0] HullOffset = HullBytes;
   localparam logic [LengthWidth-1:0] OverheadBytes = PacketOverheadBytes;
   localparam logic [CreditWidth-1:0] CreditLimit = CreditWidth'(ReadDepth);
+  localparam int unsigned PointCountWidth = 8;
+  localparam logic [PointCountWidth-1:0] PointLimit = PointCountWidth'(Cfg.max_hull_points);
+  localparam logic [LengthWidth-1:0] PadMask = ~LengthWidth'(15);
 
-  typedef enum logic [3:0] {
+  typedef enum logic [4:0] {
     StateIdle,
-    StateShare,
+    StateResult,
     StateReport,
+    StateRecord,
+    StateRecordHeader,
+    StateRecordPoints,
+    StateCut,
+    StateGrantPad,
+    StateGrantQuota,
+    StateGrantPick,
     StateLength,
     StateWords,
     StateSize,
@@ -136,26 +151,59 @@ module lmj_pkt_reader #(
   stripe_rec_t stripe_record;
   assign stripe_record = records_i[stripe_tag_q];
 
-  // share and limit once per stripe
-  logic share_start;
-  logic share_busy;
-  logic share_done;
-  logic [LengthWidth-1:0] limit;
-  logic over_budget;
-  logic [LengthWidth-1:0] unused_cap_bytes;
+  // allocator result of the stripe, fixed rate only
+  logic fixed_rate;
+  logic parity_q;
+  logic [BinWidth-1:0] threshold_q;
+  logic [LengthWidth-1:0] leftover_q;
+  logic over_budget_q;
 
-  lmj_ctrl_share u_share (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_i      (share_start),
-      .budget_i     (records_i[order_tag].budget),
-      .bands_i      (records_i[order_tag].bands),
-      .cap_i        (records_i[order_tag].cube_cap),
-      .busy_o       (share_busy),
-      .done_o       (share_done),
-      .limit_o      (limit),
-      .over_budget_o(over_budget),
-      .cap_bytes_o  (unused_cap_bytes)
+  assign fixed_rate = (stripe_record.mode == ModeFixedRate);
+
+  // cut of the cube from its hull record
+  logic [PointCountWidth-1:0] issue_left_q;
+  logic [PointCountWidth-1:0] receive_left_q;
+  logic first_point_q;
+  logic tail_q;
+  logic [LengthWidth-1:0] hull_stream_q;
+  logic [LengthWidth-1:0] base_q;
+  logic [LengthWidth-1:0] extent_q;
+  logic [LengthWidth-1:0] base_padded_q;
+  logic [LengthWidth-1:0] extent_padded_q;
+  logic [LengthWidth-1:0] quota_q;
+  logic [LengthWidth-1:0] taken_padded_q;
+  logic record_error_q;
+  logic record_beat;
+  logic [PointCountWidth-1:0] header_points;
+  logic cut_valid;
+  logic [BinWidth-1:0] cut_bin;
+  logic [LengthWidth-1:0] cut_length;
+  logic cut_tail;
+  logic [LengthWidth-1:0] unused_cut_bytes;
+  logic unused_cut_user;
+  logic unused_cut_busy;
+
+  assign record_route_o = (state_q == StateRecordHeader) || (state_q == StateRecordPoints);
+  assign record_beat = record_route_o && r_valid_i;
+  assign header_points = (r_beat_i.data[39:32] > PointLimit) ? PointLimit : r_beat_i.data[39:32];
+
+  lmj_rate_alloc_slope u_cut (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .flush_i        (flush_i),
+      .in_valid_i     ((record_beat && state_q == StateRecordPoints) || tail_q),
+      .in_first_i     (!tail_q && first_point_q),
+      .in_tail_i      (tail_q),
+      .in_length_i    (tail_q ? hull_stream_q : r_beat_i.data[31:0]),
+      .in_distortion_i(tail_q ? '0 : r_beat_i.data[AxiDataWidth-1:64]),
+      .in_user_i      (1'b0),
+      .out_valid_o    (cut_valid),
+      .out_bin_o      (cut_bin),
+      .out_bytes_o    (unused_cut_bytes),
+      .out_length_o   (cut_length),
+      .out_tail_o     (cut_tail),
+      .out_user_o     (unused_cut_user),
+      .busy_o         (unused_cut_busy)
   );
 
   // report of the expected cube
@@ -233,7 +281,11 @@ module lmj_pkt_reader #(
     credit_ok = 1'b0;
     ar_load   = 1'b0;
     if (!ar_valid_q && !stop_i) begin
-      if (state_q == StateHull) begin
+      if (state_q == StateRecord) begin
+        ar_load = (outstanding_q == '0);
+      end else if (state_q == StateRecordPoints) begin
+        ar_load = (issue_left_q != '0);
+      end else if (state_q == StateHull) begin
         credit_ok = (credits_q < CreditLimit);
         ar_load   = credit_ok;
       end else if (state_q == StatePayload && words_left_q != '0) begin
@@ -244,8 +296,13 @@ module lmj_pkt_reader #(
     end
   end
 
-  assign share_start = (state_q == StateIdle) && order_valid && !stop_i && !share_busy;
-  assign order_pop   = share_start;
+  logic stripe_start;
+  logic [BeatCountWidth-1:0] point_beats;
+
+  assign stripe_start = (state_q == StateIdle) && order_valid && !stop_i;
+  assign order_pop = stripe_start;
+  assign point_beats = (issue_left_q >= PointCountWidth'(MaxBurstBeats))
+                     ? BeatCountWidth'(MaxBurstBeats) : BeatCountWidth'(issue_left_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -261,24 +318,45 @@ module lmj_pkt_reader #(
       payload_words_q <= '0;
       packet_bytes_q <= '0;
       settle_q <= '0;
+      parity_q <= 1'b0;
+      threshold_q <= '0;
+      leftover_q <= '0;
+      over_budget_q <= 1'b0;
+      issue_left_q <= '0;
+      receive_left_q <= '0;
+      first_point_q <= 1'b0;
+      tail_q <= 1'b0;
+      hull_stream_q <= '0;
+      base_q <= '0;
+      extent_q <= '0;
+      base_padded_q <= '0;
+      extent_padded_q <= '0;
+      quota_q <= '0;
+      taken_padded_q <= '0;
+      record_error_q <= 1'b0;
     end else if (flush_i) begin
       state_q <= StateIdle;
       words_left_q <= '0;
       settle_q <= '0;
+      tail_q <= 1'b0;
     end else begin
       case (state_q)
         StateIdle: begin
-          if (share_start) begin
+          if (stripe_start) begin
             stripe_tag_q <= order_tag;
             cube_q <= '0;
+            parity_q <= records_i[order_tag].stream_area;
             slot_addr_q <= stream_base_i
                          + (records_i[order_tag].stream_area ? (slot_bytes_i << AreaShift) : '0);
-            state_q <= StateShare;
+            state_q <= (records_i[order_tag].mode == ModeFixedRate) ? StateResult : StateReport;
           end
         end
 
-        StateShare: begin
-          if (share_done) begin
+        StateResult: begin
+          if (alloc_valid_i[parity_q]) begin
+            threshold_q <= alloc_i[parity_q].threshold;
+            leftover_q <= alloc_i[parity_q].leftover;
+            over_budget_q <= alloc_i[parity_q].over_budget;
             state_q <= StateReport;
           end
         end
@@ -287,19 +365,82 @@ module lmj_pkt_reader #(
           if (report_found && !discard_i) begin
             report_q <= report_selected;
             record_q <= stripe_record;
-            state_q  <= StateLength;
+            base_q <= '0;
+            extent_q <= '0;
+            record_error_q <= 1'b0;
+            state_q <= fixed_rate ? StateRecord : StateLength;
           end
         end
 
-        StateLength: begin
-          payload_q <= (record_q.mode == ModeFixedRate && report_q.stream_bytes > limit)
-                     ? limit : report_q.stream_bytes;
+        StateRecord: begin
+          if (ar_load) begin
+            state_q <= StateRecordHeader;
+          end
+        end
+
+        StateRecordHeader: begin
+          if (record_beat) begin
+            hull_stream_q <= r_beat_i.data[95:64];
+            issue_left_q <= header_points;
+            receive_left_q <= header_points;
+            first_point_q <= 1'b1;
+            record_error_q <= r_beat_i.error;
+            read_addr_q <= slot_addr_q + AxiAddrWidth'(WordBytes);
+            state_q <= StateRecordPoints;
+          end
+        end
+
+        StateRecordPoints: begin
+          if (ar_load) begin
+            issue_left_q <= issue_left_q - PointCountWidth'(point_beats);
+            read_addr_q  <= read_addr_q + (AxiAddrWidth'(point_beats) << WordShift);
+          end
+          if (record_beat) begin
+            receive_left_q <= receive_left_q - 1'b1;
+            first_point_q  <= 1'b0;
+            record_error_q <= record_error_q || r_beat_i.error;
+          end
+          if (receive_left_q == '0 || (record_beat && receive_left_q == PointCountWidth'(1))) begin
+            tail_q  <= 1'b1;
+            state_q <= StateCut;
+          end
+        end
+
+        StateCut: begin
+          tail_q <= 1'b0;
+          if (cut_valid && cut_tail) begin
+            state_q <= StateGrantPad;
+          end
+        end
+
+        StateGrantPad: begin
+          base_padded_q <= (base_q + LengthWidth'(15)) & PadMask;
+          extent_padded_q <= (extent_q + LengthWidth'(15)) & PadMask;
+          state_q <= StateGrantQuota;
+        end
+
+        StateGrantQuota: begin
+          quota_q <= base_padded_q + (leftover_q & PadMask);
+          state_q <= StateGrantPick;
+        end
+
+        StateGrantPick: begin
+          payload_q <= (extent_q <= quota_q) ? extent_q : quota_q;
+          taken_padded_q <= (extent_q <= quota_q) ? extent_padded_q : quota_q;
           state_q <= StateWords;
+        end
+
+        StateLength: begin
+          payload_q <= report_q.stream_bytes;
+          state_q   <= StateWords;
         end
 
         StateWords: begin
           payload_words_q <= word_count_t'(payload_q[LengthWidth-1:WordShift])
                            + word_count_t'(payload_q[WordShift-1:0] != '0);
+          if (record_q.mode == ModeFixedRate) begin
+            leftover_q <= leftover_q + base_padded_q - taken_padded_q;
+          end
           state_q <= StateSize;
         end
 
@@ -343,6 +484,16 @@ module lmj_pkt_reader #(
 
         default: state_q <= StateIdle;
       endcase
+
+      // segments leave the slope pipeline while later points are still read
+      if (cut_valid) begin
+        if (cut_bin >= threshold_q) begin
+          base_q <= cut_length;
+        end
+        if ((BinWidth + 1)'(cut_bin) + 1'b1 >= (BinWidth + 1)'(threshold_q)) begin
+          extent_q <= cut_length;
+        end
+      end
     end
   end
 
@@ -358,8 +509,10 @@ module lmj_pkt_reader #(
       if (ar_load) begin
         ar_valid_q <= 1'b1;
         ar_q.id <= '0;
-        ar_q.addr <= (state_q == StateHull) ? slot_addr_q : read_addr_q;
-        ar_q.len <= (state_q == StateHull) ? '0 : AxiLenWidth'(burst_beats - 1'b1);
+        ar_q.addr <= (state_q == StateHull || state_q == StateRecord) ? slot_addr_q : read_addr_q;
+        ar_q.len <= (state_q == StateHull || state_q == StateRecord) ? '0
+                  : (state_q == StateRecordPoints) ? AxiLenWidth'(point_beats - 1'b1)
+                  : AxiLenWidth'(burst_beats - 1'b1);
         ar_q.size <= AxiSize16;
         ar_q.burst <= AxiBurstIncr;
         ar_q.lock <= 1'b0;
@@ -373,8 +526,8 @@ module lmj_pkt_reader #(
   // buffer credits and beats in flight
   logic [CreditWidth-1:0] load_beats;
 
-  assign load_beats = !ar_load ? '0 : (state_q == StateHull) ? CreditWidth'(1)
-                    : CreditWidth'(burst_beats);
+  assign load_beats = (!ar_load || record_route_o || state_q == StateRecord) ? '0
+                    : (state_q == StateHull) ? CreditWidth'(1) : CreditWidth'(burst_beats);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -411,8 +564,9 @@ module lmj_pkt_reader #(
     header_flags.overlong = record_q.flags.overlong || record_q.flags.extra_bands;
     header_flags.saturated = record_q.flags.saturated;
     header_flags.slot_overflow = report_q.slot_overflow || record_q.flags.slot_overflow;
-    header_flags.over_budget = (record_q.mode == ModeFixedRate) && over_budget;
+    header_flags.over_budget = (record_q.mode == ModeFixedRate) && over_budget_q;
     trailer_flags = '0;
+    trailer_flags.read_error = record_error_q;
     trailer_flags.ecc_error = record_q.flags.ecc_error;
     trailer_flags.cube_lpddr_error = record_q.flags.lpddr_error || report_q.lpddr_error;
   end
@@ -461,8 +615,16 @@ module lmj_pkt_reader #(
   assign idle_o = (state_q == StateIdle) && (order_count == '0) && reports_empty && reads_idle_o
                 && (credits_q == '0);
 
+  // release the result once the stripe's last cube is cut
+  always_comb begin
+    alloc_release_o = '0;
+    alloc_release_o[parity_q] = (state_q == StateNext) && last_cube && (record_q.mode == ModeFixedRate)
+                              && !flush_i;
+  end
+
   logic unused_inputs;
-  assign unused_inputs = ^{unused_cap_bytes, report_q, record_q};
+  assign unused_inputs = ^{report_q, record_q, unused_cut_bytes, unused_cut_user, unused_cut_busy,
+                           r_beat_i.data[63:40]};
 
 `ifndef SYNTHESIS
   assert_ar_stable :
@@ -488,6 +650,23 @@ module lmj_pkt_reader #(
   assert_one_report :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(report_match))
   else $error("two lanes reported the same cube");
+
+  assert_payload_in_cut :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == StateWords && record_q.mode == ModeFixedRate
+        |-> payload_q >= base_q && payload_q <= extent_q)
+  else $error("payload outside the cube's base and extent");
+
+  assert_grant_covered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == StateWords && record_q.mode == ModeFixedRate
+        |-> taken_padded_q - base_padded_q <= leftover_q)
+  else $error("grant larger than the leftover");
+
+  assert_record_beats_routed :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == StateRecordPoints && receive_left_q == '0 |-> issue_left_q == '0)
+  else $error("point read issued past the record");
 
   assert_no_read_when_stopped :
   assert property (@(posedge clk_i) disable iff (!rst_ni) stop_i |-> !ar_load)

@@ -14,6 +14,9 @@ module lmj_lane #(
     output logic                  done_valid_o,
     input  logic                  done_ready_i,
     output lmj_pkg::cube_done_t   done_o,
+    output logic                  hull_valid_o,
+    input  logic                  hull_ready_i,
+    output lmj_pkg::hull_beat_t   hull_o,
     output logic                  busy_o
 );
 
@@ -116,6 +119,9 @@ module lmj_lane #(
       .done_valid_o(done_valid_o),
       .done_ready_i(done_ready_i),
       .done_o      (done_o),
+      .hull_valid_o(hull_valid_o),
+      .hull_ready_i(hull_ready_i),
+      .hull_o      (hull_o),
       .busy_o      (coder_busy)
   );
 

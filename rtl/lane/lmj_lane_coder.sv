@@ -4,7 +4,8 @@ module lmj_lane_coder #(
     parameter type axi_rsp_t = lmj_pkg::axi_rsp_t,
     parameter type job_t = lmj_pkg::cube_job_t,
     parameter type decision_t = lmj_pkg::decision_t,
-    parameter type done_t = lmj_pkg::cube_done_t
+    parameter type done_t = lmj_pkg::cube_done_t,
+    parameter type hull_t = lmj_pkg::hull_beat_t
 ) (
     input  logic                                clk_i,
     input  logic                                rst_ni,
@@ -24,6 +25,9 @@ module lmj_lane_coder #(
     output logic                                done_valid_o,
     input  logic                                done_ready_i,
     output done_t                               done_o,
+    output logic                                hull_valid_o,
+    input  logic                                hull_ready_i,
+    output hull_t                               hull_o,
     output logic                                busy_o
 );
 
@@ -53,6 +57,7 @@ module lmj_lane_coder #(
   record_beat_t record;
   logic [LengthWidth-1:0] stream_bytes;
   logic slot_overflow;
+  logic recorder_busy;
   logic write_error;
 
   // the stream area follows the hull record
@@ -77,7 +82,8 @@ module lmj_lane_coder #(
     end
   end
 
-  assign busy_o = busy_q;
+  // the hull copy can trail the done report when the allocator is slow
+  assign busy_o = busy_q || recorder_busy;
 
   // a stopped coder drains the sequencer until the cube is reported
   assign dec_ready_o = coder_ready && busy_q;
@@ -109,20 +115,26 @@ module lmj_lane_coder #(
       .Cfg    (Cfg),
       .event_t(ac_event_t),
       .beat_t (record_beat_t),
-      .point_t(hull_point_t)
+      .point_t(hull_point_t),
+      .hull_t (hull_t)
   ) u_recorder (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .start_i        (start_i),
       .top_planes_i   (top_planes_i),
       .load_error_i   (load_error_i),
+      .tag_i          (job_i.tag),
       .event_valid_i  (event_valid),
       .event_i        (coder_event),
       .record_valid_o (record_valid),
       .record_ready_i (record_ready),
       .record_o       (record),
+      .hull_valid_o   (hull_valid_o),
+      .hull_ready_i   (hull_ready_i),
+      .hull_o         (hull_o),
       .stream_bytes_o (stream_bytes),
-      .slot_overflow_o(slot_overflow)
+      .slot_overflow_o(slot_overflow),
+      .busy_o         (recorder_busy)
   );
 
   lmj_stream_writer #(

@@ -2,20 +2,26 @@ module lmj_pass_recorder #(
     parameter lmj_pkg::cfg_t Cfg = lmj_pkg::DefaultCfg,
     parameter type event_t = lmj_ac_pkg::ac_event_t,
     parameter type beat_t = lmj_ac_pkg::record_beat_t,
-    parameter type point_t = lmj_ac_pkg::hull_point_t
+    parameter type point_t = lmj_ac_pkg::hull_point_t,
+    parameter type hull_t = lmj_pkg::hull_beat_t
 ) (
-    input  logic                              clk_i,
-    input  logic                              rst_ni,
-    input  logic                              start_i,
-    input  logic   [ lmj_pkg::PlaneWidth-1:0] top_planes_i,
-    input  logic                              load_error_i,
-    input  logic                              event_valid_i,
-    input  event_t                            event_i,
-    output logic                              record_valid_o,
-    input  logic                              record_ready_i,
-    output beat_t                             record_o,
-    output logic   [lmj_pkg::LengthWidth-1:0] stream_bytes_o,
-    output logic                              slot_overflow_o
+    input  logic                                     clk_i,
+    input  logic                                     rst_ni,
+    input  logic                                     start_i,
+    input  logic          [ lmj_pkg::PlaneWidth-1:0] top_planes_i,
+    input  logic                                     load_error_i,
+    input  lmj_pkg::tag_t                            tag_i,
+    input  logic                                     event_valid_i,
+    input  event_t                                   event_i,
+    output logic                                     record_valid_o,
+    input  logic                                     record_ready_i,
+    output beat_t                                    record_o,
+    output logic                                     hull_valid_o,
+    input  logic                                     hull_ready_i,
+    output hull_t                                    hull_o,
+    output logic          [lmj_pkg::LengthWidth-1:0] stream_bytes_o,
+    output logic                                     slot_overflow_o,
+    output logic                                     busy_o
 );
 
   import lmj_ac_pkg::*;
@@ -51,6 +57,7 @@ module lmj_pass_recorder #(
   // job
   logic [lmj_pkg::PlaneWidth-1:0] top_planes_q;
   logic load_error_q;
+  lmj_pkg::tag_t tag_q;
   logic overflow_q;
 
   // distortion pipeline
@@ -100,8 +107,15 @@ module lmj_pass_recorder #(
   logic out_ready;
   logic [OutCountWidth-1:0] out_count;
   logic emit_issue;
+  logic header_go;
   beat_t header_beat;
   beat_t point_beat;
+
+  // hull copy for the rate allocator
+  logic hull_ready;
+  logic [OutCountWidth-1:0] hull_count;
+  logic [OutCountWidth-1:0] fill_count;
+  hull_t hull_beat;
 
   // weighted distortion of each coded item
   always_comb begin
@@ -144,6 +158,7 @@ module lmj_pass_recorder #(
       state_q <= RecIdle;
       top_planes_q <= '0;
       load_error_q <= 1'b0;
+      tag_q <= '0;
       overflow_q <= 1'b0;
       distortion_q <= '0;
       passes_q <= '0;
@@ -160,6 +175,7 @@ module lmj_pass_recorder #(
       state_q <= RecCollect;
       top_planes_q <= top_planes_i;
       load_error_q <= load_error_i;
+      tag_q <= tag_i;
       overflow_q <= 1'b0;
       distortion_q <= '0;
       passes_q <= '0;
@@ -235,7 +251,7 @@ module lmj_pass_recorder #(
           state_q <= (index_q + 1'b1 == count_q) ? RecHeader : RecRead;
         end
         RecHeader: begin
-          if (out_ready) begin
+          if (header_go) begin
             emit_q  <= '0;
             state_q <= RecPoints;
           end
@@ -249,7 +265,7 @@ module lmj_pass_recorder #(
           end
         end
         RecDrain: begin
-          if (!emit_read_q && out_count == '0) begin
+          if (!emit_read_q && out_count == '0 && hull_count == '0) begin
             state_q <= RecIdle;
           end
         end
@@ -262,8 +278,11 @@ module lmj_pass_recorder #(
 
   // the ram port serves collection, the hull and the record in turn
   assign slope_start = (state_q == RecSlope) && (stack_q >= IndexWidth'(2'd2));
+  // both record fifos take every beat, so the fuller one sets the pace
+  assign fill_count = (hull_count > out_count) ? hull_count : out_count;
+  assign header_go = out_ready && hull_ready;
   assign emit_issue = (state_q == RecPoints) &&
-      ((out_count + OutCountWidth'(emit_read_q)) < OutCountWidth'(OutDepth));
+      ((fill_count + OutCountWidth'(emit_read_q)) < OutCountWidth'(OutDepth));
 
   always_comb begin
     ram_req = 1'b0;
@@ -359,8 +378,37 @@ module lmj_pass_recorder #(
     end
   end
 
-  assign out_push = (state_q == RecHeader) || emit_read_q;
+  assign out_push = ((state_q == RecHeader) && header_go) || emit_read_q;
   assign out_beat = emit_read_q ? point_beat : header_beat;
+
+  always_comb begin
+    hull_beat = '0;
+    hull_beat.tag = tag_q;
+    if (emit_read_q) begin
+      hull_beat.last = emit_last_q;
+      hull_beat.length = rdata_point.length;
+      hull_beat.distortion = rdata_point.distortion;
+    end else begin
+      hull_beat.header = 1'b1;
+      hull_beat.length = stream_bytes_q;
+    end
+  end
+
+  lmj_fifo #(
+      .T    (hull_t),
+      .Depth(OutDepth)
+  ) u_hull_fifo (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (1'b0),
+      .in_valid_i (out_push),
+      .in_ready_o (hull_ready),
+      .in_data_i  (hull_beat),
+      .out_valid_o(hull_valid_o),
+      .out_ready_i(hull_ready_i),
+      .out_data_o (hull_o),
+      .count_o    (hull_count)
+  );
 
   lmj_fifo #(
       .T    (beat_t),
@@ -378,8 +426,9 @@ module lmj_pass_recorder #(
       .count_o    (out_count)
   );
 
-  assign stream_bytes_o  = stream_bytes_q;
+  assign stream_bytes_o = stream_bytes_q;
   assign slot_overflow_o = overflow_q;
+  assign busy_o = (state_q != RecIdle);
 
 `ifndef SYNTHESIS
   assert_point_room :
@@ -388,7 +437,7 @@ module lmj_pass_recorder #(
   else $error("more recorded pass ends than hull points");
 
   assert_point_push :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) emit_read_q |-> out_ready)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) emit_read_q |-> out_ready && hull_ready)
   else $error("record beat pushed into a full fifo");
 
   assert_stack_bound :

@@ -407,6 +407,9 @@ module lmj_engine #(
   logic [Lanes-1:0] done_ready;
   cube_done_t [Lanes-1:0] done;
   logic [Lanes-1:0] lane_busy;
+  logic [Lanes-1:0] hull_valid;
+  logic [Lanes-1:0] hull_ready;
+  hull_beat_t [Lanes-1:0] hull;
 
   for (genvar lane = 0; lane < Lanes; lane++) begin : g_lane
     lmj_lane #(
@@ -425,6 +428,9 @@ module lmj_engine #(
         .done_valid_o  (done_valid[lane]),
         .done_ready_i  (done_ready[lane]),
         .done_o        (done[lane]),
+        .hull_valid_o  (hull_valid[lane]),
+        .hull_ready_i  (hull_ready[lane]),
+        .hull_o        (hull[lane]),
         .busy_o        (lane_busy[lane])
     );
 
@@ -445,6 +451,32 @@ module lmj_engine #(
       .axi_req_o (client_req[ClientStreamWriter]),
       .axi_rsp_i (client_rsp[ClientStreamWriter])
   );
+
+  // rate allocator
+  logic [1:0] alloc_valid;
+  alloc_result_t [1:0] alloc;
+  logic [1:0] alloc_release;
+  logic alloc_idle;
+  logic packet_idle;
+
+  lmj_rate_alloc #(
+      .Cfg(Cfg)
+  ) u_rate_alloc (
+      .clk_i           (clk_i),
+      .rst_ni          (rst_n),
+      .abort_i         (abort),
+      .lanes_idle_i    (lane_busy == '0),
+      .records_i       (records),
+      .hull_valid_i    (hull_valid),
+      .hull_ready_o    (hull_ready),
+      .hull_i          (hull),
+      .result_valid_o  (alloc_valid),
+      .result_o        (alloc),
+      .result_release_i(alloc_release),
+      .idle_o          (alloc_idle)
+  );
+
+  assign packetizer_idle = packet_idle && alloc_idle;
 
   // packetizer
   lmj_packetizer #(
@@ -470,6 +502,9 @@ module lmj_engine #(
       .desc_base_i         (desc_base),
       .desc_count_i        (desc_count),
       .desc_cons_i         (desc_cons),
+      .alloc_valid_i       (alloc_valid),
+      .alloc_i             (alloc),
+      .alloc_release_o     (alloc_release),
       .dring_wr_o          (dring_wr),
       .desc_prod_o         (desc_prod),
       .lpddr_req_o         (client_req[ClientPacketizer]),
@@ -484,7 +519,7 @@ module lmj_engine #(
       .packet_error_tag_o  (packet_error_tag),
       .desc_error_o        (desc_error),
       .desc_error_tag_o    (desc_error_tag),
-      .idle_o              (packetizer_idle)
+      .idle_o              (packet_idle)
   );
 
   // clients keep their ready outputs high, which the bus must not see in reset
