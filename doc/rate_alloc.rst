@@ -178,7 +178,10 @@ Ports
        stripe's last cube
    * - idle_o
      - out
-     - no record in the queues or the pipeline, and no scan running
+     - no record in the queues or the pipeline, no scan running and no
+       result held. The clearing of the histograms does not count, because
+       it ends long before a lane can deliver a record, so the engine is
+       idle from reset on.
 
 Packetizer
 ----------
@@ -223,7 +226,7 @@ result, that it arrives only after the stripe's last record, that it is
 held until released and that the release clears it. It also checks ABORT
 with records of two stripes in flight, a reset in mid-traffic, and that no
 beat is taken in reset or in the 384 clocks of clearing after it, from the
-first clock on. The search latency is measured on stripes sent alone.
+first clock on, while the allocator reports idle. The search latency is measured on stripes sent alone.
 
 .. list-table::
    :header-rows: 1
@@ -231,9 +234,9 @@ first clock on. The search latency is measured on stripes sent alone.
    * - Run
      - Result
    * - ``make test-rate-alloc``, six seeds, both simulators
-     - every check passed (6,516 to 12,531 per seed)
+     - every check passed (6,518 to 12,533 per seed)
    * - search latency of a stripe sent alone
      - 398 clocks
    * - largest result latency with other records and scans in progress
-     - 693 clocks
+     - 701 clocks
 

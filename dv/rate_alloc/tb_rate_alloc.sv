@@ -455,13 +455,16 @@ module tb;
   // ready low in reset and while the histograms are cleared, offered from the first clock
   task automatic check_clear(input string what);
     int unsigned refused;
+    int unsigned idle_clocks;
     offer_all = 1'b1;
-    refused   = 0;
+    refused = 0;
+    idle_clocks = 0;
     repeat (4) @(posedge clk_i);
     rst_ni <= 1'b1;
     @(posedge clk_i);
     for (int unsigned clock = 0; clock < ClearClocks; clock++) begin
       if (hull_ready == '0) refused++;
+      if (idle) idle_clocks++;
       if (clock == ClearClocks - 2) offer_all = 1'b0;
       @(posedge clk_i);
     end
@@ -472,6 +475,9 @@ module tb;
           ClearClocks
           ));
     check(offered_in_reset == 0, $sformatf("%s: no beat taken in reset", what));
+    check(idle_clocks == ClearClocks, $sformatf(
+          "%s: idle while the histograms clear (%0d of %0d clocks)", what, idle_clocks, ClearClocks
+          ));
     repeat (2) @(posedge clk_i);
     check(hull_ready == '1 && idle, $sformatf("%s: ready once cleared", what));
   endtask

@@ -672,7 +672,9 @@ module lmj_rate_alloc #(
     assign result_o[parity] = result_q[parity];
   end
 
-  assign idle_o = !aborting_q && !clearing_q && queues_empty && front_idle && pipe_idle
+  // The clearing after reset or abort does not count, because it ends long before a lane can
+  // deliver a record, and the engine reports idle from reset on.
+  assign idle_o = !aborting_q && queues_empty && front_idle && pipe_idle
                 && (scan_state_q == ScanIdle) && (pending_q == '0)
                 && (open_q == '0) && (result_valid_q == '0);
 
