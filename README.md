@@ -18,8 +18,10 @@ sensor AXI4-Stream -> ingest -> L1 [spectral -> cross-track -> along-track] --> 
      |  ^                                                      ^
      v  |                                                      |
    cube loader -> lanes 0..3 [cube store + octree -> sequencer -> coder -> pass recorder -> stream writer]
-                                                                              |
-              packetizer (equal-share allocation, header, trailer, CRC-32) <--+
+                                                                                 |                |
+                                                             rate allocator <----+ hull points    |
+                                                                    v                             |
+                          packetizer (cube cut, header, trailer, CRC-32) <------------------------+
                    |
                    v
    mass memory AXI4 master -> data ring and descriptor ring
@@ -43,9 +45,12 @@ control: APB4 registers, job start and abort, stripe records, dispatch, statisti
   document, adaptive binary arithmetic coder with a fixed 48-state table,
   pass recorder with the convex hull, and a stream writer that never leaves
   its slot. Each lane's output is bit-exact with the C++ model.
-- Equal-share truncation of fixed-rate cubes, packets with header, trailer
-  and CRC-32, a data ring and a descriptor ring with producer and consumer
-  pointers, and an interrupt.
+- A rate allocator that finds one slope threshold per fixed-rate stripe from
+  the lanes' hull points, in two histograms by stripe parity, and a
+  packetizer that cuts every cube from its hull record and grants the
+  leftover in cube order. Packets with header, trailer and CRC-32, a data
+  ring and a descriptor ring with producer and consumer pointers, and an
+  interrupt.
 - APB4 registers with a job context copied at START, stripe records carried
   with every stripe, statistics and an error log. The register header is
   `include/lmj_regs.h`.
@@ -65,6 +70,7 @@ it.
 | engine size | 308,199 cells, 34.1 Mbit of macros | `make synth` |
 | cube writer, levels mixed, 40 to 300 cycle write latency | 705 input samples per 1,000 clocks | `make test-cube-writer` |
 | cube loader, back-to-back cubes | 4,682 clocks per cube | `make test-cube-loader` |
+| rate allocator search latency, stripe sent alone | 398 clocks | `make test-rate-alloc` |
 | formal proofs (FIFOs, arbiters, LPDDR port) | 28 proved, all unbounded | `make formal` |
 | line and branch coverage (last full run, see known issues) | 94.6% and 90.8% in total | `make coverage` |
 
@@ -75,10 +81,11 @@ comparator. The coder's single-cycle interval update meets the clock.
 
 Each line is a missed target, a failing test or a feature not yet built.
 
-- At the top level, 16-band jobs of two stripes pass against the model in
-  lossless and fixed-rate mode (`main16_lossless`, `main16_rate`), and so do
-  the hot-pixel, tiny-budget, reset, slow-response, payload-error, ring-full
-  and line-fault tests. Jobs with more than one segment (32 and 64 bands)
+- Before the rate allocator, 16-band jobs of two stripes passed against the
+  model in lossless and fixed-rate mode (`main16_lossless`, `main16_rate`),
+  and so did the hot-pixel, tiny-budget, reset, slow-response,
+  payload-error, ring-full and line-fault tests. With the allocator only
+  `main16_lossless`, `main16_rate` and `tiny_budget` have been rerun. Jobs with more than one segment (32 and 64 bands)
   failed because the level-2 stage saw level-1 band numbers. That is fixed
   in the along-track stage and its own test, but not yet rerun at the top
   level, so `zero_region` and `back_to_back` stay in
@@ -100,8 +107,17 @@ Each line is a missed target, a failing test or a feature not yet built.
 - The throughput targets (100 Msamples/s at 0.5, 1.0 and 2.0 bits per
   sample over 16 stripes, lossless at 50 Msamples/s) are not measured,
   because the top-level tests do not pass.
-- Fixed-rate stripes are cut at an equal share of the budget, so the 97 to
-  100% budget fill needs the slope-threshold allocator, which is not built.
+- Fixed-rate jobs hang at the top level (`main16_rate`, `tiny_budget`: no
+  packet is published), while `main16_lossless` passes against the model.
+  The packetizer waits for the rate allocator's result before it takes the
+  stripe's first report, the allocator waits for the hull records of every
+  cube of the stripe, and a lane whose report is not taken starts no new
+  cube, so a stripe of more cubes than the lanes and their two-entry report
+  queues hold never completes. The reader must take reports while it waits
+  (for instance a done bit per cube of the stripe). The rate allocator and
+  the cut pass their unit tests (`make test-rate-alloc`, `make
+  test-packetizer`), and the 97 to 100% budget fill is not measured at the
+  top level.
 - The 9/7 filter is not built, and START refuses a 9/7 job.
 - SECDED is not built. The RAM wrappers' ECC outputs are tied low and the
   ECC counters stay at zero.
