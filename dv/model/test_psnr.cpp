@@ -82,6 +82,12 @@ int main() {
       const double difference = psnr(fixed.mse) - psnr(real.mse);
       std::printf("%-6u %-6.2f %12.3f %12.3f %12.3f%s\n", seed, rate, psnr(fixed.mse), psnr(real.mse), difference,
                   std::fabs(difference) > kLimit ? "  over the limit" : "");
+      if (std::fabs(difference) > kLimit) {
+        std::printf("FAIL scene %u at %.2f bits per sample differs by more than %.1f dB\n", seed, rate, kLimit);
+        failed++;
+      } else {
+        passed++;
+      }
       fixed_sum += fixed.mse;
       real_sum += real.mse;
       if (fixed.written > uint64_t(job.budget) * stripes || real.written > uint64_t(job.budget) * stripes) {
@@ -92,7 +98,7 @@ int main() {
       }
     }
 
-    // the measurement is the PSNR over all scenes together
+    // the scenes together
     const double fixed_psnr = psnr(fixed_sum / double(seeds.size()));
     const double real_psnr = psnr(real_sum / double(seeds.size()));
     const double difference = fixed_psnr - real_psnr;

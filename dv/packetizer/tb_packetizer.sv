@@ -227,7 +227,8 @@ module tb;
     logic [127:0] first;
     ax = write_addresses.pop_front();
     beats = write_bursts.pop_front();
-    if (beats != int'(ax.len) + 1 || ax.size != AxiSize16 || ax.burst != AxiBurstIncr) begin
+    // a writes-only master never pairs exclusive accesses, so every burst is a normal access
+    if (beats != int'(ax.len) + 1 || ax.size != AxiSize16 || ax.burst != AxiBurstIncr || ax.lock != 1'b0) begin
       bad_bursts++;
     end
     if ((ax.addr & 32'hfff) + beats * 16 > 4096) bad_bursts++;
@@ -573,6 +574,8 @@ module tb;
     record.cube_cap = 8'(rng.below(256));
     record.stream_area = area[0];
     record.flags = flags;
+    record.fill_segments = 16'(rng.below(65536));
+    record.fill_columns = 16'(rng.below(65536));
     over_budget = budget < 48 * bands;
     case (rng.below(
         4
@@ -679,7 +682,7 @@ module tb;
       if (cube == bands - 1 - desc_errors + 1 && desc_errors != 0) desc_error_inject[key] = 1'b1;
 
       header_flags = '0;
-      header_flags[0] = flags.fill;
+      header_flags[0] = flags.fill && record.fill_segments[cube / 16] && record.fill_columns[cube % 16];
       header_flags[1] = flags.overlong || flags.extra_bands;
       header_flags[2] = flags.saturated || hull_flags[2];
       header_flags[3] = report.slot_overflow || flags.slot_overflow || hull_flags[0];

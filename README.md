@@ -68,7 +68,7 @@ it.
 | lane size | 36,193 cells, 10,339 registers, 3.32 Mbit of macros | `make synth-lane` |
 | engine at 3.0 ns, slow corner (synthesis estimate) | -4 ps worst slack (packetizer CRC input) | `make synth` |
 | engine size | 308,199 cells, 34.1 Mbit of macros | `make synth` |
-| cube writer, levels mixed, 40 to 300 cycle write latency | 705 input samples per 1,000 clocks | `make test-cube-writer` |
+| cube writer, levels mixed, 40 to 300 cycle write latency | 703 input samples per 1,000 clocks | `make test-cube-writer` |
 | cube loader, back-to-back cubes | 4,682 clocks per cube | `make test-cube-loader` |
 | rate allocator search latency, stripe sent alone | 398 clocks | `make test-rate-alloc` |
 | formal proofs (FIFOs, arbiters, LPDDR port) | 28 proved, all unbounded | `make formal` |
@@ -97,7 +97,7 @@ Each line is a missed target, a failing test or a feature not yet built.
   the cube writer's fix for runs split at a 4 KB page, and neither fault was
   seen in them, but `descriptor_error` and the 192-band jobs have not been
   run on this tree.
-- The cube writer sustains 705 input samples per 1,000 clocks with 40 to
+- The cube writer sustains 703 input samples per 1,000 clocks with 40 to
   300 cycle write latency, below the one sample per clock that every stage
   must sustain, because the specification's limit of 16 writes outstanding
   bounds it (`make test-cube-writer`).
@@ -118,7 +118,10 @@ Each line is a missed target, a failing test or a feature not yet built.
   the cut pass their unit tests (`make test-rate-alloc`, `make
   test-packetizer`), and the 97 to 100% budget fill is not measured at the
   top level.
-- The 9/7 filter is not built, and START refuses a 9/7 job.
+- START refuses a 9/7 job. The lifting unit and the spectral and
+  cross-track stages carry the 9/7 filter and pass their 9/7 tests
+  (`make test-dwt-lift test-dwt-spectral test-dwt-cross`). The
+  along-track stage does not yet.
 - SECDED is not built. The RAM wrappers' ECC outputs are tied low and the
   ECC counters stay at zero.
 - Fixed-quality mode is coded by the lanes and tested in the sequencer's
@@ -130,7 +133,6 @@ Each line is a missed target, a failing test or a feature not yet built.
   with the spectral testbench's coverage switched on afterwards.
 - The reference model leaves the header's fill and overlong flags clear, so
   the top-level testbench masks them.
-- `rtl/dwt/lmj_dwt_spectral.sv` is 715 lines and not yet split.
 
 ## Building and testing
 
