@@ -187,20 +187,31 @@ The packetizer is built from a reader (``lmj_pkt_reader``), an assembler
 (``lmj_pkt_assembler``) and a writer (``lmj_pkt_writer``), joined by a
 64-word read buffer and a 64-word packet buffer.
 
-The reader takes stripe tags in dispatch order. Each lane's reports enter a
-two-entry queue, so a lane can go on while an earlier cube is still being
-coded elsewhere, and the reader takes the report of the next cube in order
-from whichever queue holds it at its head. For a lossless or fixed-quality
-cube the payload length is the stream length of the report. For a
-fixed-rate cube the reader waits, before the stripe's first cube, for the
-rate allocator's result of the stripe's parity. It then reads each cube's
-whole hull record: once no read is outstanding, the header beat, and then
-as many point beats as the header gives (at most 48), in bursts of up to 16
-beats. These beats go to the reader and not to the read buffer. The reader
-runs them through the slope logic and cuts the cube as the rate allocator
-chapter describes, carrying the leftover from cube to cube, and releases
-the result after the stripe's last cube. An error response on a record beat
-sets trailer bit 0.
+The reader takes stripe tags in dispatch order and cuts the cubes of a
+stripe in cube order. Lane reports are taken independently of the cut
+(``lmj_pkt_reports``). Each lane's reports enter a two-entry queue, and a
+round-robin arbiter moves one report a clock from the queue heads into a
+report store of 2 x 256 entries, addressed by the stripe's stream area
+(its parity) and the cube index, with a valid bit per entry. Reports are
+therefore accepted while the reader waits for the rate allocator, which
+needs the hull records of every cube of the stripe, and a lane is never
+held by a cube that is cut later. The reader waits for the valid bit of
+its next cube, reads the entry and clears the bit. Control dispatches a
+stripe only after the last packet of the previous stripe of the same
+parity, so one stripe per parity is enough, and an assertion checks that a
+report never lands on a valid entry. ABORT drops queued reports and clears
+every valid bit.
+
+For a lossless or fixed-quality cube the payload length is the stream length
+of the report. For a fixed-rate cube the reader waits, before the stripe's
+first cube, for the rate allocator's result of the stripe's parity. It then
+reads each cube's whole hull record: once no read is outstanding, the header
+beat, and then as many point beats as the header gives (at most 48), in
+bursts of up to 16 beats. These beats go to the reader and not to the read
+buffer. The reader runs them through the slope logic and cuts the cube as
+the rate allocator chapter describes, carrying the leftover from cube to
+cube, and releases the result after the stripe's last cube. An error
+response on a record beat sets trailer bit 0.
 
 With the payload length known, the reader computes the packet length and
 waits until the data ring and the descriptor ring have room. Room is counted
@@ -291,11 +302,11 @@ Verification
 
 ``make test-control`` and ``make test-packetizer`` run each testbench on
 fixed seeds in Verilator, with line coverage, and in the four-state
-simulator. The control testbench checks every register's reset value,
-stored bits, byte strobes, read-only refusal and the undefined addresses,
-START for each refusal reason, ABORT and its drain, grants and buffer
-counting, dispatch order, lane choice, the area rule, counters, the log and
-the interrupt, and 3,000 share results against a reference. The packetizer
+simulator. The control testbench checks every register's reset value, stored
+bits, byte strobes, read-only refusal and the undefined addresses, START for
+each refusal reason, ABORT and its drain, grants and buffer counting,
+dispatch order, lane choice, the area rule, counters, the log and the
+interrupt, and 3,000 share results against a reference. The packetizer
 testbench runs four lane models that report out of order, an LPDDR model
 with 40 to 300 clocks of read latency, and a mass memory that is not ready
 in a quarter of the clocks. A software model consumes both rings and checks
@@ -306,8 +317,11 @@ two-entry descriptor ring, write and read error responses, an abort in the
 middle of a stripe with reads and writes in flight, a descriptor error and
 the abort that follows it. After each abort it checks that no new request
 was issued, that at most the descriptor already issued was published, and
-that the next stripe is packetized from DRING_WR. For fixed-rate stripes the testbench
-writes whole hull records with random points, offers allocator results with
-random thresholds and leftovers (over budget included) after a random wait,
-and checks every payload length against a cut computed from the algorithm
-chapter, and that every result offered is released.
+that the next stripe is packetized from DRING_WR. For fixed-rate stripes the
+testbench writes whole hull records with random points, offers allocator
+results with random thresholds and leftovers (over budget included) after a
+random wait, and checks every payload length against a cut computed from the
+algorithm chapter, and that every result offered is released. As in the
+engine, a result is offered only after every report of its stripe has been
+accepted, so a reader that holds reports back until the result arrives times
+out.

@@ -512,7 +512,24 @@ module tb;
   // allocator results, offered per parity until released
   bit alloc_pending[2];
   alloc_result_t alloc_next[2];
+  tag_t alloc_tag[2];
+  int unsigned alloc_due[2];
   int unsigned releases = 0;
+
+  // Like the allocator, a result waits for every report of its stripe, so a
+  // reader that holds reports back until the result comes never finishes.
+  always @(posedge clk_i) begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      if (done_valid[lane] && done_ready[lane]) begin
+        for (int unsigned parity = 0; parity < 2; parity++) begin
+          if (alloc_pending[parity] && alloc_due[parity] != 0
+              && done[lane].tag == alloc_tag[parity]) begin
+            alloc_due[parity]--;
+          end
+        end
+      end
+    end
+  end
 
   always @(posedge clk_i) begin
     if (!rst_ni || abort) begin
@@ -526,7 +543,8 @@ module tb;
           check(alloc_valid[parity], "result released while offered");
           alloc_valid[parity] <= 1'b0;
           releases++;
-        end else if (alloc_pending[parity] && !alloc_valid[parity] && rng.chance(30)) begin
+        end else if (alloc_pending[parity] && alloc_due[parity] == 0 && !alloc_valid[parity]
+                     && rng.chance(30)) begin
           alloc_valid[parity] <= 1'b1;
           alloc[parity] <= alloc_next[parity];
           alloc_pending[parity] = 1'b0;
@@ -596,6 +614,8 @@ module tb;
           leftover: LengthWidth'(leftover),
           over_budget: over_budget
       };
+      alloc_tag[area] = tag;
+      alloc_due[area] = bands;
       alloc_pending[area] = 1'b1;
     end
 

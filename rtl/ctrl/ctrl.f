@@ -8,6 +8,7 @@ rtl/ctrl/lmj_ctrl_dispatch.sv
 rtl/ctrl/lmj_control.sv
 rtl/ctrl/lmj_rate_alloc_slope.sv
 rtl/ctrl/lmj_rate_alloc.sv
+rtl/ctrl/lmj_pkt_reports.sv
 rtl/ctrl/lmj_pkt_reader.sv
 rtl/ctrl/lmj_pkt_assembler.sv
 rtl/ctrl/lmj_pkt_writer.sv

@@ -48,8 +48,6 @@ module lmj_pkt_reader #(
   import lmj_pkt_pkg::*;
 
   localparam int unsigned CreditWidth = $clog2(ReadDepth + 1);
-  localparam int unsigned ReportDepth = 2;
-  localparam int unsigned ReportCountWidth = $clog2(ReportDepth + 1);
   localparam int unsigned OrderCountWidth = $clog2(Slots + 1);
   localparam int unsigned SettleClocks = 3;
   localparam int unsigned SettleWidth = 2;
@@ -65,6 +63,7 @@ module lmj_pkt_reader #(
     StateIdle,
     StateResult,
     StateReport,
+    StateReportLoad,
     StateRecord,
     StateRecordHeader,
     StateRecordPoints,
@@ -102,31 +101,6 @@ module lmj_pkt_reader #(
       .out_data_o (order_tag),
       .count_o    (order_count)
   );
-
-  // lane reports, two per lane so a lane can move on
-  logic [Lanes-1:0] report_valid;
-  logic [Lanes-1:0] report_pop;
-  logic [Lanes-1:0] report_match;
-  cube_done_t report_head[Lanes];
-  logic [ReportCountWidth-1:0] report_count[Lanes];
-
-  for (genvar lane = 0; lane < Lanes; lane++) begin : gen_report
-    lmj_fifo #(
-        .T    (cube_done_t),
-        .Depth(ReportDepth)
-    ) u_report (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .flush_i    (flush_i),
-        .in_valid_i (done_valid_i[lane]),
-        .in_ready_o (done_ready_o[lane]),
-        .in_data_i  (done_i[lane]),
-        .out_valid_o(report_valid[lane]),
-        .out_ready_i(report_pop[lane] || flush_i),
-        .out_data_o (report_head[lane]),
-        .count_o    (report_count[lane])
-    );
-  end
 
   // state
   state_e state_q;
@@ -206,36 +180,32 @@ module lmj_pkt_reader #(
       .busy_o         (unused_cut_busy)
   );
 
-  // report of the expected cube
-  logic report_found;
+  // lane reports by stripe parity and cube
+  logic report_stored;
+  logic report_take;
+  cube_done_t report_stored_data;
+  logic reports_empty;
 
-  always_comb begin
-    report_match = '0;
-    for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      report_match[lane] = report_valid[lane] && (report_head[lane].tag == stripe_tag_q)
-                         && (report_head[lane].cube == cube_q);
-    end
-  end
+  assign report_take = (state_q == StateReport) && report_stored && !discard_i && !flush_i;
 
-  assign report_found = |report_match;
-
-  cube_done_t report_selected;
-
-  always_comb begin
-    report_selected = report_head[0];
-    for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      if (report_match[lane]) report_selected = report_head[lane];
-    end
-  end
-
-  always_comb begin
-    report_pop = '0;
-    if (discard_i) begin
-      report_pop = report_valid;
-    end else if (state_q == StateReport) begin
-      report_pop = report_match;
-    end
-  end
+  lmj_pkt_reports #(
+      .Cfg(Cfg)
+  ) u_reports (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .flush_i      (flush_i),
+      .discard_i    (discard_i),
+      .records_i    (records_i),
+      .done_valid_i (done_valid_i),
+      .done_ready_o (done_ready_o),
+      .done_i       (done_i),
+      .read_parity_i(parity_q),
+      .read_cube_i  (cube_q),
+      .stored_o     (report_stored),
+      .read_i       (report_take),
+      .report_o     (report_stored_data),
+      .empty_o      (reports_empty)
+  );
 
   // ring space from registered differences
   logic [LengthWidth-1:0] ring_used_q;
@@ -362,8 +332,14 @@ module lmj_pkt_reader #(
         end
 
         StateReport: begin
-          if (report_found && !discard_i) begin
-            report_q <= report_selected;
+          if (report_take) begin
+            state_q <= StateReportLoad;
+          end
+        end
+
+        StateReportLoad: begin
+          if (!discard_i) begin
+            report_q <= report_stored_data;
             record_q <= stripe_record;
             base_q <= '0;
             extent_q <= '0;
@@ -604,15 +580,6 @@ module lmj_pkt_reader #(
   assign ar_o = ar_q;
   assign reads_idle_o = !ar_valid_q && (outstanding_q == '0);
 
-  logic reports_empty;
-
-  always_comb begin
-    reports_empty = 1'b1;
-    for (int unsigned lane = 0; lane < Lanes; lane++) begin
-      reports_empty &= (report_count[lane] == '0);
-    end
-  end
-
   assign idle_o = (state_q == StateIdle) && (order_count == '0) && reports_empty && reads_idle_o
                 && (credits_q == '0);
 
@@ -648,9 +615,10 @@ module lmj_pkt_reader #(
     ar_valid_o |-> (32'(ar_o.addr[11:0]) + ((32'(ar_o.len) + 1) << WordShift)) <= PageBytes)
   else $error("read burst crosses 4 KB");
 
-  assert_one_report :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(report_match))
-  else $error("two lanes reported the same cube");
+  assert_report_stripe :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == StateReportLoad && !discard_i |-> report_stored_data.tag == stripe_tag_q)
+  else $error("stored report belongs to another stripe");
 
   assert_payload_in_cut :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
