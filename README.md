@@ -85,7 +85,8 @@ Each line is a missed target, a failing test or a feature not yet built.
   model in lossless and fixed-rate mode (`main16_lossless`, `main16_rate`),
   and so did the hot-pixel, tiny-budget, reset, slow-response,
   payload-error, ring-full and line-fault tests. With the allocator only
-  `main16_lossless`, `main16_rate` and `tiny_budget` have been rerun. Jobs with more than one segment (32 and 64 bands)
+  `main16_lossless`, `main16_rate`, `tiny_budget` and `registers` have been
+  rerun, and they pass. Jobs with more than one segment (32 and 64 bands)
   failed because the level-2 stage saw level-1 band numbers. That is fixed
   in the along-track stage and its own test, but not yet rerun at the top
   level, so `zero_region` and `back_to_back` stay in
@@ -107,17 +108,9 @@ Each line is a missed target, a failing test or a feature not yet built.
 - The throughput targets (100 Msamples/s at 0.5, 1.0 and 2.0 bits per
   sample over 16 stripes, lossless at 50 Msamples/s) are not measured,
   because the top-level tests do not pass.
-- Fixed-rate jobs hang at the top level (`main16_rate`, `tiny_budget`: no
-  packet is published), while `main16_lossless` passes against the model.
-  The packetizer waits for the rate allocator's result before it takes the
-  stripe's first report, the allocator waits for the hull records of every
-  cube of the stripe, and a lane whose report is not taken starts no new
-  cube, so a stripe of more cubes than the lanes and their two-entry report
-  queues hold never completes. The reader must take reports while it waits
-  (for instance a done bit per cube of the stripe). The rate allocator and
-  the cut pass their unit tests (`make test-rate-alloc`, `make
-  test-packetizer`), and the 97 to 100% budget fill is not measured at the
-  top level.
+- The 97 to 100% budget fill is measured at the top level on two 16-band
+  stripes only (`main16_rate` in `make test-top`, 100.0% for each). Fixed-rate
+  jobs of 192 bands have not been run with the rate allocator.
 - START refuses a 9/7 job. The lifting unit and the spectral and
   cross-track stages carry the 9/7 filter and pass their 9/7 tests
   (`make test-dwt-lift test-dwt-spectral test-dwt-cross`). The
