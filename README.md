@@ -84,13 +84,14 @@ Each line is a missed target, a failing test or a feature not yet built.
 - Before the rate allocator, 16-band jobs of two stripes passed against the
   model in lossless and fixed-rate mode (`main16_lossless`, `main16_rate`),
   and so did the hot-pixel, tiny-budget, reset, slow-response,
-  payload-error, ring-full and line-fault tests. With the allocator only
-  `main16_lossless`, `main16_rate`, `tiny_budget` and `registers` have been
-  rerun, and they pass. Jobs with more than one segment (32 and 64 bands)
-  failed because the level-2 stage saw level-1 band numbers. That is fixed
-  in the along-track stage and its own test, but not yet rerun at the top
-  level, so `zero_region` and `back_to_back` stay in
-  `dv/top/known_failures.txt` with `descriptor_error` and `random_start`,
+  payload-error, ring-full and line-fault tests. With the allocator,
+  `registers`, `main16_lossless`, `main16_rate`, `tiny_budget`, `hot_pixel`,
+  `reset`, `slow_response`, `ring_full`, `short_line`, `long_line` and
+  `missing_bands` have been rerun, and they pass. Jobs with more than one
+  segment (32 and 64 bands) failed because the level-2 stage saw level-1
+  band numbers. That is fixed in the along-track stage and its own test, but
+  not yet rerun at the top level, so `zero_region` and `back_to_back` stay
+  in `dv/top/known_failures.txt` with `descriptor_error` and `random_start`,
   whose results are not known yet. The 192-band jobs (`make test-top-long`)
   have not been run.
 - Write bursts ending on the wrong beat (F-3) and a lock-up at one sample
@@ -108,6 +109,12 @@ Each line is a missed target, a failing test or a feature not yet built.
 - The throughput targets (100 Msamples/s at 0.5, 1.0 and 2.0 bits per
   sample over 16 stripes, lossless at 50 Msamples/s) are not measured,
   because the top-level tests do not pass.
+- `payload_error` fails with the rate allocator. The test places the write
+  error at five equal shares into the data ring to hit the first word of
+  packet 5, but allocated packets differ in length, so the error lands
+  inside packet 4 (at byte 1,792 of 2,048), which the testbench then
+  compares against the model and finds corrupted, and packet 5 carries no
+  error bit.
 - The 97 to 100% budget fill is measured at the top level on two 16-band
   stripes only (`main16_rate` in `make test-top`, 100.0% for each). Fixed-rate
   jobs of 192 bands have not been run with the rate allocator.
