@@ -91,14 +91,16 @@ Each line is a missed target, a failing test or a feature not yet built.
   segment (32 and 64 bands) failed because the level-2 stage saw level-1
   band numbers. That is fixed in the along-track stage and its own test, but
   not yet rerun at the top level, so `zero_region` and `back_to_back` stay
-  in `dv/top/known_failures.txt` with `descriptor_error` and `random_start`,
-  whose results are not known yet. The 192-band jobs (`make test-top-long`)
+  in `dv/top/known_failures.txt` with `descriptor_error` and
+  `random_start`. The result of `random_start` is not known yet.
+  `descriptor_error` fails on seed 1 at a single check: STATUS never reads
+  idle after the descriptor error, which is awaited before any ABORT. Its
+  cause has not been analysed. The 192-band jobs (`make test-top-long`)
   have not been run.
 - Write bursts ending on the wrong beat (F-3) and a lock-up at one sample
   per clock (F-4) were seen at the top level. The passing runs above include
   the cube writer's fix for runs split at a 4 KB page, and neither fault was
-  seen in them, but `descriptor_error` and the 192-band jobs have not been
-  run on this tree.
+  seen in them, but the 192-band jobs have not been run on this tree.
 - The cube writer sustains 703 input samples per 1,000 clocks with 40 to
   300 cycle write latency, below the one sample per clock that every stage
   must sustain, because the specification's limit of 16 writes outstanding
