@@ -120,8 +120,8 @@ Complete stripes are dispatched in the order of their ``coef_done_i``. A
 stripe starts when its stream area is free, that is when the previous
 stripe of the same area has published its last packet. At the start its tag
 is passed to the packetizer (``order_valid_o``), the area is marked busy and
-the share unit computes the cap. Lossless and fixed-quality cubes carry
-``cap_bytes`` of all ones.
+the cap is computed. Lossless and fixed-quality cubes carry ``cap_bytes`` of
+all ones.
 
 The share unit (``lmj_ctrl_share``) divides the budget by B with a
 restoring divider, one quotient bit a clock. Because B is a multiple of 16,
@@ -130,7 +130,8 @@ floor(budget / B). The share is this quotient rounded down to a multiple of
 16. The limit is the share less 48, or 0 with the over-budget flag when the
 share is under 48. The cap in bytes is floor(cube_cap x limit / 4), formed
 by shift and add over the eight cap bits and saturated to 32 bits. A result
-takes 38 clocks.
+takes 38 clocks. Only dispatch uses the share unit, for the cap. Payload
+lengths come from the rate allocator.
 
 Each cube goes to the loader as a ``cube_job_t`` naming a lane whose idle
 buffer is free (``lane_free_i``) and not yet promised. Lanes are taken round
@@ -203,19 +204,40 @@ The packetizer is built from a reader (``lmj_pkt_reader``), an assembler
 (``lmj_pkt_assembler``) and a writer (``lmj_pkt_writer``), joined by a
 64-word read buffer and a 64-word packet buffer.
 
-The reader takes stripe tags in dispatch order. Each lane's reports enter a
-two-entry queue, so a lane can go on while an earlier cube is still being
-coded elsewhere, and the reader takes the report of the next cube in order
-from whichever queue holds it at its head. For each stripe the share unit
-gives the payload limit, and for each cube the reader computes the payload
-length, min(stream length, limit) in fixed rate and the stream length
-otherwise, and the packet length. It then waits until the data ring and the
-descriptor ring have room. Room is counted from an allocation pointer that
-runs ahead of DRING_WR by the packets already started, so the condition of
-the interface is met with margin. The reader then issues the hull record
-read (one beat) and the payload reads in bursts of up to 16 beats on read
-ID 0. A read is issued only when the read buffer has room for its whole
-burst, counting beats in flight, so read data is always accepted.
+The reader takes stripe tags in dispatch order and cuts the cubes of a
+stripe in cube order. Lane reports are taken independently of the cut
+(``lmj_pkt_reports``). Each lane's reports enter a two-entry queue, and a
+round-robin arbiter moves one report a clock from the queue heads into a
+report store of 2 x 256 entries, addressed by the stripe's stream area
+(its parity) and the cube index, with a valid bit per entry. Reports are
+therefore accepted while the reader waits for the rate allocator, which
+needs the hull records of every cube of the stripe, and a lane is never
+held by a cube that is cut later. The reader waits for the valid bit of
+its next cube, reads the entry and clears the bit. Control dispatches a
+stripe only after the last packet of the previous stripe of the same
+parity, so one stripe per parity is enough, and an assertion checks that a
+report never lands on a valid entry. ABORT drops queued reports and clears
+every valid bit.
+
+For a lossless or fixed-quality cube the payload length is the stream length
+of the report. For a fixed-rate cube the reader waits, before the stripe's
+first cube, for the rate allocator's result of the stripe's parity. It then
+reads each cube's whole hull record: once no read is outstanding, the header
+beat, and then as many point beats as the header gives (at most 48), in
+bursts of up to 16 beats. These beats go to the reader and not to the read
+buffer. The reader runs them through the slope logic and cuts the cube as
+the rate allocator chapter describes, carrying the leftover from cube to
+cube, and releases the result after the stripe's last cube. An error
+response on a record beat sets trailer bit 0.
+
+With the payload length known, the reader computes the packet length and
+waits until the data ring and the descriptor ring have room. Room is counted
+from an allocation pointer that runs ahead of DRING_WR by the packets
+already started, so the condition of the interface is met with margin. The
+reader then issues the hull record header read (one beat) for the assembler
+and the payload reads in bursts of up to 16 beats on read ID 0. A read is
+issued only when the read buffer has room for its whole burst, counting
+beats in flight, so read data is always accepted.
 
 The assembler builds the two header words from the report, the record and
 the hull record header, copies the payload and clears the bytes past the
@@ -297,11 +319,11 @@ Verification
 
 ``make test-control`` and ``make test-packetizer`` run each testbench on
 fixed seeds in Verilator, with line coverage, and in the four-state
-simulator. The control testbench checks every register's reset value,
-stored bits, byte strobes, read-only refusal and the undefined addresses,
-START for each refusal reason, ABORT and its drain, grants and buffer
-counting, dispatch order, lane choice, the area rule, counters, the log and
-the interrupt, and 3,000 share results against a reference. The packetizer
+simulator. The control testbench checks every register's reset value, stored
+bits, byte strobes, read-only refusal and the undefined addresses, START for
+each refusal reason, ABORT and its drain, grants and buffer counting,
+dispatch order, lane choice, the area rule, counters, the log and the
+interrupt, and 3,000 share results against a reference. The packetizer
 testbench runs four lane models that report out of order, an LPDDR model
 with 40 to 300 clocks of read latency, and a mass memory that is not ready
 in a quarter of the clocks. A software model consumes both rings and checks
@@ -312,4 +334,11 @@ two-entry descriptor ring, write and read error responses, an abort in the
 middle of a stripe with reads and writes in flight, a descriptor error and
 the abort that follows it. After each abort it checks that no new request
 was issued, that at most the descriptor already issued was published, and
-that the next stripe is packetized from DRING_WR.
+that the next stripe is packetized from DRING_WR. For fixed-rate stripes the
+testbench writes whole hull records with random points, offers allocator
+results with random thresholds and leftovers (over budget included) after a
+random wait, and checks every payload length against a cut computed from the
+algorithm chapter, and that every result offered is released. As in the
+engine, a result is offered only after every report of its stripe has been
+accepted, so a reader that holds reports back until the result arrives times
+out.
