@@ -275,7 +275,7 @@ leaves per clock. The access of each band-line at pixel pair (2m, 2m+1) is:
      - read for tail beat 1
      - none
    * - 2
-     - read, write {x, -, Hl, S1, -}
+     - read, write {x, -, Hl, S1, 0}
      - 9/7: read for tail beat 2
      - step 0 pair 0
    * - 3 (not last)
@@ -283,7 +283,7 @@ leaves per clock. The access of each band-line at pixel pair (2m, 2m+1) is:
      - 9/7: read for tail beat 3
      - none
    * - 2i + 2, i >= 1
-     - read, write {x, -, Hl, S1, D2}
+     - read, write {x, -, Hl, S1, D2} (5/3: D2 is 0)
      - none
      - step 0 pair i, 9/7 step 1 pair i-1
    * - 2i + 3 (not last)
@@ -400,7 +400,12 @@ tail and the marker.
 Only a second marker arriving while the first still waits is held off.
 
 The stores need no clearing, because every word is written in band-line 0
-and 1 of a segment before it is read.
+and 1 of a segment before it is read. Every field of a written word must
+hold a defined value, even one that is never used, because the RAM wrapper
+computes its SECDED check bits over the whole word. An unknown field in
+four-state simulation would make the decoded word and its error flags
+unknown. For this reason D2 is written as zero in 5/3 stripes and in
+band-line 2, where step 1 has not yet produced a result.
 
 Idle
 ----
@@ -473,7 +478,8 @@ with the filters 9/7, 5/3, 9/7.
 Verilator. In their last run every case passed, and the largest difference
 of a 9/7 stripe from the floating-point lifting was 2.2 to 3.4 against
 bounds of 3.2 to 4.0. ``make test-dwt-spectral-sim`` and ``make test-dwt-cross-sim``
-run one 5/3 case in the simulator.
+run one 5/3 case in the simulator, and ``make test-dwt-spectral-sim-97``
+and ``make test-dwt-cross-sim-97`` run the mixed case at level 3.
 
 The lifting unit has a testbench of its own (``dv/dwt_spectral/tb_lift.sv``,
 ``make test-dwt-lift``). It passes random sequences of 4 to 512 samples,

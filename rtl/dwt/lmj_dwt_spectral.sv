@@ -362,7 +362,10 @@ module lmj_dwt_spectral #(
         column_new.even = lane_q[WideStage].sample;
         column_new.high = high_late_q[1];
         column_new.s1 = low_late_q[1];
-        column_new.d2 = pair_high;
+        // D2 exists only for 9/7 past the mirror band. Store zero otherwise, because an
+        // undefined field would leave the check bits of the whole word undefined.
+        column_new.d2 = ((lane_q[WideStage].filter == Filter97) && !lane_q[WideStage].mirror)
+                      ? pair_high : '0;
       end
       default: column_new = operand_q[WideStage];
     endcase
