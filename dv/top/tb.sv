@@ -369,7 +369,7 @@ module tb;
     for (logic [11:0] address = RegJobBudget; address <= RegDescBase; address += 4) begin
       if (address != RegSlotBytes && address != RegDringSize) expect_reg(address, '1, 0, "reset");
     end
-    for (logic [11:0] address = RegDescProd; address <= RegStatEccUncorrected; address += 4) begin
+    for (logic [11:0] address = RegDescProd; address <= RegStatMassErrors; address += 4) begin
       if (address != RegDescCount) expect_reg(address, '1, 0, "reset");
     end
     tb_check(!irq, "irq_o high after reset");
@@ -411,7 +411,14 @@ module tb;
         RegStatPackets,
         RegStatBusErrors,
         RegStatEccCorrected,
-        RegStatEccUncorrected
+        RegStatEccUncorrected,
+        RegStatSamples,
+        RegStatBandLines,
+        RegStatStripes,
+        RegStatCubes,
+        RegStatBytes,
+        RegStatLpddrErrors,
+        RegStatMassErrors
     };
     foreach (read_only[index]) begin
       u_apb.write(read_only[index], 32'h5A5A_5A5A, slverr);
@@ -419,7 +426,7 @@ module tb;
     end
     expect_reg(RegId, '1, 32'h4C4D_0001, "ID after a write");
     expect_reg(RegDescProd, '1, 0, "DESC_PROD after a write");
-    unlisted = '{12'h07C, 12'h080, 12'h100, 12'h800, 12'hFFC};
+    unlisted = '{12'h098, 12'h09C, 12'h100, 12'h800, 12'hFFC};
     foreach (unlisted[index]) begin
       u_apb.read(unlisted[index], data, slverr);
       tb_check(slverr, $sformatf("read of unlisted %03x without PSLVERR", unlisted[index]));
@@ -578,6 +585,10 @@ module tb;
     u_sensor.send_lines(later.slot, 0, later.stripes * StripeLines, later.bands);
     program_job(last_job);
     start_when_accepted(last_job, 200000);
+
+    // the third job at the flight rate, for which the buffers are sized; at one
+    // sample per clock behind two jobs its stripe is dropped, as specified
+    u_sensor.rate_permille = 295;
     u_sensor.send_lines(last_job.slot, 0, last_job.stripes * StripeLines, last_job.bands);
     finish_job(earlier, 0, 1'b0);
     finish_job(later, earlier.packets, 1'b0);

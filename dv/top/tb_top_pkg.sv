@@ -60,6 +60,13 @@ package tb_top_pkg;
   localparam logic [11:0] RegStatBusErrors = 12'h070;
   localparam logic [11:0] RegStatEccCorrected = 12'h074;
   localparam logic [11:0] RegStatEccUncorrected = 12'h078;
+  localparam logic [11:0] RegStatSamples = 12'h07C;
+  localparam logic [11:0] RegStatBandLines = 12'h080;
+  localparam logic [11:0] RegStatStripes = 12'h084;
+  localparam logic [11:0] RegStatCubes = 12'h088;
+  localparam logic [11:0] RegStatBytes = 12'h08C;
+  localparam logic [11:0] RegStatLpddrErrors = 12'h090;
+  localparam logic [11:0] RegStatMassErrors = 12'h094;
 
   // status and interrupt bits
   localparam int StatusActive = 0;
