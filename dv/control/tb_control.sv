@@ -91,6 +91,7 @@ module tb;
       .apb_rsp_o            (apb_rsp),
       .irq_o                (irq),
       .abort_o              (abort),
+      .draining_o           (),
       .ingest_idle_i        (ingest_idle),
       .dwt_idle_i           (dwt_idle),
       .pipeline_idle_i      (pipeline_idle),

@@ -95,6 +95,7 @@ module tb;
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
       .abort_i             (abort),
+      .draining_i          (1'b0),
       .records_i           (records),
       .order_valid_i       (order_valid),
       .order_ready_o       (order_ready),

@@ -11,6 +11,7 @@ module lmj_control #(
     output apb_rsp_t                                             apb_rsp_o,
     output logic                                                 irq_o,
     output logic                                                 abort_o,
+    output logic                                                 draining_o,
     input  logic                                                 ingest_idle_i,
     input  logic                                                 dwt_idle_i,
     input  logic                                                 pipeline_idle_i,
@@ -473,6 +474,7 @@ module lmj_control #(
   // outputs
   assign irq_o = irq_q;
   assign abort_o = abort_q;
+  assign draining_o = aborting_q;
   assign job_start_o = job_start_q;
   assign job_rec_o = context_q;
   assign job_stripes_o = stripes_q;

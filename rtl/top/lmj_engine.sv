@@ -41,6 +41,7 @@ module lmj_engine #(
   logic irq;
   stripe_rec_t [Slots-1:0] records;
   logic abort;
+  logic draining;
   logic job_start;
   stripe_rec_t job_rec;
   logic [StripeNumWidth-1:0] job_stripes;
@@ -155,6 +156,7 @@ module lmj_engine #(
       .apb_rsp_o            (apb_rsp),
       .irq_o                (irq),
       .abort_o              (abort),
+      .draining_o           (draining),
       .ingest_idle_i        (ingest_idle),
       .dwt_idle_i           (dwt_idle),
       .pipeline_idle_i      (pipeline_idle),
@@ -523,6 +525,7 @@ module lmj_engine #(
       .clk_i               (clk_i),
       .rst_ni              (rst_n),
       .abort_i             (abort),
+      .draining_i          (draining),
       .records_i           (records),
       .order_valid_i       (order_valid),
       .order_ready_o       (order_ready),
