@@ -1,9 +1,10 @@
 Synthesis
 =========
 
-Two blocks are synthesized for ASAP7 at the slow corner with a 3,000 ps
-clock: one coder lane (``lmj_lane``) on its own, and the whole engine
-(``lmj_engine``). Both runs read the RVT standard cells at the SS corner and
+Three blocks are synthesized for ASAP7 at the slow corner with a 3,000 ps
+clock: one coder lane (``lmj_lane``) on its own, the lifting unit
+(``lmj_lift`` with each step, and ``lmj_lift_scale``) on its own, and the
+whole engine (``lmj_engine``). Both runs read the RVT standard cells at the SS corner and
 the Liberty views of the memory macros, and write a flat netlist. The tools
 that run each step are listed in ``tools/README.rst``.
 
@@ -18,6 +19,9 @@ Target         Top            File lists                               Constrain
 ============== ============== ======================================== =================
 ``synth-lane`` ``lmj_lane``   ``rtl/common/common.f``,                 ``syn/lane.sdc``
                               ``rtl/lane/lane.f``
+``synth-lift`` ``lmj_lift``,  ``rtl/common/common.f``,                 ``syn/unit.sdc``
+               ``lmj_lift_     ``rtl/dwt/dwt.f``
+               scale``
 ``synth``      ``lmj_engine`` ``rtl/lmj_engine.f``                     ``syn/unit.sdc``
 ============== ============== ======================================== =================
 
@@ -48,26 +52,31 @@ Results
 ============================================ ================================ ================
 Figure                                       Result                           Target
 ============================================ ================================ ================
-lane cells, registers                        36,193 and 10,339                ``make synth-lane``
-lane area, macros included                   144,714.7 um²                    ``make synth-lane``
-lane worst slack, estimate                   +96 ps                           ``make synth-lane``
-lane interval loop, netlist as written       +597.6 ps                        ``make synth-lane``
-engine cells, registers                      308,199 and 91,398               ``make synth``
-engine area, macros included                 1,477,462.1 um²                  ``make synth``
-engine macros                                566, holding 34,116,288 bits     ``make synth``
-engine worst slack, estimate                 −4 ps                            ``make synth``
-engine interval loop of the four lanes       +559.4 ps                        ``make synth``
+lane cells, registers                        42,261 and 11,606                ``make synth-lane``
+lane area, macros included                   145,578.4 um²                    ``make synth-lane``
+lane worst slack, estimate                   +100 ps                          ``make synth-lane``
+lane interval loop, netlist as written       +635.7 ps                        ``make synth-lane``
+lifting step 0, step 1 and scaling, estimate +28, +17 and +1 ps               ``make synth-lift``
+engine cells, registers                      432,471 and 115,743              ``make synth``
+engine area, macros included                 2,361,948.1 um²                  ``make synth``
+engine macros                                839, holding 54,800,256 bits     ``make synth``
+engine worst slack, estimate                 +56 ps                           ``make synth``
+engine interval loop of the four lanes       +648.2 ps                        ``make synth``
 ============================================ ================================ ================
 
-The latest path of the lane starts the 64-bit distortion difference of a
-slope comparison in ``lmj_pass_slope`` (``u_coder.u_recorder.top_q`` to
-``u_coder.u_recorder.u_slope.left_rise_q``). The engine misses the clock on
-the packetizer's path into its CRC (``u_packetizer.u_assembler.state_q`` to
-``u_packetizer.u_assembler.u_crc.term_q``), which is a known issue. The miss
-has moved between units from run to run as the sources changed, and has been
-seen between 2 and 22 ps.
+The latest path of the engine runs in the level-2 along-track datapath, from
+the mirror flag of its second lifting step to its low output register. The
+latest path of the lane starts the 64-bit distortion difference of a slope
+comparison in ``lmj_pass_slope``. On the netlist as written, with ideal
+clocks and unbuffered nets, that path of the lane misses by 348 ps, step 0
+of the lifting unit by 76 ps and the scaling unit by 52 ps. These are not
+the figures that decide the targets, and no layout has been run to show
+which view holds.
 
 The engine's largest users of macro bits are the along-track stages of the
-three levels (15.3, 3.8 and 1.0 Mbit) and the four lanes (3.3 Mbit each).
+three levels (30.7, 7.7 and 1.9 Mbit), whose six stores hold 55-bit words
+(two coefficients and seven check bits) in two 39-bit columns of 2048-word
+macros, and the four lanes (3.3 Mbit each). This is more than the
+specification's budget of about 37 Mbit, a known issue.
 ``$(BUILD)/synth/*/units.txt`` lists flip-flops, macros and macro bits by
 instance.

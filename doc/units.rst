@@ -20,10 +20,12 @@ and ready is low.
        management, cube dispatch, statistics, interrupt
    * - lmj_ingest
      - sensor stream, line checks, fill, input FIFO, level shift, stripe start
-   * - lmj_lift
-     - lifting arithmetic shared by the three axes
+   * - lmj_lift, lmj_lift_scale
+     - lifting arithmetic shared by the three axes (the first or second
+       predict and update pair, and the 9/7 scaling)
    * - lmj_dwt_spectral
-     - lifting across the bands of a segment, one per level
+     - lifting across the bands of a segment, one per level, built from a
+       front (positions, slots and tails), a store port and the lifting
    * - lmj_dwt_cross
      - lifting along a band-line, one per level
    * - lmj_dwt_along
