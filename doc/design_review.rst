@@ -196,3 +196,100 @@ that covers it. "Not yet covered" means no test exercises the case yet.
      - IDLE_TIMEOUT completes an unfinished line by fill once no beat has
        arrived for that many clocks.
      - ``test-ingest``: an unfinished line completed by IDLE_TIMEOUT
+
+.. list-table:: Reading of the landed tree
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - LR-1
+     - A behavioural engine that coded with the reference model stood
+       beside the RTL with its own make targets.
+     - moderate
+     - Removed. The top-level testbench instantiates ``lmj_engine`` only.
+     - every top-level test
+   * - LR-2
+     - Coverage was merged and judged by a project script of its own, with
+       a self-test.
+     - moderate
+     - The simulator's own merge and report, summed per unit by one short
+       script that fails below 90% or on a missing data file. Exclusions
+       are listed with their reasons.
+     - ``make coverage``
+   * - LR-3
+     - No mutant ran in CI.
+     - moderate
+     - Each row is applied to its own copy, rebuilt and run against its
+       unit test, several at once, and ``make mutants`` is in the test
+       command.
+     - ``make mutants``
+   * - LR-4
+     - The model left the header's fill and overlong flags clear, and the
+       top-level testbench masked them.
+     - moderate
+     - The model computes both flags, header bit 0 marks only the cubes
+       whose segment and column held filled samples, and the mask is gone.
+     - top-level ``short_line``, ``long_line`` and ``missing_bands``;
+       ``test-packetizer`` with random fill masks
+   * - LR-5
+     - ``lmj_dwt_spectral.sv`` was 715 lines.
+     - minor
+     - Split into a front, a store port, the lifting and the top, each
+       under 500 lines.
+     - ``test-dwt-spectral``
+   * - LR-6
+     - The top level decoded ingest's drop reason by a number and left its
+       log event unread.
+     - minor
+     - Ingest's events reach control's error log with named reasons.
+     - ``test-control``, ``test-ingest``
+   * - LR-7
+     - The coverage, formal and synthesis chapters held working notes.
+     - minor
+     - Cut to what an integrator or verifier needs.
+     - not a test
+   * - LR-8
+     - The level-2 band numbering (F-2), write bursts ending on the wrong
+       beat (F-3) and the lock-up at one sample per clock (F-4) had no test
+       in CI that fails on them.
+     - serious
+     - Covered at the top level and in the units' own testbenches. F-2 and
+       F-3 were seen to fail their unit tests with the fix reverted in a
+       copy.
+     - F-2: ``test-dwt-along`` ``l1_stall``, top-level ``zero_region`` and
+       ``main64_lossless``; F-3: ``test-cube-writer``, the WLAST check of
+       the top-level LPDDR model; F-4: top-level ``main16_rate`` at one
+       sample per clock under the cycle watchdog
+   * - LR-9
+     - CI took 42 minutes, with the engine built twice.
+     - moderate
+     - One build per testbench and simulator, runs in parallel across the
+       cores, repeated runs dropped.
+     - the measured CI time in the README
+   * - LR-10
+     - The lane's runs were judged by their closing line alone, so an
+       assertion or a crash after it passed.
+     - serious
+     - Every run needs exit status zero and a clean closing line. The same
+       fault was also removed from the model, control, packetizer and coder
+       runs.
+     - every unit target
+   * - LR-11
+     - ``lmj_rr_arbiter`` and ``lmj_cube_writer`` could read past the end
+       of an array.
+     - serious
+     - Arrays padded to a power of two with defined spare entries, and
+       elaboration fails on the warning.
+     - ``make elab``
+   * - LR-12
+     - From a random start, AXI valid outputs and PREADY were seen high in
+       reset.
+     - serious
+     - The testbench gave the reset no edge. The engine now also holds
+       every control output low while either reset is low, and clears
+       WLAST in reset, which came from unreset queue storage.
+     - top-level ``random_start``; the along-track stage's random-start run
