@@ -492,8 +492,9 @@ module tb;
     do begin
       accepted = job_ready;
       @(negedge clk);
-    end while (!accepted);
+    end while (!accepted && cycle < 600000);
     job_valid = 1'b0;
+    check(accepted, $sformatf("cube %0d accepted before the cycle limit", index));
   endtask
 
   task automatic wait_loaded(input int unsigned count);
