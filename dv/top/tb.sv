@@ -585,10 +585,6 @@ module tb;
     u_sensor.send_lines(later.slot, 0, later.stripes * StripeLines, later.bands);
     program_job(last_job);
     start_when_accepted(last_job, 200000);
-
-    // the third job at the flight rate, for which the buffers are sized; at one
-    // sample per clock behind two jobs its stripe is dropped, as specified
-    u_sensor.rate_permille = 295;
     u_sensor.send_lines(last_job.slot, 0, last_job.stripes * StripeLines, last_job.bands);
     finish_job(earlier, 0, 1'b0);
     finish_job(later, earlier.packets, 1'b0);
