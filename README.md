@@ -95,12 +95,14 @@ Each line is a missed target, a failing test or a feature not yet built.
   slow-response, error-response, ring-full, ring-drop, line-fault, reset
   and abort tests and random_start (`make test-top`). Only `registers` also
   runs in the four-state simulator at this level.
-- The 192-band jobs, the fixed-quality job at 192 bands and the 96- and
-  191-band-line fault jobs (`make test-top-long`) and the throughput and
-  budget-fill targets (`make test-top-rate`: 16 stripes at 0.5, 1.0 and
-  2.0 bits per sample against 100 Msamples/s and 97 to 100% of each
-  budget, lossless against 50 Msamples/s) have not been run to the end, so
-  those figures are not measured.
+- Of the long top-level tests (`make test-top-long`), main192_lossless
+  passes (two 192-band stripes, 11.9 million clocks, 36 minutes in
+  Verilator). main192_rate, the fixed-quality job at 192 bands and the 96-
+  and 191-band-line fault jobs have not been run to the end, and neither
+  have the throughput and budget-fill targets (`make test-top-rate`: 16
+  stripes at 0.5, 1.0 and 2.0 bits per sample against 100 Msamples/s and 97
+  to 100% of each budget, lossless against 50 Msamples/s), so those figures
+  are not measured.
 - START refuses 9/7 jobs. The lifting unit and the three transform stages
   pass their 9/7 tests bit-exact against the NumPy reference
   (`make test-dwt-lift test-dwt-spectral test-dwt-cross test-dwt-along`),
