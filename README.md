@@ -69,6 +69,8 @@ it.
 | lane decisions per clock, dense and sparse cube | 0.995 and 0.961 | `make test-lane` |
 | sequencer decisions per clock, dense and sparse cube | 1.000 and 0.997 | `make test-sequencer` |
 | rate allocator search, a stripe alone | 398 clocks | `make test-rate-alloc` |
+| budget use of two fixed-rate stripes, 192 bands, 1 bit per sample | 100.0% and 100.0% | `make test-top-long` (main192_rate) |
+| top-level jobs of two 192-band stripes, lossless and fixed rate | pass, 11.9 and 23.8 million clocks | `make test-top-long` |
 | cube writer, levels mixed, 40 to 300 cycle write latency | 703 input samples per 1,000 clocks | `make test-cube-writer` |
 | cube loader, back-to-back cubes | 4,682 clocks per cube | `make test-cube-loader` |
 | 9/7 fixed point against double precision, three scenes together, 0.5 and 1.0 bits per sample | -0.015 and -0.047 dB | `make test-psnr` |
@@ -95,13 +97,12 @@ Each line is a missed target, a failing test or a feature not yet built.
   slow-response, error-response, ring-full, ring-drop, line-fault, reset
   and abort tests and random_start (`make test-top`). Only `registers` also
   runs in the four-state simulator at this level.
-- Of the long top-level tests (`make test-top-long`), main192_lossless
-  passes (two 192-band stripes, 11.9 million clocks, 36 minutes in
-  Verilator). main192_rate, the fixed-quality job at 192 bands and the 96-
-  and 191-band-line fault jobs have not been run to the end, and neither
-  have the throughput and budget-fill targets (`make test-top-rate`: 16
-  stripes at 0.5, 1.0 and 2.0 bits per sample against 100 Msamples/s and 97
-  to 100% of each budget, lossless against 50 Msamples/s), so those figures
+- Of the long top-level tests (`make test-top-long`), main192_lossless and
+  main192_rate pass. The fixed-quality job at 192 bands and the 96- and
+  191-band-line fault jobs have not been run to the end, and neither have
+  the throughput and budget-fill targets (`make test-top-rate`: 16 stripes
+  at 0.5, 1.0 and 2.0 bits per sample against 100 Msamples/s and 97 to 100%
+  of each budget, lossless against 50 Msamples/s), so the throughput figures
   are not measured.
 - START refuses 9/7 jobs. The lifting unit and the three transform stages
   pass their 9/7 tests bit-exact against the NumPy reference
