@@ -358,9 +358,11 @@ of STAT_LPDDR_ERRORS and STAT_MASS_ERRORS while neither saturates.
      - job aborted
    * - 8
      - uncorrectable error in an on-chip RAM read
+   * - 9
+     - START refused, a lossless job with the 9/7 filter
 
 The error log keeps the last event. When several events arrive in one clock,
-the one kept is the first in the order 5, 4, 3, 8, 7, 6, and 1 or 2. For reasons 1 and 2 the stripe field is
+the one kept is the first in the order 5, 4, 3, 8, 7, 6 or 9, and 1 or 2. For reasons 1 and 2 the stripe field is
 the stripe number ingest was assembling. For reason 8 the job and stripe are
 those of the stripe record named by the event's tag, and both fields are zero
 for an event without a tag.
@@ -369,11 +371,12 @@ Job control
 
 START is accepted when no job is active in ingest and every transform stage
 has emitted the last stripe of the previous job, and when the job registers
-are valid: B a multiple of 16 from 16 to 256, the 5/3 filter (9/7 is refused
-until that path exists), mode 0 to 2, lossless only with SLOT_BYTES of at
-least 409,600, DRING_SIZE and DESC_COUNT powers of two, JOB_STRIPES at least
-1. Otherwise it is refused: STATUS bit 3 and IRQ_STATUS bit 5 are set and
-the error log records reason 6. A START written while a job of the previous
+are valid: B a multiple of 16 from 16 to 256, mode 0 to 2, the 9/7 filter
+only in fixed-rate and fixed-quality mode, lossless only with SLOT_BYTES of
+at least 409,600, DRING_SIZE and DESC_COUNT powers of two, JOB_STRIPES at
+least 1. Otherwise it is refused: STATUS bit 3 and IRQ_STATUS bit 5 are set
+and the error log records reason 9 for a lossless job with the 9/7 filter
+and reason 6 for every other refusal. A START written while a job of the previous
 acquisition is still coding or being packetized is accepted, and the two
 jobs overlap, each with its own stripe records.
 

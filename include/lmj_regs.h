@@ -115,6 +115,7 @@
 #define LMJ_REASON_START_REFUSED 6u
 #define LMJ_REASON_ABORTED 7u
 #define LMJ_REASON_ECC_UNCORRECTABLE 8u
+#define LMJ_REASON_LOSSLESS_97 9u
 
 /* packets in the data ring */
 #define LMJ_PACKET_MAGIC 0x4C4D4A50u

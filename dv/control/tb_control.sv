@@ -292,7 +292,7 @@ module tb;
       '{12'h094, 32'd0, 32'h0, 0}
   };
 
-  task automatic expect_start(input bit accepted, input string what);
+  task automatic expect_start(input bit accepted, input string what, input logic [7:0] reason = 8'd6);
     logic [31:0] status;
     logic [31:0] log_value;
     logic [31:0] irq_status;
@@ -318,7 +318,7 @@ module tb;
     check(irq_status[5] == !accepted, $sformatf("%s: refused interrupt", what));
     if (!accepted) begin
       read_reg(12'h058, log_value);
-      check(log_value == {job_id[7:0], 16'h0, 8'd6}, $sformatf("%s: error log %08x", what, log_value
+      check(log_value == {job_id[7:0], 16'h0, reason}, $sformatf("%s: error log %08x", what, log_value
             ));
     end
   endtask
@@ -503,8 +503,11 @@ module tb;
     write_reg(12'h010, 32'd272);
     expect_start(1'b0, "bands over 256");
     write_reg(12'h010, 32'd32);
-    write_reg(12'h014, 32'h0008_0011);
-    expect_start(1'b0, "9/7 filter");
+    write_reg(12'h014, 32'h0008_0010);
+    expect_start(1'b0, "lossless 9/7", 8'd9);
+    write_reg(12'h010, 32'd24);
+    expect_start(1'b0, "lossless 9/7 with bad bands", 8'd9);
+    write_reg(12'h010, 32'd32);
     write_reg(12'h014, 32'h0008_0003);
     expect_start(1'b0, "mode 3");
     write_reg(12'h014, 32'h0008_0000);
@@ -842,7 +845,9 @@ module tb;
     read_reg(12'h050, value);
     check(value[1:0] == 2'b11, "job done and descriptor interrupts");
     check(!records[tag].valid, "last stripe record freed");
-    expect_start(1'b1, "third job");
+    write_reg(12'h014, 32'h0008_0012);
+    expect_start(1'b1, "third job, fixed quality in 9/7");
+    check(job_rec.filter == Filter97 && job_rec.mode == ModeFixedQuality, "9/7 job context");
     write_reg(12'h050, 32'h3f);
     drop_valid <= 1'b1;
     drop_last  <= 1'b1;

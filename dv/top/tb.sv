@@ -456,7 +456,8 @@ module tb;
         start(accepted);
         tb_check(!accepted, $sformatf("START accepted with invalid registers, case %0d", variant));
         expect_reg(RegIrqStatus, 32'h1 << IrqRefused, 32'h1 << IrqRefused, "refusal interrupt");
-        expect_reg(RegErrorLog, 32'hFF, ReasonRefused, "refusal reason");
+        expect_reg(RegErrorLog, 32'hFF, (variant == 6) ? ReasonLossless97 : ReasonRefused,
+                   "refusal reason");
         tb_check(irq, "irq_o low with a refusal pending and enabled");
         reg_write(RegIrqStatus, 32'h1 << IrqRefused);
         expect_reg(RegIrqStatus, '1, 0, "IRQ_STATUS after clearing");

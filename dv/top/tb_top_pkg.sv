@@ -88,6 +88,7 @@ package tb_top_pkg;
   localparam int ReasonMassDescriptor = 5;
   localparam int ReasonRefused = 6;
   localparam int ReasonAborted = 7;
+  localparam int ReasonLossless97 = 9;
 
   import "DPI-C" function void tb_mem_write(
     input int memory,

@@ -114,11 +114,15 @@ module lmj_control #(
 
   // job registers checked ahead of start
   logic regs_ok_q;
+  logic lossless97_q;
   logic bands_ok;
   logic slot_ok;
   logic dring_ok;
   logic desc_ok;
 
+  logic lossless97;
+
+  assign lossless97 = (regs.filter == Filter97) && (regs.mode == ModeLossless);
   assign bands_ok = (regs.bands[3:0] == '0) && (regs.bands != '0)
                   && (regs.bands <= BandCountWidth'(MaxBands));
   assign slot_ok = (regs.mode != ModeLossless) || (regs.slot_bytes >= LosslessSlotBytes);
@@ -130,9 +134,11 @@ module lmj_control #(
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       regs_ok_q <= 1'b0;
+      lossless97_q <= 1'b0;
     end else begin
-      regs_ok_q <= bands_ok && (regs.filter == Filter53) && (regs.mode <= ModeFixedQuality)
+      regs_ok_q <= bands_ok && (regs.mode <= ModeFixedQuality) && !lossless97
                  && slot_ok && dring_ok && desc_ok && (regs.stripes != '0);
+      lossless97_q <= lossless97;
     end
   end
 
@@ -394,7 +400,7 @@ module lmj_control #(
       log_d.reason = ReasonAborted;
     end else if (start_refuse) begin
       log_d.job = regs.job_id;
-      log_d.reason = ReasonRefused;
+      log_d.reason = lossless97_q ? ReasonLossless97 : ReasonRefused;
     end else if (ingest_log_valid_i && ingest_log_reason_i != IngestLogNone) begin
       log_d.stripe = ingest_log_stripe_i;
       log_d.reason = (ingest_log_reason_i == IngestLogOverflow) ? ReasonOverflow : ReasonNoBuffer;

@@ -80,7 +80,8 @@ package lmj_ctrl_pkg;
     ReasonDescriptor = 8'd5,
     ReasonRefused = 8'd6,
     ReasonAborted = 8'd7,
-    ReasonEcc = 8'd8
+    ReasonEcc = 8'd8,
+    ReasonLossless97 = 8'd9
   } reason_e;
 
   typedef struct packed {
