@@ -97,6 +97,14 @@ band has a DC gain of 1 and the high band a Nyquist gain of 2, as for 5/3.
 The steps, the axes, their order and the Mallat placement are those of the
 5/3 filter above.
 
+At level 1 every sample of a 9/7 stripe is multiplied by 3 before the
+spectral lifting, so every 9/7 coefficient is three times that of the
+unscaled transform. A decoder divides the samples by 3 after the inverse
+transform. The gain makes the rounding of the lifting steps small against
+the signal, which keeps the fixed-point transform within 0.1 dB PSNR of the
+same transform (gain included) in double precision (``make test-psnr``). The
+5/3 transform has no gain.
+
 The 9/7 filter serves fixed-rate and fixed-quality jobs. A lossless job with
 the 9/7 filter is refused at START, with its own error-log reason.
 
@@ -362,7 +370,8 @@ End of a cube. Coding of a cube ends, and the coder flushes, at the first of:
 * the refinement pass of plane 0 has ended (lossless);
 * the refinement pass of the quality plane has ended (fixed quality; a
   cube whose top plane count does not exceed the quality plane has no
-  passes);
+  passes, and with 9/7 the coefficients carry the gain of 3, so plane q
+  stands for 2^q / 3 in units of the samples);
 * a pass end whose recorded length is at or above the cube cap in bytes
   (fixed rate only; the other modes have no cap);
 * E reaches the stream capacity C of the slot (slot overflow).

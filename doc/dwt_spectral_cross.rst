@@ -187,6 +187,12 @@ queue, whatever the filter. The 5/3 results wait in a delay line while the
 Spectral stage
 --------------
 
+At level 1 the stage multiplies every sample of a 9/7 stripe by 3 (the gain
+of the algorithm chapter) as the beat enters the pipeline, with one adder of
+the sample and its double. 5/3 stripes and the stages of levels 2 and 3 take
+their input unchanged. An assertion checks that level-1 samples lie between
+-8192 and 8191, so the tripled value is exact.
+
 Output order
 ~~~~~~~~~~~~
 

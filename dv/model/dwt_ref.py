@@ -23,6 +23,9 @@ CD = 7266
 CL = 13318
 CH = 20155
 
+# level-1 9/7 samples are multiplied by this before the spectral lifting
+PRESCALE97 = 3
+
 ALPHA = -1.586134342
 BETA = -0.052980119
 GAMMA = 0.882911076
@@ -197,7 +200,8 @@ def tolerance97_map(data, level, stage, bound=None):
 
     names = ("spectral", "cross", "along") if stage == "level" else (stage,)
     for name in names:
-        bound = run_stage(bound, level, name, bound_lift(int(np.abs(data).max())))
+        gain = PRESCALE97 if (name == "spectral" and level == 1) else 1
+        bound = run_stage(gain * bound, level, name, bound_lift(gain * int(np.abs(data).max())))
         data = run_stage(data, level, name, lift97_int)
     return bound
 
@@ -217,6 +221,10 @@ def lifting(filter_name="53", use_float=False):
     return LIFTS[(filter_name, use_float)]
 
 
+def is97(lift):
+    return lift in (lift97_int, lift97_float, unlift97_float)
+
+
 def lift_axis(data, axis, lift):
     moved = np.moveaxis(data, axis, -1)
     return np.moveaxis(lift(moved), -1, axis)
@@ -229,6 +237,8 @@ def stage_spectral(data, level, lift=lift53_int):
     width = segment_bands(level)
     if bands % width:
         raise ValueError("%d bands is not a whole number of segments" % bands)
+    if level == 1 and is97(lift):
+        data = PRESCALE97 * data
     segments = data.reshape(lines, bands // width, width, pixels)
     return lift_axis(segments, 2, lift).reshape(lines, bands, pixels)
 
@@ -269,7 +279,10 @@ def inverse_level(data, level, unlift=unlift53_int):
     data = lift_axis(data, 0, unlift)
     data = lift_axis(data, 2, unlift)
     segments = data.reshape(lines, bands // width, width, pixels)
-    return lift_axis(segments, 2, unlift).reshape(lines, bands, pixels)
+    data = lift_axis(segments, 2, unlift).reshape(lines, bands, pixels)
+    if level == 1 and is97(unlift):
+        data = data / PRESCALE97
+    return data
 
 
 def inverse_all(data, first_level=1, last_level=LEVELS, unlift=unlift53_int):

@@ -86,13 +86,13 @@ int lmj_transform_stripe(const int32_t *samples, uint32_t bands, int32_t *mallat
 #define LMJ_FILTER_53 0u
 #define LMJ_FILTER_97 1u
 
-/* The same with either filter; 9/7 is the fixed-point lifting. */
+/* The same with either filter; 9/7 is the fixed-point lifting of samples multiplied by 3. */
 int lmj_transform_stripe_filter(const int32_t *samples, uint32_t bands, uint32_t filter, int32_t *mallat);
 
 /*
  * Inverse of a whole Mallat array. 5/3 is exact; 9/7 runs in double
- * precision with the real constants and rounds each sample to the nearest
- * integer.
+ * precision with the real constants, divides by 3 and rounds each sample to
+ * the nearest integer.
  */
 int lmj_inverse_stripe(const int32_t *mallat, uint32_t bands, uint32_t filter, int32_t *samples);
 

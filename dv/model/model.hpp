@@ -70,6 +70,8 @@ constexpr double kBeta = -0.052980119;
 constexpr double kGamma = 0.882911076;
 constexpr double kDelta = 0.443506852;
 constexpr double kScale97 = 1.230174105;
+// level-1 9/7 samples are multiplied by this before the spectral lifting, and divided after the inverse
+constexpr int64_t kPrescale97 = 3;
 
 void lift53(std::vector<int64_t> &seq);
 void unlift53(std::vector<int64_t> &seq);

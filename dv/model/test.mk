@@ -28,7 +28,9 @@ $(MODEL_BUILD)/test_psnr: $(MODEL_SOURCES) $(MODEL_DIR)/test_psnr.cpp $(MODEL_HE
 	$(MODEL_CXX) $(MODEL_CXXFLAGS) -o $@ $(MODEL_SOURCES) $(MODEL_DIR)/test_psnr.cpp
 
 # fixed-point against double-precision 9/7 at 0.5 and 1 bit per sample, every scene
-# judged alone; it misses on two scenes and stays out of CI as a known issue
+# judged alone
+UNIT_TESTS += test-psnr
+
 test-psnr: $(MODEL_BUILD)/test_psnr
 	$(call run_check,psnr,$(MODEL_BUILD)/test_psnr)
 

@@ -62,10 +62,10 @@ def scalar_lift97(seq):
     return [round14(dwt_ref.CL * v) for v in s2] + [round14(dwt_ref.CH * v) for v in d2]
 
 
-def scalar_level(data, level, scalar_lift=scalar_lift):
+def scalar_level(data, level, scalar_lift=scalar_lift, gain=1):
     lines, bands, pixels = data.shape
     width = dwt_ref.segment_bands(level)
-    out = [[[int(data[y, b, p]) for p in range(pixels)] for b in range(bands)] for y in range(lines)]
+    out = [[[gain * int(data[y, b, p]) for p in range(pixels)] for b in range(bands)] for y in range(lines)]
     for y in range(lines):
         for p in range(pixels):
             for k in range(bands // width):
@@ -176,7 +176,8 @@ def test_levels97():
     bands = 16
     for level in (1, 2, 3):
         data = dwt_ref.generate(bands, level, 200 + level, dwt_ref.lift97_int)
-        want = scalar_level(data, level, scalar_lift97)
+        # level-1 samples are tripled ahead of the 9/7 spectral lifting
+        want = scalar_level(data, level, scalar_lift97, 3 if level == 1 else 1)
         got = dwt_ref.transform_level(data, level, dwt_ref.lift97_int)
         check("level97_%d" % level, np.array_equal(got, want))
 
@@ -202,7 +203,8 @@ def test_reconstruction97():
 
 
 def test_integer_vs_float97():
-    # a single pass stays within 4 of the float pass
+    # a single pass stays within 6 of the float pass; the constants' share of the error grows with
+    # the input, which the level-1 gain of 3 makes up to three times the sample range
     for level in (1, 2, 3):
         data = dwt_ref.generate(32, level, 300 + level, dwt_ref.lift97_int)
         for stage in dwt_ref.STAGES:
@@ -213,8 +215,8 @@ def test_integer_vs_float97():
             check("bound97_%d_%s" % (level, stage), np.all(error <= bound),
                   "%.3f over %.3f" % ((error - bound).max(), bound.max()))
             if stage in ("spectral", "cross", "along"):
-                check("pass97_%d_%s" % (level, stage), error.max() <= 4.0, "%.3f" % error.max())
-                check("pass_bound97_%d_%s" % (level, stage), bound.max() <= 4.0, "%.3f" % bound.max())
+                check("pass97_%d_%s" % (level, stage), error.max() <= 6.0, "%.3f" % error.max())
+                check("pass_bound97_%d_%s" % (level, stage), bound.max() <= 6.0, "%.3f" % bound.max())
 
     # extremes drive the high-pass outputs hardest
     shape = dwt_ref.level_shape(16, 1)
@@ -256,8 +258,11 @@ def level_rows(length, lift):
     return rows
 
 
-def worst_case(lift, lengths):
-    """8192 times the largest product of the three axes' L1 norms over the subbands, and where it is."""
+def worst_case(lift, lengths, gain=1):
+    """Largest output magnitude from the L1 norms of the three axes' equivalent filters, and where.
+
+    gain is the factor on the samples ahead of the first lifting step.
+    """
     axes = [level_rows(length, lift) for length in lengths]
     best = (0.0, None)
     for level in range(1, dwt_ref.LEVELS + 1):
@@ -266,29 +271,35 @@ def worst_case(lift, lengths):
             norm = 1.0
             for rows, half in zip(axes, halves):
                 norm *= np.abs(rows[(level, half)]).sum(axis=0).max()
-            best = max(best, (8192 * norm, (level, tau)))
+            best = max(best, (gain * 8192 * norm, (level, tau)))
     return best
+
+
+def extreme_input(lift, where):
+    """Full-scale samples with the signs of the worst coefficient's equivalent filter."""
+    level, tau = where
+    halves = ((tau >> 2) & 1, (tau >> 1) & 1, tau & 1)
+    columns = []
+    for length, half in zip((16, 512, 32), halves):
+        rows = level_rows(length, lift)[(level, half)]
+        columns.append(rows[:, np.abs(rows).sum(axis=0).argmax()])
+    weights = np.einsum("a,s,c->asc", columns[2], columns[0], columns[1])
+    return np.where(weights > 0, dwt_ref.SAMPLE_MAX, dwt_ref.SAMPLE_MIN).astype(np.int64)
 
 
 def test_range97():
     # long axes give the interior filters, the way the 5/3 figure of 170,368 was found
     interior53, _ = worst_case(dwt_ref.lift53_float, (1024, 1024, 1024))
     check("range53_interior", abs(interior53 - 170368) < 1e-6, "%.3f" % interior53)
-    interior97, where97 = worst_case(dwt_ref.lift97_float, (1024, 1024, 1024))
-    edges97, edge_where = worst_case(dwt_ref.lift97_float, (16, 512, 32))
+    gain = dwt_ref.PRESCALE97
+    interior97, where97 = worst_case(dwt_ref.lift97_float, (1024, 1024, 1024), gain)
+    edges97, edge_where = worst_case(dwt_ref.lift97_float, (16, 512, 32), gain)
     print("9/7 worst case: %.1f with interior filters (level %d type %d), %.1f with the stripe's edges"
           % (interior97, where97[0], where97[1], edges97))
     check("range97_below_19_bits", interior97 < 524287 and edges97 < 524287)
 
     # the sign pattern of the worst coefficient, run through the integer transform
-    level, tau = edge_where
-    halves = ((tau >> 2) & 1, (tau >> 1) & 1, tau & 1)
-    columns = []
-    for length, half in zip((16, 512, 32), halves):
-        rows = level_rows(length, dwt_ref.lift97_float)[(level, half)]
-        columns.append(rows[:, np.abs(rows).sum(axis=0).argmax()])
-    weights = np.einsum("a,s,c->asc", columns[2], columns[0], columns[1])
-    data = np.where(weights > 0, dwt_ref.SAMPLE_MAX, dwt_ref.SAMPLE_MIN).astype(np.int64)
+    data = extreme_input(dwt_ref.lift97_float, edge_where)
     reached = int(np.abs(dwt_ref.transform_all(data, lift=dwt_ref.lift97_int)).max())
     bound = dwt_ref.tolerance97(data, 1, "all")
     print("9/7 extreme input reaches %d in the integer transform" % reached)

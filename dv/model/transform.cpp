@@ -253,15 +253,26 @@ void unlift97_real(std::vector<double> &seq, bool quantized) {
   }
 }
 
+template <typename T>
+void prescale97(Grid<T> &v, int level) {
+  if (level == 1)
+    for (auto &value : v.data) value *= kPrescale97;
+}
+
 void transform_level(Volume &v, int level, Filter filter) {
+  if (filter == kFilter97) prescale97(v, level);
   lift_axes(v, level, [filter](std::vector<int64_t> &seq) { lift_for(seq, filter); });
 }
 
 void transform_all(Volume &v, int first_level, Filter filter) {
+  if (filter == kFilter97) prescale97(v, first_level);
   forward(v, first_level, [filter](std::vector<int64_t> &seq) { lift_for(seq, filter); });
 }
 
-void transform_all_real(RealVolume &v, int first_level) { forward(v, first_level, lift97_real); }
+void transform_all_real(RealVolume &v, int first_level) {
+  prescale97(v, first_level);
+  forward(v, first_level, lift97_real);
+}
 
 Volume rounded(const RealVolume &v) {
   Volume out(v.lines, v.bands, v.pixels);
@@ -273,6 +284,7 @@ void inverse_all(Volume &v) { inverse(v, 1, unlift53); }
 
 void inverse_all_real(RealVolume &v, bool quantized) {
   inverse(v, 1, [quantized](std::vector<double> &seq) { unlift97_real(seq, quantized); });
+  for (auto &value : v.data) value /= double(kPrescale97);
 }
 
 }  // namespace lmj

@@ -70,6 +70,7 @@ module lmj_dwt_spectral_front #(
   segment_t record_last_segment;
   filter_e beat_filter;
   logic beat_wide;
+  coef_t beat_sample;
   role_e role;
   logic own_next;
   logic [SegmentShift:0] segment_band;
@@ -114,6 +115,10 @@ module lmj_dwt_spectral_front #(
   // one bit wider, so that band 4 exists in a segment of four bands
   assign segment_band = {1'b0, segment_band_q};
   assign own_next = (segment_band >= (beat_wide ? FifthSegmentBand : {1'b0, ThirdSegmentBand}));
+
+  // Level-1 9/7 samples are tripled before the lifting, which keeps the
+  // rounding of the lifting steps small against the signal.
+  assign beat_sample = ((Level == 1) && beat_wide) ? in_i.data + (in_i.data <<< 1) : in_i.data;
 
   always_comb begin
     if (segment_band_q == '0) begin
@@ -240,7 +245,7 @@ module lmj_dwt_spectral_front #(
     lane_o.second = (segment_band == FifthSegmentBand)
                   || ((role == RoleLast) && (SegmentBands == 4));
     lane_o.word = pixel_q[PixelShift-1:1];
-    lane_o.sample = in_i.data;
+    lane_o.sample = beat_sample;
     lane_o.filter = beat_filter;
 
     slot_o = '0;
@@ -344,6 +349,13 @@ module lmj_dwt_spectral_front #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     data_fire && active_q |-> (in_i.tag == stripe_tag_q))
   else $error("tag changed inside a stripe");
+
+  // the tripled level-1 sample must stay exact
+  assert_sample_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    data_fire && (Level == 1) |-> (in_i.data >= -coef_t'(SampleOffset))
+                                  && (in_i.data < coef_t'(SampleOffset)))
+  else $error("level-1 sample %0d outside the sample range", in_i.data);
 
   assert_band_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
