@@ -108,6 +108,74 @@ same transform (gain included) in double precision (``make test-psnr``). The
 The 9/7 filter serves fixed-rate and fixed-quality jobs. A lossless job with
 the 9/7 filter is refused at START, with its own error-log reason.
 
+The 9/7 range follows from the L1 norms of the equivalent filters with
+interior extension, for samples from -8192 to 8191 and the gain of 3. The
+largest magnitudes of each pass are:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Level
+     - Axis
+     - Pass input
+     - Inside the pass (D1)
+     - Pass output
+   * - 1
+     - spectral
+     - 24,576
+     - 102,538
+     - 63,781
+   * - 1
+     - cross-track
+     - 63,781
+     - 266,112
+     - 165,529
+   * - 1
+     - along-track
+     - 165,529
+     - 690,630
+     - 429,590
+   * - 2
+     - spectral
+     - 64,637
+     - 226,911
+     - 122,931
+   * - 2
+     - cross-track
+     - 122,931
+     - 431,557
+     - 233,799
+   * - 2
+     - along-track
+     - 233,799
+     - 820,767
+     - 444,657
+   * - 3
+     - spectral
+     - 58,183
+     - 200,371
+     - 111,383
+   * - 3
+     - cross-track
+     - 111,383
+     - 383,579
+     - 213,225
+   * - 3
+     - along-track
+     - 213,225
+     - 734,300
+     - 408,185
+
+D1 is the largest of D1, S1, D2 and S2 in every pass. For any input, the
+fixed-point transform differs from the same transform in double precision by
+at most 3,394 at any output, and no value inside a pass reaches 2^20, well
+inside the 24-bit coefficient of the transform stages. No 9/7 coefficient
+exceeds 448,051 (level-2 HHH), so no input reaches the saturation at
+524,287. ``make test-dwt-ref`` computes these figures and drives the sign
+pattern of the worst coefficient through the fixed-point transform of each
+filter, which reaches 162,614 with 5/3 and 439,932 with 9/7 within a
+stripe.
+
 Cubes and subbands
 ------------------
 
@@ -149,8 +217,8 @@ Coefficient words
 
 A stored coefficient is a 20-bit sign-magnitude word: bit 19 is the sign (1
 for negative) and bits 18:0 the magnitude. Zero is stored with sign 0. A
-magnitude above 524,287 is saturated to it and the cube is flagged (this
-cannot happen with 5/3).
+magnitude above 524,287 is saturated to it and the cube is flagged. No input
+reaches it with either filter (see Lifting).
 
 The plane count of a magnitude m is 0 for m = 0 and floor(log2 m) + 1
 otherwise. The plane count of a set is that of its largest magnitude. A set

@@ -287,16 +287,25 @@ def extreme_input(lift, where):
     return np.where(weights > 0, dwt_ref.SAMPLE_MAX, dwt_ref.SAMPLE_MIN).astype(np.int64)
 
 
+# the largest coefficient magnitudes that the algorithm chapter states
+BOUND53 = 170368
+BOUND97 = 444657
+ROUNDING97 = 3394
+INSIDE97 = 1 << 20
+MAGNITUDE_MAX = 524287
+
+
 def test_range97():
     # long axes give the interior filters, the way the 5/3 figure of 170,368 was found
     interior53, _ = worst_case(dwt_ref.lift53_float, (1024, 1024, 1024))
-    check("range53_interior", abs(interior53 - 170368) < 1e-6, "%.3f" % interior53)
+    check("range53_interior", abs(interior53 - BOUND53) < 1e-6, "%.3f" % interior53)
     gain = dwt_ref.PRESCALE97
     interior97, where97 = worst_case(dwt_ref.lift97_float, (1024, 1024, 1024), gain)
     edges97, edge_where = worst_case(dwt_ref.lift97_float, (16, 512, 32), gain)
     print("9/7 worst case: %.1f with interior filters (level %d type %d), %.1f with the stripe's edges"
           % (interior97, where97[0], where97[1], edges97))
-    check("range97_below_19_bits", interior97 < 524287 and edges97 < 524287)
+    check("range97_interior", abs(interior97 - BOUND97) < 1.0, "%.1f" % interior97)
+    check("range97_edges", edges97 <= interior97, "%.1f" % edges97)
 
     # the sign pattern of the worst coefficient, run through the integer transform
     data = extreme_input(dwt_ref.lift97_float, edge_where)
@@ -305,6 +314,129 @@ def test_range97():
     print("9/7 extreme input reaches %d in the integer transform" % reached)
     check("range97_reached", edges97 * 8191 / 8192 - bound <= reached <= edges97 + bound,
           "%d against %.1f" % (reached, edges97))
+
+    check("range97_below_19_bits", BOUND97 + ROUNDING97 < MAGNITUDE_MAX)
+
+
+def steps97(x):
+    """Every value of a float 9/7 pass: D1, S1, D2, S2, then L and H."""
+    even, odd = x[..., 0::2], x[..., 1::2]
+
+    def after(v):
+        return np.concatenate([v[..., 1:], v[..., -1:]], axis=-1)
+
+    def before(v):
+        return np.concatenate([v[..., :1], v[..., :-1]], axis=-1)
+
+    d1 = odd + dwt_ref.ALPHA * (even + after(even))
+    s1 = even + dwt_ref.BETA * (before(d1) + d1)
+    d2 = d1 + dwt_ref.GAMMA * (s1 + after(s1))
+    s2 = s1 + dwt_ref.DELTA * (before(d2) + d2)
+    return (d1, s1, d2, s2, s2 / dwt_ref.K, dwt_ref.K * d2)
+
+
+# per level and axis: largest input, largest value inside the pass, largest output
+RANGE97 = {
+    (1, "spectral"): (24576, 102538, 63781),
+    (1, "cross"): (63781, 266112, 165529),
+    (1, "along"): (165529, 690630, 429590),
+    (2, "spectral"): (64637, 226911, 122931),
+    (2, "cross"): (122931, 431557, 233799),
+    (2, "along"): (233799, 820767, 444657),
+    (3, "spectral"): (58183, 200371, 111383),
+    (3, "cross"): (111383, 383579, 213225),
+    (3, "along"): (213225, 734300, 408185),
+}
+
+
+PASSES = ("spectral", "cross", "along")
+
+
+def pass_ranges97():
+    """Largest magnitude of every value of every pass over all inputs, from the L1 norms of the
+    interior equivalent filters: input, D1, S1, D2, S2 and output, per level and axis."""
+    length = 1024
+    norms = {}
+    signal = np.eye(length)
+    for level in range(1, dwt_ref.LEVELS + 1):
+        values = steps97(signal)
+        steps = [np.abs(v).sum(axis=0).max() for v in values]
+        norms[level] = [np.abs(signal).sum(axis=0).max()] + steps[:4] + [max(steps[4:])]
+        signal = values[4]
+    peak = dwt_ref.PRESCALE97 * 8192
+    ranges = {}
+    for level in range(1, dwt_ref.LEVELS + 1):
+        source, output = norms[level][0], norms[level][5]
+        for axis, name in enumerate(PASSES):
+            done = output ** axis * source ** (2 - axis)
+            ranges[(level, name)] = [peak * done * n for n in norms[level]]
+    return ranges
+
+
+def test_intermediates97():
+    ranges = pass_ranges97()
+    for (level, name), want in RANGE97.items():
+        found = ranges[(level, name)]
+        summary = (found[0], max(found[1:5]), found[5])
+        check("range97_%d_%s" % (level, name), all(abs(a - b) <= 1 for a, b in zip(summary, want)),
+              "%s against %s" % (summary, want))
+        check("range97_%d_%s_d1" % (level, name), found[1] == max(found[1:5]))
+
+    # Errors of the fixed point against double precision, over every input: the stage bound of
+    # the reference, fed with each pass's largest input, and step by step inside each pass.
+    unit = 1.0 / 16384
+    constants = ((dwt_ref.CA, dwt_ref.ALPHA), (dwt_ref.CB, dwt_ref.BETA),
+                 (dwt_ref.CG, dwt_ref.GAMMA), (dwt_ref.CD, dwt_ref.DELTA))
+    bound = np.zeros(dwt_ref.level_shape(16, 1))
+    final = []
+    worst_inside = 0.0
+    for level in range(1, dwt_ref.LEVELS + 1):
+        for name in PASSES:
+            gain = dwt_ref.PRESCALE97 if (level, name) == (1, "spectral") else 1
+            bound = gain * bound
+            entry = float(bound.max())
+            found = ranges[(level, name)]
+            peak = found[0] + entry
+
+            # D1 and S1 take the pass input's error, D2 and S2 those of D1 and S1
+            errors = []
+            for step, (fixed, real) in enumerate(constants):
+                own = entry if step < 2 else errors[step - 2]
+                other = errors[step - 1] if step else entry
+                other_peak = found[step] if step else peak
+                errors.append(own + 2 * abs(fixed) * unit * other + 2 * abs(fixed * unit - real) * other_peak + 0.5)
+            inside = max(found[1 + step] + errors[step] for step in range(4))
+            worst_inside = max(worst_inside, inside)
+            bound = dwt_ref.run_stage(bound, level, name, dwt_ref.bound_lift(peak))
+        if level < dwt_ref.LEVELS:
+            index = dwt_ref.lll_index(bound.shape, level)
+            keep = np.ones(bound.shape, dtype=bool)
+            keep[index] = False
+            final.append(float(bound[keep].max()))
+            bound = bound[index]
+        else:
+            final.append(float(bound.max()))
+    rounding = max(final)
+    print("9/7 fixed-point error bound over every input: %.1f at the outputs, values inside a pass below %.0f"
+          % (rounding, worst_inside))
+    check("range97_rounding", rounding <= ROUNDING97, "%.1f" % rounding)
+    check("range97_inside", worst_inside < INSIDE97, "%.0f" % worst_inside)
+
+
+def test_saturation():
+    # the worst-case inputs of both bounds reach them closely and stay under the 19-bit magnitude
+    for name, lift, exact, gain, limit in (
+            ("53", dwt_ref.lift53_int, dwt_ref.lift53_float, 1, BOUND53),
+            ("97", dwt_ref.lift97_int, dwt_ref.lift97_float, dwt_ref.PRESCALE97, BOUND97 + ROUNDING97)):
+        edges, where = worst_case(exact, (16, 512, 32), gain)
+        data = extreme_input(exact, where)
+        out = dwt_ref.transform_all(data, lift=lift)
+        reached = int(np.abs(out).max())
+        print("%s/%s worst-case input reaches %d (level %d type %d), bound %d"
+              % (name[0], name[1], reached, where[0], where[1], limit))
+        check("saturation%s_bound" % name, reached <= limit, "%d over %d" % (reached, limit))
+        check("saturation%s_19_bits" % name, reached <= MAGNITUDE_MAX, str(reached))
+        check("saturation%s_tight" % name, reached >= 0.99 * edges, "%d against %.1f" % (reached, edges))
 
 
 def test_command_line():
@@ -371,6 +503,8 @@ def main():
     test_integer_vs_float97()
     test_bound_tracks_faults()
     test_range97()
+    test_intermediates97()
+    test_saturation()
     test_command_line()
     print("%d passed, %d failed" % (results["passed"], results["failed"]))
     return 1 if results["failed"] else 0
