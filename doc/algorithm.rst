@@ -439,7 +439,7 @@ End of a cube. Coding of a cube ends, and the coder flushes, at the first of:
 * the refinement pass of the quality plane has ended (fixed quality; a
   cube whose top plane count does not exceed the quality plane has no
   passes, and with 9/7 the coefficients carry the gain of 3, so plane q
-  stands for 2^q / 3 in units of the samples);
+  stands for 2^q / 3 in units of the unscaled transform);
 * a pass end whose recorded length is at or above the cube cap in bytes
   (fixed rate only; the other modes have no cap);
 * E reaches the stream capacity C of the slot (slot overflow).
