@@ -599,6 +599,9 @@ module tb
     buffer = stripe_buffer[stripe];
     mismatches = 0;
     coefficients = 0;
+    // Keep the level loops rolled. Unrolled, they make every band and line count a
+    // constant, and the unrolled checks came to about 180 MB of C++ in Verilator.
+    /*verilator unroll_disable*/
     for (int unsigned level = 1; level <= 3; level++) begin
       for (int unsigned band = 0; band < level_nb(level); band++) begin
         for (int unsigned x = 0; x < level_w(level); x++) begin
@@ -637,6 +640,7 @@ module tb
   function automatic int unsigned expected_crossings();
     int unsigned count, cube, index, start, length;
     count = 0;
+    /*verilator unroll_disable*/
     for (int unsigned level = 1; level <= 3; level++) begin
       for (int unsigned band = 0; band < level_nb(level); band++) begin
         for (int unsigned x = 0; x < level_w(level); x += (16 >> (level - 1))) begin
