@@ -55,7 +55,8 @@ lint:
 	$(SLANG) --top lmj_engine -f rtl/macros/macros.f -f $(TOP_F) -Werror
 	@echo "lint: passed"
 
-test: $(UNIT_TESTS) test-top
+# the top-level build and its tests take longest, so make starts them first
+test: test-top $(UNIT_TESTS)
 
 elab:
 	@mkdir -p $(BUILD)/elab

@@ -28,7 +28,7 @@ TOP_LONG_TESTS := main192_lossless main192_rate quality192_middle missing96_192 
 TOP_RATE_TESTS := rate_fixed_half rate_fixed_one rate_fixed_two rate_lossless
 TOP_SIM_TESTS := registers
 
-.PHONY: test-top test-top-long test-top-rate test-top-random-sim
+.PHONY: test-top test-top-verilator test-top-sim test-top-long test-top-rate test-top-random-sim
 
 $(TOP_BUILD)/engine/tb: $(TOP_TB_FILES) $(TOP_CXX_SOURCES) $(TOP_WAIVERS) $(TOP_FILELIST) $(TOP_RTL)
 	@mkdir -p $(@D)
@@ -39,9 +39,23 @@ $(TOP_BUILD)/files.f: $(TOP_FILELIST) $(TOP_MACROS) dv/top/tb.f
 	@mkdir -p $(@D)
 	{ cat $(TOP_FILELIST) $(TOP_MACROS) dv/top/tb.f; } > $@
 
-test-top: $(TOP_BUILD)/engine/tb $(TOP_BUILD)/files.f
+# the runner starts tests in list order, so the longest go first and the short ones fill the
+# end; tests not named here start before them
+TOP_LONGEST_FIRST := back_to_back main64_lossless main16_lossless ring_drop short_line long_line \
+  missing_bands quality_top zero_region reset_coding reset_packetizing reset_transform \
+  reset_descriptor reset_ingest quality_zero slow_response ring_full quality_middle abort_ingest \
+  abort_coding abort_packetizing abort_transform main16_rate descriptor_error payload_error \
+  random_start tiny_budget hot_pixel registers
+top_longest_first = $(filter-out $(TOP_LONGEST_FIRST),$(1)) $(filter $(1),$(TOP_LONGEST_FIRST))
+
+test-top: test-top-verilator test-top-sim
+
+test-top-verilator: $(TOP_BUILD)/engine/tb
 	dv/top/run_tests.sh $(TOP_BUILD)/engine/tb $(TOP_BUILD)/ci $(TOP_SEED) $(TOP_JOBS) \
-	  "$(TOP_CI_TESTS)"
+	  "$(call top_longest_first,$(TOP_CI_TESTS))"
+
+# the simulator runs beside the Verilator tests, from its own build
+test-top-sim: $(TOP_BUILD)/files.f
 	$(foreach test,$(TOP_SIM_TESTS),\
 	  $(call sim_run,$(TOP_BUILD)/files.f,tb,$(TOP_SEED),$(TOP_CXX_SOURCES) +test=$(test)) &&) true
 
