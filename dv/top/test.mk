@@ -14,10 +14,12 @@ TOP_WAIVERS := dv/top/tb.vlt $(wildcard rtl/lint.vlt rtl/*/*.vlt)
 TOP_MODEL_SOURCES := $(addprefix dv/model/,transform.cpp cube.cpp coder.cpp packet.cpp scene.cpp api.cpp)
 TOP_CXX_SOURCES := $(TOP_MODEL_SOURCES) dv/top/tb_top_dpi.cpp
 TOP_BUILD_JOBS ?= 0
-# one build for every test: random_start picks random initial values at run time
+# one build for every test: random_start picks random initial values at run time.
+# The engine's clocked and combinational logic comes out as functions of over a
+# megabyte each, which the compiler takes many minutes over, so they are split.
 TOP_VERILATOR_FLAGS := --binary --timing --assert -j $(TOP_BUILD_JOBS) --top-module tb \
   --coverage-line --coverage-user --x-assign unique --x-initial unique \
-  -CFLAGS -std=c++17 -o tb
+  --output-split-cfuncs 1000 -CFLAGS -std=c++17 -o tb
 
 TOP_CI_TESTS := registers main16_lossless main16_rate main64_lossless zero_region hot_pixel \
   tiny_budget back_to_back random_start slow_response payload_error descriptor_error ring_full \
