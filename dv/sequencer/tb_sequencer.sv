@@ -137,6 +137,7 @@ module tb;
 
   function automatic int unsigned set_planes(int base, int size);
     int unsigned largest = 0;
+    /*verilator unroll_disable*/
     for (int index = base; index < base + size; index++) begin
       if (magnitude[index] > largest) largest = magnitude[index];
     end
@@ -145,6 +146,7 @@ module tb;
 
   function automatic longint unsigned octree_word(int base, int child_size);
     longint unsigned word = 0;
+    /*verilator unroll_disable*/
     for (int child = 0; child < 8; child++) begin
       word |= longint'(set_planes(base + child * child_size, child_size)) << (5 * child);
     end
@@ -154,32 +156,40 @@ module tb;
   // leaf, octree and root contents from the coefficients
   task automatic build_store();
     int base;
+    /*verilator unroll_disable*/
     for (int word = 0; word < LeafWords; word++) begin
       for (int child = 0; child < 4; child++) begin
         leaf_mem[word][20*child+:20] = {sign[4*word+child], 19'(magnitude[4*word+child])};
       end
     end
+    /*verilator unroll_disable*/
     for (int t = 0; t < 8; t++) begin
       octree_mem[t] = 40'(octree_word(32 * t, 4));
     end
+    /*verilator unroll_disable*/
     for (int t = 8; t < 15; t++) begin
       base = 256 + 256 * (t - 8);
       octree_mem[8+9*(t-8)] = 40'(octree_word(base, 32));
+      /*verilator unroll_disable*/
       for (int c1 = 0; c1 < 8; c1++) begin
         octree_mem[8+9*(t-8)+1+c1] = 40'(octree_word(base + 32 * c1, 4));
       end
     end
+    /*verilator unroll_disable*/
     for (int t = 15; t < 22; t++) begin
       base = 2048 + 2048 * (t - 15);
       octree_mem[71+73*(t-15)] = 40'(octree_word(base, 256));
+      /*verilator unroll_disable*/
       for (int c1 = 0; c1 < 8; c1++) begin
         octree_mem[71+73*(t-15)+1+c1] = 40'(octree_word(base + 256 * c1, 32));
+        /*verilator unroll_disable*/
         for (int c2 = 0; c2 < 8; c2++) begin
           octree_mem[71+73*(t-15)+9+8*c1+c2] = 40'(octree_word(base + 256 * c1 + 32 * c2, 4));
         end
       end
     end
     top_planes = '0;
+    /*verilator unroll_disable*/
     for (int t = 0; t < Subbands; t++) begin
       if (t < 8) subband_planes[t] = set_planes(32 * t, 32);
       else if (t < 15) subband_planes[t] = set_planes(256 + 256 * (t - 8), 256);
@@ -305,6 +315,7 @@ module tb;
     if (top_planes != 0 && int'(top_planes) > last_plane) begin
       for (int plane = int'(top_planes) - 1; plane >= last_plane; plane--) begin
         old = lsp.size();
+        /*verilator unroll_disable*/
         for (int index = 0; index < 5; index++) begin
           pending = queues[index];
           queues[index].delete();
