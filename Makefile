@@ -63,7 +63,7 @@ elab:
 
 # units whose own tests pass; their rows of dv/mutants/mutants.tsv run in CI
 MUTANT_UNITS ?= common lpddr-port ingest dwt-spectral dwt-cross dwt-along cube-writer cube-loader \
-  lane coder control packetizer
+  lane coder control packetizer rate-alloc
 MUTANT_TESTS = $(sort $(shell awk -F'\t' '!/^#/ && $$1 != "id" && index(" $(MUTANT_UNITS) ", " " $$2 " ") { print $$8 }' \
   dv/mutants/mutants.tsv))
 
