@@ -1,4 +1,5 @@
 dv/common/tb_random.sv
+dv/common/tb_alloc.sv
 rtl/ctrl/lmj_pkt_pkg.sv
 rtl/ctrl/lmj_crc32.sv
 rtl/ctrl/lmj_rate_alloc_slope.sv

@@ -2,6 +2,7 @@ module tb;
 
   import lmj_pkg::*;
   import tb_random::*;
+  import tb_alloc::*;
 
   import "DPI-C" function int unsigned tb_crc_byte(
     input int unsigned  crc,
@@ -459,25 +460,6 @@ module tb;
   end
 
   // cube cut from the rules of the algorithm chapter
-  function automatic int unsigned quantized_log(input longint unsigned value);
-    int unsigned position;
-    int unsigned mantissa;
-    position = 0;
-    for (int index = 63; index >= 0; index--) begin
-      if (value[index]) begin
-        position = index;
-        break;
-      end
-    end
-    if (position >= 3) mantissa = int'((value >> (position - 3)) & 64'd7);
-    else mantissa = int'((value << (3 - position)) & 64'd7);
-    return 8 * position + mantissa;
-  endfunction
-
-  function automatic longint unsigned padded(input longint unsigned value);
-    return (value + 15) & ~64'd15;
-  endfunction
-
   function automatic int unsigned cut_payload(
       input int unsigned lengths[$], input longint unsigned distortions[$],
       input int unsigned stream, input int unsigned threshold, inout longint unsigned leftover);

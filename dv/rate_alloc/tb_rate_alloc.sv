@@ -2,6 +2,7 @@ module tb;
 
   import lmj_pkg::*;
   import tb_random::*;
+  import tb_alloc::*;
 
   localparam cfg_t Cfg = DefaultCfg;
   localparam int unsigned Lanes = Cfg.num_lanes;
@@ -96,25 +97,6 @@ module tb;
   int unsigned seed;
 
   // reference, straight from the rules of the algorithm chapter
-  function automatic int unsigned quantized_log(input longint unsigned value);
-    int unsigned position;
-    int unsigned mantissa;
-    position = 0;
-    for (int index = 63; index >= 0; index--) begin
-      if (value[index]) begin
-        position = index;
-        break;
-      end
-    end
-    if (position >= 3) mantissa = int'((value >> (position - 3)) & 64'd7);
-    else mantissa = int'((value << (3 - position)) & 64'd7);
-    return 8 * position + mantissa;
-  endfunction
-
-  function automatic longint unsigned padded(input longint unsigned value);
-    return (value + 15) & ~64'd15;
-  endfunction
-
   function automatic void reference(input cube_t cubes[$], input logic [31:0] budget,
                                     output int unsigned threshold, output logic [31:0] leftover,
                                     output bit over_budget);

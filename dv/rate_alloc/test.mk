@@ -12,7 +12,7 @@ $(RATE_ALLOC_BUILD)/files.f: rtl/common/common.f rtl/macros/macros.f dv/rate_all
 	{ echo $(LMJ_PKG); grep -v '^rtl/lmj_pkg.sv$$' rtl/common/common.f; \
 	  cat rtl/macros/macros.f dv/rate_alloc/tb.f; } >$@
 
-$(RATE_ALLOC_BUILD)/tb: $(RATE_ALLOC_BUILD)/files.f $(LMJ_RTL) $(wildcard dv/rate_alloc/*.sv)
+$(RATE_ALLOC_BUILD)/tb: $(RATE_ALLOC_BUILD)/files.f $(LMJ_RTL) $(wildcard dv/rate_alloc/*.sv dv/common/*.sv)
 	$(call verilator_build,$@,--coverage-line --top-module tb -f $< rtl/common/common.vlt rtl/ctrl/ctrl.vlt)
 
 test-rate-alloc-build: $(RATE_ALLOC_BUILD)/tb
