@@ -147,7 +147,13 @@ most about 80 tests.
 
 The record is then read out as 16-byte beats. Beat 0 is the header and beat
 h + 1 is hull point h, exactly as the interface chapter lays them out. The
-saturation flag is always 0 because the 5/3 path cannot saturate.
+flag byte carries the slot overflow and the loading error only. Saturation
+is known per stripe in its record and goes to the packet header from there.
+
+The point RAM reports its corrected and uncorrectable reads on
+``ecc_single_o`` and ``ecc_double_o``, which the lane adds to its own event
+with the tag of the cube being coded. The lane stays busy until the record
+is out, so the tag is still that cube's.
 
 Each beat also goes to the rate allocator as a ``hull_beat_t`` on
 hull_valid_o, with the stream length on the header beat and the point's
@@ -201,7 +207,10 @@ hook of the tools folder.
    * - recorder
      - the pass recorder alone against the reference hull, with collinear
        points, equal lengths, points without new distortion and a full point
-       RAM
+       RAM, then 40 cases with one or two bits flipped in a stored point
+       through the macro model's ``flip_bit`` (one corrected event per read
+       of the word and a record equal to the reference for one bit, one
+       uncorrectable event per read for two)
 
 Each cube passes when every written stream byte equals the reference, every
 byte up to the stream length is written, the hull record matches byte for

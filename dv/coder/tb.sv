@@ -47,6 +47,9 @@ module tb #(
     forever #1 clk = !clk;
   end
 
+  logic [Lanes-1:0] ecc_single;
+  logic [Lanes-1:0] ecc_double;
+
   for (genvar lane = 0; lane < Lanes; lane++) begin : gen_lane
     lmj_lane_coder #(
         .Cfg(Cfg)
@@ -69,9 +72,16 @@ module tb #(
         .hull_valid_o(),
         .hull_ready_i(1'b1),
         .hull_o      (),
-        .busy_o      (busy[lane])
+        .busy_o      (busy[lane]),
+        .ecc_single_o(ecc_single[lane]),
+        .ecc_double_o(ecc_double[lane])
     );
   end
+
+  // nothing flips a stored bit here, so no memory error may be reported
+  assert_no_ecc_event :
+  assert property (@(posedge clk) disable iff (!rst_n) ecc_single == '0 && ecc_double == '0)
+  else $error("memory error reported with no bit flipped");
 
   if (Lanes > 1 && Lanes != Cfg.num_lanes) begin : gen_lane_check
     $error("the arbiter test runs every lane of the configuration");

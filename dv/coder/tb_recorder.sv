@@ -26,6 +26,8 @@ module tb_recorder #(
   logic hull_ready;
   lmj_pkg::hull_beat_t hull;
   logic busy;
+  logic ecc_single;
+  logic ecc_double;
 
   int unsigned passed;
   int unsigned failed;
@@ -56,8 +58,58 @@ module tb_recorder #(
       .hull_o         (hull),
       .stream_bytes_o (stream_bytes),
       .slot_overflow_o(slot_overflow),
-      .busy_o         (busy)
+      .busy_o         (busy),
+      .ecc_single_o   (ecc_single),
+      .ecc_double_o   (ecc_double)
   );
+
+  // bit flips in the macro models of the point ram
+  localparam int unsigned PointWidth = $bits(lmj_ac_pkg::hull_point_t);
+  localparam int unsigned CodeWidth = PointWidth + lmj_secded_pkg::check_bits(PointWidth);
+  localparam int unsigned MacroIndex = lmj_ram_pkg::sp_macro_select(
+      Cfg.max_hull_points, CodeWidth
+  );
+  localparam int unsigned MacroWidth = lmj_ram_pkg::SpWidth[MacroIndex];
+  localparam int unsigned Columns = lmj_ram_pkg::ceil_div(CodeWidth, MacroWidth);
+
+  if (CodeWidth * Cfg.max_hull_points <= lmj_ram_pkg::FlopLimitBits
+      || lmj_ram_pkg::SpDepth[MacroIndex] < Cfg.max_hull_points) begin : gen_layout_check
+    $error("the point ram is expected in one row of macros");
+  end
+
+  int unsigned flip_address;
+  int unsigned flip_position;
+  event flip_request;
+
+  for (genvar column = 0; column < Columns; column++) begin : gen_flip
+    always @(flip_request) begin
+      if (flip_position / MacroWidth == column) begin
+        u_dut.u_point_ram.gen_macros.gen_row[0].gen_column[column].u_macro.gen_macro.u_macro
+            .flip_bit(
+            flip_address, flip_position % MacroWidth);
+      end
+    end
+  end
+
+  // reads of the flipped word until it is written again, and the events seen
+  bit flip_armed;
+  int unsigned flipped_reads = 0;
+  int unsigned flips_read[2] = '{0, 0};
+  int unsigned singles_seen = 0;
+  int unsigned doubles_seen = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (flip_armed && u_dut.ram_req && u_dut.ram_addr == flip_address[$clog2(
+              Cfg.max_hull_points
+          )-1:0]) begin
+        if (u_dut.ram_we) flip_armed = 1'b0;
+        else flipped_reads++;
+      end
+      if (ecc_single) singles_seen++;
+      if (ecc_double) doubles_seen++;
+    end
+  end
 
   function automatic void report(string text);
     $display("ERROR %0t: %s", $time, text);
@@ -74,7 +126,7 @@ module tb_recorder #(
     return item;
   endfunction
 
-  task automatic run_case(int unsigned number, lmj_random random);
+  task automatic run_case(int unsigned number, lmj_random random, int unsigned flips = 0);
     event_t items[$];
     lmj_coder_model model;
     byte unsigned expected[$];
@@ -169,6 +221,33 @@ module tb_recorder #(
         event_valid <= 1'b0;
         @(negedge clk);
       end
+      // flip stored bits once every point is written, before the hull reads them
+      if (flips != 0 && index == items.size() - 1) begin
+        event_valid <= 1'b0;
+        repeat (4) @(negedge clk);
+        flip_address = random.below(points + 1);
+        flipped_reads = 0;
+        singles_seen = 0;
+        doubles_seen = 0;
+        flip_armed = 1'b1;
+        // Two flips go to the check bits, so the word read is still in order. Flipped data bits
+        // can present points out of order, which the slope unit's own assertion refuses.
+        if (flips == 1) begin
+          flip_position = random.below(CodeWidth);
+          ->flip_request;
+          #0;
+        end else begin
+          int unsigned first;
+          first = random.below(CodeWidth - PointWidth);
+          flip_position = PointWidth + first;
+          ->flip_request;
+          @(negedge clk);
+          flip_position = PointWidth + (first + 1 + random.below(CodeWidth - PointWidth - 1))
+              % (CodeWidth - PointWidth);
+          ->flip_request;
+          #0;
+        end
+      end
       event_valid <= 1'b1;
       event_item  <= items[index];
       @(negedge clk);
@@ -197,8 +276,37 @@ module tb_recorder #(
     hull_ready   = 1'b0;
     if (!done_beats) report($sformatf("case %0d: record never ended", number));
     if (!done_hull) report($sformatf("case %0d: hull copy never ended", number));
-    repeat (2) @(negedge clk);
+    repeat (4) @(negedge clk);
     if (busy) report($sformatf("case %0d: recorder busy after its record was taken", number));
+    if (flips != 0) begin
+      flip_armed = 1'b0;
+      // a word that the hull rewrites before reading it is never seen, as specified
+      if (flipped_reads != 0) flips_read[flips-1]++;
+      if (flips == 1 && (singles_seen != flipped_reads || doubles_seen != 0)) begin
+        report($sformatf(
+               "case %0d: %0d reads of a one-bit error gave %0d corrected and %0d uncorrectable",
+               number,
+               flipped_reads,
+               singles_seen,
+               doubles_seen
+               ));
+      end
+      if (flips == 2 && (doubles_seen != flipped_reads || singles_seen != 0)) begin
+        report($sformatf(
+               "case %0d: %0d reads of a two-bit error gave %0d corrected and %0d uncorrectable",
+               number,
+               flipped_reads,
+               singles_seen,
+               doubles_seen
+               ));
+      end
+    end
+    // a two-bit error is used as read, so the record is not compared
+    if (flips == 2) begin
+      if (errors == errors_before) passed++;
+      else failed++;
+      return;
+    end
     if (hull_valid) report($sformatf("case %0d: hull copy longer than the record", number));
 
     model.hull_record(top_planes, load_error, expected);
@@ -280,9 +388,24 @@ module tb_recorder #(
     tag = '0;
     repeat (5) @(negedge clk);
     rst_n = 1'b1;
+    flip_armed = 1'b0;
     for (int unsigned number = 0; number < Cases; number++) begin
       run_case(number, random);
       repeat (3) @(negedge clk);
+    end
+    if (singles_seen != 0 || doubles_seen != 0) begin
+      report("memory error reported with no bit flipped");
+      failed++;
+    end
+    for (int unsigned number = 0; number < 40; number++) begin
+      run_case(Cases + number, random, 1 + number % 2);
+      repeat (3) @(negedge clk);
+    end
+    if (flips_read[0] == 0 || flips_read[1] == 0) begin
+      report($sformatf(
+             "flipped words read in %0d one-bit and %0d two-bit cases", flips_read[0], flips_read[1]
+             ));
+      failed++;
     end
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("recorder test failed");

@@ -156,8 +156,19 @@ module tb_lane;
       .hull_valid_o(),
       .hull_ready_i(1'b1),
       .hull_o(),
-      .busy_o(busy)
+      .busy_o(busy),
+      .ecc_single_o(coder_ecc_single),
+      .ecc_double_o(coder_ecc_double)
   );
+
+  logic coder_ecc_single;
+  logic coder_ecc_double;
+
+  // nothing flips a stored bit in this variant, so no memory error may be reported
+  assert_no_ecc_event :
+  assert property (@(posedge clk) disable iff (!rst_n)
+    coder_ecc_single === 1'b0 && coder_ecc_double === 1'b0)
+  else $error("memory error reported");
 `else
   lmj_pkg::ecc_event_t ecc_event;
 
@@ -184,11 +195,6 @@ module tb_lane;
       .ecc_o(ecc_event)
   );
 
-  // nothing flips a stored bit here, so no memory error may be reported
-  assert_no_ecc_event :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ecc_event.single === 1'b0 && ecc_event.double === 1'b0)
-  else $error("memory error reported");
 `endif
 
   // two time units a clock, so no time scale is needed
@@ -565,6 +571,116 @@ module tb_lane;
   end
 `endif
 
+`ifndef LMJ_TB_CODER
+  // Bits are flipped only in the pass recorder's point RAM. One random bit gives a corrected
+  // read, two check bits an uncorrectable one whose data is still right, so every model
+  // comparison holds.
+  localparam int unsigned PointWidth = $bits(lmj_ac_pkg::hull_point_t);
+  localparam int unsigned PointCode = PointWidth + lmj_secded_pkg::check_bits(PointWidth);
+  localparam int unsigned PointWords = Cfg.max_hull_points;
+  localparam int unsigned PointMacro = lmj_ram_pkg::sp_macro_select(PointWords, PointCode);
+  localparam int unsigned PointMacroWidth = lmj_ram_pkg::SpWidth[PointMacro];
+  localparam int unsigned PointAddrBits = $clog2(lmj_ram_pkg::SpDepth[PointMacro]);
+  localparam int unsigned PointIndexBits = $clog2(PointMacroWidth);
+
+  if (PointCode * PointWords <= lmj_ram_pkg::FlopLimitBits
+      || lmj_ram_pkg::SpDepth[PointMacro] < PointWords) begin : gen_layout_check
+    $error("the point ram is expected in one row of macros");
+  end
+
+  int unsigned flip_word;
+  int unsigned flip_position;
+  event flip_request;
+  logic [PointCode-1:0] flip_mask[PointWords];
+  int unsigned flip_reads[3] = '{0, 0, 0};
+  int unsigned singles_seen = 0;
+  int unsigned doubles_seen = 0;
+  int unsigned tag_errors = 0;
+  tag_t expected_tags[$];
+  tag_t coding_tags[$];
+  logic [31:0] flip_random = 32'h0b17_f11b;
+
+  initial flip_mask = '{default: '0};
+
+  for (genvar column = 0; column < (PointCode + PointMacroWidth - 1) / PointMacroWidth;
+       column++) begin : gen_flip
+    always @(flip_request) begin
+      if (flip_position / PointMacroWidth == column) begin
+        dut.u_coder.u_recorder.u_point_ram.gen_macros.gen_row[0].gen_column[column].u_macro
+            .gen_macro.u_macro.flip_bit(
+            PointAddrBits'(flip_word), PointIndexBits'(flip_position % PointMacroWidth));
+      end
+    end
+  end
+
+  // cubes in the lane, oldest first, the one the recorder holds at the front
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (loaded_valid) coding_tags.push_back(loaded.job.tag);
+      if (done_valid && done_ready) void'(coding_tags.pop_front());
+    end
+  end
+
+  // reads of flipped words and the events that answer them
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.u_coder.u_recorder.u_point_ram.req_i) begin
+        int unsigned word;
+        word = int'(dut.u_coder.u_recorder.u_point_ram.addr_i);
+        if (dut.u_coder.u_recorder.u_point_ram.we_i) begin
+          flip_mask[word] = '0;
+        end else begin
+          flip_reads[$countones(flip_mask[word])]++;
+          if ($countones(flip_mask[word]) == 2) begin
+            expected_tags.push_back(coding_tags.size() != 0 ? coding_tags[0] : '0);
+          end
+        end
+      end
+      if (ecc_event.single) singles_seen++;
+      if (ecc_event.double) begin
+        doubles_seen++;
+        if (!ecc_event.has_tag || expected_tags.size() == 0
+            || ecc_event.tag != expected_tags.pop_front()) begin
+          tag_errors++;
+        end
+      end
+    end
+  end
+
+  // a flip every few hundred clocks into a clean word, one bit or two check bits in turn
+  initial begin
+    int unsigned flips;
+    flips = 0;
+    forever begin
+      int unsigned word;
+      repeat (200 + draw(flip_random, 300)) @(negedge clk);
+      if (!rst_n) continue;
+      word = draw(flip_random, PointWords);
+      if (flip_mask[word] != '0) continue;
+      if (flips % 2 == 0) begin
+        flip_word = word;
+        flip_position = draw(flip_random, PointCode);
+        ->flip_request;
+        flip_mask[word][flip_position] = 1'b1;
+      end else begin
+        int unsigned first;
+        first = draw(flip_random, PointCode - PointWidth);
+        flip_word = word;
+        flip_position = PointWidth + first;
+        ->flip_request;
+        flip_mask[word][flip_position] = 1'b1;
+        @(negedge clk);
+        flip_word = word;
+        flip_position = PointWidth + (first + 1 + draw(flip_random, PointCode - PointWidth - 1))
+            % (PointCode - PointWidth);
+        ->flip_request;
+        flip_mask[word][flip_position] = 1'b1;
+      end
+      flips++;
+    end
+  end
+`endif
+
   // completion checks
   task automatic finish_cube(input active_t a, input cube_done_t seen,
                              input longint unsigned clocks);
@@ -828,6 +944,17 @@ module tb_lane;
     repeat (20) @(posedge clk);
     check(!busy && outstanding == 0, "idle at the end");
     check(done_count == cases.size(), $sformatf("%0d of %0d cubes done", done_count, cases.size()));
+`ifndef LMJ_TB_CODER
+    check(flip_reads[1] != 0 && flip_reads[2] != 0, $sformatf(
+          "flipped point words read, %0d with one bit and %0d with two", flip_reads[1],
+          flip_reads[2]));
+    check(singles_seen == flip_reads[1], $sformatf(
+          "%0d corrected events for %0d reads of one-bit errors", singles_seen, flip_reads[1]));
+    check(doubles_seen == flip_reads[2], $sformatf(
+          "%0d uncorrectable events for %0d reads of two-bit errors", doubles_seen, flip_reads[2]));
+    check(tag_errors == 0, $sformatf(
+          "%0d uncorrectable events without the tag of the cube being coded", tag_errors));
+`endif
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

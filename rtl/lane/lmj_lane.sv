@@ -43,6 +43,8 @@ module lmj_lane #(
   logic store_idle_single;
   logic store_idle_double;
   logic coder_busy;
+  logic recorder_single;
+  logic recorder_double;
   logic stop;
   logic dec_valid;
   logic dec_ready;
@@ -135,7 +137,9 @@ module lmj_lane #(
       .hull_valid_o(hull_valid_o),
       .hull_ready_i(hull_ready_i),
       .hull_o      (hull_o),
-      .busy_o      (coder_busy)
+      .busy_o      (coder_busy),
+      .ecc_single_o(recorder_single),
+      .ecc_double_o(recorder_double)
   );
 
   assign busy_o = sequencer_busy || coder_busy || waiting_q || pending;
@@ -146,8 +150,10 @@ module lmj_lane #(
   logic coding_single;
   logic coding_double;
 
-  assign coding_single = store_active_single || sequencer_ecc_single;
-  assign coding_double = store_active_double || sequencer_ecc_double;
+  // The recorder keeps the lane busy until its record is out, so its reads still carry the tag of
+  // the cube being coded.
+  assign coding_single = store_active_single || sequencer_ecc_single || recorder_single;
+  assign coding_double = store_active_double || sequencer_ecc_double || recorder_double;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin

@@ -28,7 +28,9 @@ module lmj_lane_coder #(
     output logic                                hull_valid_o,
     input  logic                                hull_ready_i,
     output hull_t                               hull_o,
-    output logic                                busy_o
+    output logic                                busy_o,
+    output logic                                ecc_single_o,
+    output logic                                ecc_double_o
 );
 
   import lmj_ac_pkg::*;
@@ -134,7 +136,9 @@ module lmj_lane_coder #(
       .hull_o         (hull_o),
       .stream_bytes_o (stream_bytes),
       .slot_overflow_o(slot_overflow),
-      .busy_o         (recorder_busy)
+      .busy_o         (recorder_busy),
+      .ecc_single_o   (ecc_single_o),
+      .ecc_double_o   (ecc_double_o)
   );
 
   lmj_stream_writer #(

@@ -21,7 +21,9 @@ module lmj_pass_recorder #(
     output hull_t                                    hull_o,
     output logic          [lmj_pkg::LengthWidth-1:0] stream_bytes_o,
     output logic                                     slot_overflow_o,
-    output logic                                     busy_o
+    output logic                                     busy_o,
+    output logic                                     ecc_single_o,
+    output logic                                     ecc_double_o
 );
 
   import lmj_ac_pkg::*;
@@ -429,6 +431,8 @@ module lmj_pass_recorder #(
   assign stream_bytes_o = stream_bytes_q;
   assign slot_overflow_o = overflow_q;
   assign busy_o = (state_q != RecIdle);
+  assign ecc_single_o = ram_ecc_single;
+  assign ecc_double_o = ram_ecc_double;
 
 `ifndef SYNTHESIS
   assert_point_room :
@@ -448,10 +452,6 @@ module lmj_pass_recorder #(
   assert_slope_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_q != RecSlopeWait |-> !slope_busy)
   else $error("slope compare running outside its wait state");
-
-  assert_ecc_quiet :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !ram_ecc_single && !ram_ecc_double)
-  else $error("point ram reported an ecc error");
 
   assert_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == RecIdle)
