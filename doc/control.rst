@@ -184,13 +184,21 @@ multiplier is used.
    * - cube_coded_i
      - in
      - one bit per lane, a coded cube handed to the packetizer
+   * - saturated_i
+     - in
+     - coefficients clipped by the cube writer in the clock, 0 to 6, added
+       to STAT_SATURATED
+   * - publish_truncated_i, publish_overlong_i
+     - in
+     - the published packet is truncated or overlong, counted with
+       ``publish_i`` in STAT_TRUNCATED and STAT_OVERLONG
    * - lpddr_read_error_i, lpddr_write_error_i
      - in
      - counted events
    * - ecc_i
      - in
      - one ``ecc_event_t`` per source in the order of ``lmj_pkg`` (``EccIngest``
-       to the last lane), each with ``single``, ``double``, ``has_tag`` and
+       to ``EccPacketizer``), each with ``single``, ``double``, ``has_tag`` and
        ``tag``. Every asserted ``single`` adds one to STAT_ECC_CORRECTED and
        every asserted ``double`` one to STAT_ECC_UNCORRECTED. Any ``double``
        sets IRQ_STATUS bit 4 and logs reason 8.
@@ -250,9 +258,10 @@ the hull record header, copies the payload and clears the bytes past the
 payload length, and appends the trailer. Every word goes through the CRC
 unit (``lmj_crc32``) on its way to the packet buffer, and the trailer waits
 for the CRC of its first 12 bytes. A read error response on the hull record
-or payload sets trailer bit 0. Header bit 2 adds the hull record's
-saturation flag and bit 3 its slot overflow flag. Trailer bit 2 adds the
-hull record's loading error and the report's lpddr_error.
+or payload sets trailer bit 0. Header bit 2 is the stripe record's
+saturation flag alone, and bit 3 adds the hull record's slot overflow flag.
+Trailer bit 2 adds the hull record's loading error and the report's
+lpddr_error.
 
 The CRC unit takes 16 bytes a clock in two stages. The first computes the
 contribution of the data word alone, the second combines it with the
@@ -316,9 +325,17 @@ published, and the next packet starts at DRING_WR.
    * - desc_error_o, desc_error_tag_o
      - out
      - error response on a descriptor write
+   * - publish_truncated_o, publish_overlong_o
+     - out
+     - with ``publish_o``, the payload is shorter than the stream, or the lane
+       reported a slot overflow for the cube
    * - idle_o
      - out
      - nothing queued or in flight
+   * - ecc_o
+     - out
+     - memory errors of the read buffer, the packet buffer and the report
+       store, registered, tagged only for the report store
 
 Verification
 ------------
@@ -347,4 +364,15 @@ random wait, and checks every payload length against a cut computed from the
 algorithm chapter, and that every result offered is released. As in the
 engine, a result is offered only after every report of its stripe has been
 accepted, so a reader that holds reports back until the result arrives times
-out.
+out. Every publish is checked for its truncated and overlong indications
+against the expected packet. In a fixed-rate stripe held before its
+allocator result, one stored report gets one flipped bit and another gets
+two, through the regfile model's ``flip_bit``. The testbench then expects
+one corrected and one uncorrectable event, the stripe's tag on the second,
+and trailer bit 1 (with the flipped top plane bits) in that cube's packet.
+Bits are not flipped in the read buffer or the packet buffer.
+
+The control testbench also checks the packetizer as the tenth memory error
+source (its tag flags the record, and a lane's error in the same clock is
+logged ahead of it), the three counters after STAT_MASS_ERRORS, and their
+saturation at 2^32 - 1 from a forced value near it.

@@ -330,12 +330,43 @@ copies them into the job context. Reserved bits read 0.
      - 0
      - error responses on the mass-memory master, packet and descriptor
        writes
+   * - 0x098
+     - STAT_TRUNCATED
+     - RO
+     - 0
+     - truncated packets published
+   * - 0x09C
+     - STAT_OVERLONG
+     - RO
+     - 0
+     - overlong packets published
+   * - 0x0A0
+     - STAT_SATURATED
+     - RO
+     - 0
+     - coefficients saturated by the cube writer
 
 Every statistics register is a 32-bit counter. It saturates at 2^32 - 1,
 is cleared by reset only, and counts every event of a clock, so several
 events in one clock (bus errors on both masters, cubes of several lanes,
 memory errors of several units) add their number. STAT_BUS_ERRORS is the sum
 of STAT_LPDDR_ERRORS and STAT_MASS_ERRORS while neither saturates.
+
+A packet is truncated when its payload length (header bytes 20 to 23) is
+less than its stream length (bytes 24 to 27). Only a fixed-rate cut does
+this, because lossless and fixed-quality packets carry the whole stream. A
+fixed-quality stop at the quality plane and a fixed-rate stop at the cube
+cap end the stream itself and are not counted. A packet is overlong when the
+lane reported that its cube's stream overflowed the slot. Such a packet has
+header flag bit 3 set, which the packetizer also takes from bit 0 of the hull
+record's flags, written by the lane from the same overflow. Both counters step when the packet's descriptor is published, together with
+STAT_PACKETS, so an aborted packet is not counted.
+
+STAT_SATURATED counts every coefficient whose magnitude the cube writer
+clipped to 524,287, up to six in one clock (two for each level). Neither
+filter can reach that limit from 14-bit samples. The 9/7 path's magnitudes
+are bounded by 148,219, and the 5/3 path cannot saturate (algorithm
+chapter), so the counter stays at 0 in normal operation.
 
 .. list-table:: Error log reasons
    :header-rows: 1
@@ -428,8 +459,7 @@ Hull record
      - passes coded (the pass count of the last recorded pass end)
    * - 7
      - flags: bit 0 slot overflow, bit 1 LPDDR error while loading, bits 7:2
-       zero (saturation is reported in the packet header from the stripe
-       record)
+       zero
    * - 8 to 11
      - stream length in bytes
    * - 12 to 15
@@ -487,8 +517,9 @@ budget is below 48 bytes per cube.
      - flags: bit 0 filled samples in the cube's own segment and 32-pixel
        column (fill_segments bit c / 16 and fill_columns bit c mod 16 of the
        stripe record), bit 1 overlong or extra band-lines anywhere in the
-       stripe, bit 2 saturation, bit 3 slot overflow, bit 4 stripe over
-       budget (fixed rate, budget below 48 bytes per cube)
+       stripe, bit 2 a coefficient saturated anywhere in the stripe (the
+       stripe record, not the hull record), bit 3 slot overflow, bit 4 stripe
+       over budget (fixed rate, budget below 48 bytes per cube)
    * - 29 to 31
      - zero
 
@@ -499,7 +530,8 @@ budget is below 48 bytes per cube.
      - Field
    * - 0
      - flags: bit 0 LPDDR error reading the hull record or payload, bit 1
-       uncorrectable ECC error on the cube's path, bit 2 LPDDR error while
+       uncorrectable ECC error flagged on the stripe before the packet was
+       started, or in the cube's own stored lane report, bit 2 LPDDR error while
        the cube was loaded or written
    * - 1 to 3
      - zero
@@ -561,7 +593,7 @@ in the infrastructure chapter). A single-bit error is corrected on read and
 counted in STAT_ECC_CORRECTED, and the data path is not affected. An
 uncorrectable error (two flipped bits) is counted in STAT_ECC_UNCORRECTED,
 sets IRQ_STATUS bit 4, is written to the error log with reason 8, and sets
-trailer bit 1 in every packet of the affected stripe, when the unit knows
+trailer bit 1 in the packets of the affected stripe, when the unit knows
 which stripe the word belonged to. The data read with an uncorrectable error
 is used as read, so the stripe's packets can be wrong, but they are written,
 the job goes on and no packet or descriptor is held back.
@@ -569,13 +601,18 @@ the job goes on and no packet or descriptor is held back.
 Each count is one RAM read. A word read twice counts twice, and an error in
 a word that is never read again is not seen. Each unit registers the events
 of its RAMs, ORs them and passes them to control in a register of its own,
-so the counters change a few clocks after the read. Nine sources report to
+so the counters change a few clocks after the read. Ten sources report to
 control: ingest, the spectral DWT (three levels merged), the along-track DWT
-(three levels merged), the cube writer, the cube loader and each of the four
-lanes. Events of different sources in one clock all count, and events of one
-source in one clock count once. When several sources report an uncorrectable
-error in one clock, the error log takes the first of them in the order just
-given.
+(three levels merged), the cube writer, the cube loader, each of the four
+lanes and the packetizer. Events of different sources in one clock all
+count, and events of one source in one clock count once. When several
+sources report an uncorrectable error in one clock, the error log takes the
+first of them in the order just given.
+
+A stripe is flagged in its record, so trailer bit 1 is set in the packets of
+the stripe that start after the flag reaches control. Packets of the stripe
+that were started earlier keep the bit clear. The report store is the
+exception that flags the packet of the report it read as well.
 
 .. list-table:: Stripe flagged on an uncorrectable error
    :header-rows: 1
@@ -607,6 +644,24 @@ given.
    * - leaf and octree stores of the buffer being loaded
      - each lane
      - none
+   * - pass recorder point RAM
+     - each lane
+     - the stripe of the cube being coded, whose hull record and stream
+       length can be wrong
+   * - report store
+     - packetizer
+     - the stripe being cut, and trailer bit 1 of the packet of the report
+       read
+   * - read buffer (payload and hull record header words)
+     - packetizer
+     - none, because words are read ahead of the packet that takes them.
+       The corrupted word is covered by the packet CRC, so the packet is
+       written with a matching CRC
+   * - packet buffer
+     - packetizer
+     - none, because words are read ahead of the packet that takes them.
+       The CRC was computed before the word was stored, so the packet
+       fails its CRC check
 
 Interrupt
 ---------

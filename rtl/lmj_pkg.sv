@@ -181,13 +181,18 @@ package lmj_pkg;
   } ecc_event_t;
 
   // units that report memory errors, in the order of control's event port
-  localparam int unsigned EccUnits = 9;
+  localparam int unsigned EccUnits = 10;
   localparam int unsigned EccIngest = 0;
   localparam int unsigned EccSpectral = 1;
   localparam int unsigned EccAlong = 2;
   localparam int unsigned EccCubeWriter = 3;
   localparam int unsigned EccCubeLoader = 4;
   localparam int unsigned EccLaneFirst = 5;
+  localparam int unsigned EccPacketizer = 9;
+
+  // coefficients clipped by the cube writer in one clock, two per level
+  localparam int unsigned SaturatedCountWidth = 3;
+  typedef logic [SaturatedCountWidth-1:0] saturated_count_t;
 
   // stripe drops that ingest logs
   typedef enum logic [7:0] {

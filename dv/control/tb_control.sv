@@ -76,6 +76,9 @@ module tb;
   tag_t publish_tag;
   logic publish_stripe_end;
   logic publish_job_end;
+  logic publish_truncated;
+  logic publish_overlong;
+  saturated_count_t saturated;
   logic packet_error;
   tag_t packet_error_tag;
   logic desc_error;
@@ -124,6 +127,7 @@ module tb;
       .sample_discarded_i   (discarded),
       .sample_filled_i      (filled),
       .coef_done_i          (coef_done),
+      .saturated_i          (saturated),
       .loader_error_i       (loader_error),
       .buffer_release_i     (release_buffer),
       .buffer_release_id_i  (release_id),
@@ -153,6 +157,8 @@ module tb;
       .publish_tag_i        (publish_tag),
       .publish_stripe_end_i (publish_stripe_end),
       .publish_job_end_i    (publish_job_end),
+      .publish_truncated_i  (publish_truncated),
+      .publish_overlong_i   (publish_overlong),
       .packet_error_i       (packet_error),
       .packet_error_tag_i   (packet_error_tag),
       .desc_error_i         (desc_error),
@@ -289,7 +295,10 @@ module tb;
       '{12'h088, 32'd0, 32'h0, 0},
       '{12'h08c, 32'd0, 32'h0, 0},
       '{12'h090, 32'd0, 32'h0, 0},
-      '{12'h094, 32'd0, 32'h0, 0}
+      '{12'h094, 32'd0, 32'h0, 0},
+      '{12'h098, 32'd0, 32'h0, 0},
+      '{12'h09c, 32'd0, 32'h0, 0},
+      '{12'h0a0, 32'd0, 32'h0, 0}
   };
 
   task automatic expect_start(input bit accepted, input string what, input logic [7:0] reason = 8'd6);
@@ -390,7 +399,7 @@ module tb;
     logic [1:0] buffers[$];
     tag_t tag;
     logic [1:0] buffer;
-    static logic [11:0] holes[6] = '{12'h098, 12'h09c, 12'h100, 12'hffc, 12'h002, 12'h011};
+    static logic [11:0] holes[6] = '{12'h0a4, 12'h0a8, 12'h100, 12'hffc, 12'h002, 12'h011};
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng = new(seed);
@@ -433,6 +442,9 @@ module tb;
     publish_tag = '0;
     publish_stripe_end = 1'b0;
     publish_job_end = 1'b0;
+    publish_truncated = 1'b0;
+    publish_overlong = 1'b0;
+    saturated = '0;
     packet_error = 1'b0;
     packet_error_tag = '0;
     desc_error = 1'b0;
@@ -826,6 +838,40 @@ module tb;
             "tag and buffer of the dropped stripe offered again");
     end
 
+    // the packetizer is the tenth source, last in the log order, and its tag flags the stripe
+    begin
+      tag_t packet_tag;
+      logic [1:0] packet_buffer;
+      start_stripe(3, 1'b0, ModeLossless, 0, 16, 8'd4, packet_tag, packet_buffer);
+      check(!records[packet_tag].flags.ecc_error, "fresh record has no memory error");
+      ecc[EccLaneFirst+1] <= '{single: 1'b0, double: 1'b1, has_tag: 1'b0, tag: '0};
+      ecc[EccPacketizer] <= '{single: 1'b1, double: 1'b1, has_tag: 1'b1, tag: packet_tag};
+      @(posedge clk_i);
+      ecc <= '0;
+      @(posedge clk_i);
+      check(records[packet_tag].flags.ecc_error, "packetizer error flags its stripe");
+      expect_reg(12'h074, 32'd5, "packetizer corrected error counted");
+      expect_reg(12'h078, 32'd6, "lane and packetizer errors in one clock both counted");
+      expect_reg(12'h058, {8'h00, 16'd0, 8'd8}, "lane error logged ahead of the packetizer");
+      ecc[EccPacketizer] <= '{single: 1'b0, double: 1'b1, has_tag: 1'b1, tag: packet_tag};
+      @(posedge clk_i);
+      ecc <= '0;
+      @(posedge clk_i);
+      expect_reg(12'h058, {8'h5a, 16'd3, 8'd8}, "packetizer error logged with its stripe");
+      expect_reg(12'h078, 32'd7, "packetizer error counted");
+      read_reg(12'h050, value);
+      check(value[4], "packetizer error raises the memory error interrupt");
+      drop_valid <= 1'b1;
+      drop_tagged <= 1'b1;
+      drop_tag <= packet_tag;
+      @(posedge clk_i);
+      drop_valid <= 1'b0;
+      drop_tagged <= 1'b0;
+      finish_coefficients(packet_tag);
+      repeat (50) @(posedge clk_i);
+      check(!records[packet_tag].valid, "stripe of the packetizer test freed");
+    end
+
     // job end by the last packet and by a dropped last stripe
     expect_start(1'b1, "second job");
     read_reg(12'h00c, value);
@@ -900,6 +946,55 @@ module tb;
             limit,
             want
             ));
+    end
+
+    // truncated and overlong packets at their publish, clipped coefficients of every level
+    publish_tag <= '0;
+    publish <= 1'b1;
+    publish_truncated <= 1'b1;
+    @(posedge clk_i);
+    publish_truncated <= 1'b0;
+    publish_overlong <= 1'b1;
+    @(posedge clk_i);
+    publish <= 1'b0;
+    publish_truncated <= 1'b1;
+    @(posedge clk_i);
+    publish_truncated <= 1'b0;
+    publish_overlong <= 1'b0;
+    saturated <= 3'd6;
+    @(posedge clk_i);
+    saturated <= 3'd1;
+    @(posedge clk_i);
+    saturated <= '0;
+    repeat (2) @(posedge clk_i);
+    expect_reg(12'h098, 32'd1, "truncated packet counted when published");
+    expect_reg(12'h09c, 32'd1, "overlong packet counted when published");
+    expect_reg(12'h0a0, 32'd7, "saturated coefficients counted by number");
+
+    // the three counters stop at all ones
+    begin
+      lmj_ctrl_pkg::stats_t near_full;
+      near_full = dut.stats_q;
+      near_full[lmj_ctrl_pkg::StatTruncated] = 32'hffff_fffe;
+      near_full[lmj_ctrl_pkg::StatOverlong] = 32'hffff_fffe;
+      near_full[lmj_ctrl_pkg::StatSaturated] = 32'hffff_fffc;
+      @(negedge clk_i);
+      force dut.stats_q = near_full;
+      @(negedge clk_i);
+      release dut.stats_q;
+      publish <= 1'b1;
+      publish_truncated <= 1'b1;
+      publish_overlong <= 1'b1;
+      saturated <= 3'd5;
+      repeat (3) @(posedge clk_i);
+      publish <= 1'b0;
+      publish_truncated <= 1'b0;
+      publish_overlong <= 1'b0;
+      saturated <= '0;
+      repeat (2) @(posedge clk_i);
+      expect_reg(12'h098, 32'hffff_ffff, "truncated count saturates");
+      expect_reg(12'h09c, 32'hffff_ffff, "overlong count saturates");
+      expect_reg(12'h0a0, 32'hffff_ffff, "saturated count saturates");
     end
 
     expect_reg(12'h084, stripes_published, "stripes counted at their last packet");

@@ -12,8 +12,8 @@ $(CONTROL_BUILD)/files.f: rtl/common/common.f rtl/macros/macros.f dv/control/tb.
 	{ echo $(LMJ_PKG); grep -v '^rtl/lmj_pkg.sv$$' rtl/common/common.f; \
 	  cat rtl/macros/macros.f dv/control/tb.f; } >$@
 
-$(CONTROL_BUILD)/tb: $(CONTROL_BUILD)/files.f $(LMJ_RTL) $(wildcard dv/control/*.sv dv/common/*.sv)
-	$(call verilator_build,$@,--coverage-line --top-module tb -f $< rtl/common/common.vlt rtl/ctrl/ctrl.vlt)
+$(CONTROL_BUILD)/tb: $(CONTROL_BUILD)/files.f $(LMJ_RTL) $(wildcard dv/control/*.sv dv/control/*.vlt dv/common/*.sv)
+	$(call verilator_build,$@,--coverage-line --top-module tb -f $< rtl/common/common.vlt rtl/ctrl/ctrl.vlt dv/control/tb.vlt)
 
 test-control-build: $(CONTROL_BUILD)/tb
 

@@ -39,6 +39,9 @@ module tb
   logic idle;
 
   lmj_pkg::ecc_event_t ecc_event;
+  lmj_pkg::saturated_count_t saturated;
+  int unsigned saturated_seen = 0;
+  int unsigned saturated_made = 0;
 
   lmj_cube_writer #(
       .Cfg      (Cfg),
@@ -57,8 +60,13 @@ module tb
       .done_o      (done),
       .aborted_o   (aborted),
       .idle_o      (idle),
-      .ecc_o       (ecc_event)
+      .ecc_o       (ecc_event),
+      .saturated_o (saturated)
   );
+
+  always @(posedge clk) begin
+    if (rst_n) saturated_seen += saturated;
+  end
 
   // nothing flips a stored bit here, so no memory error may be reported
   assert_no_ecc_event :
@@ -418,6 +426,10 @@ module tb
   int unsigned valid_percent[3] = '{100, 60, 40};
   int unsigned abort_after = 0;
 
+  function automatic bit over_limit(input int value);
+    return value > 524287 || value < -524287;
+  endfunction
+
   function automatic dwt_pair_t make_pair(input int unsigned stripe, input int unsigned level,
                                           input int unsigned band, input int unsigned x,
                                           input int unsigned m);
@@ -434,6 +446,11 @@ module tb
     beat.hi_valid = 1'b1;
     beat.hi = CoefWidth'(coef[stripe][level-1][coef_index(level, band, x, y/2+m)]);
     beat.hi_line = LineWidth'(y / 2 + m);
+    // every pair built is sent, and only stored coefficients can saturate
+    if (beat.lo_valid && over_limit(coef[stripe][level-1][coef_index(level, band, x, m)])) begin
+      saturated_made++;
+    end
+    if (over_limit(coef[stripe][level-1][coef_index(level, band, x, y/2+m)])) saturated_made++;
     return beat;
   endfunction
 
@@ -837,6 +854,8 @@ module tb
           "%0d clocks with an accepted burst and no write data offered", data_gaps));
     check(events_after_idle == 0, $sformatf(
           "%0d done or abort events in the clock after idle", events_after_idle));
+    check(saturated_made != 0 && saturated_seen == saturated_made, $sformatf(
+          "%0d coefficients saturated, %0d counted", saturated_made, saturated_seen));
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -27,6 +27,7 @@ module tb;
     bit stripe_end;
     bit job_end;
     bit error;
+    bit overlong;
   } packet_t;
 
   typedef struct {
@@ -83,11 +84,14 @@ module tb;
   tag_t publish_tag;
   logic publish_stripe_end;
   logic publish_job_end;
+  logic publish_truncated;
+  logic publish_overlong;
   logic packet_error;
   tag_t packet_error_tag;
   logic desc_error;
   tag_t desc_error_tag;
   logic idle;
+  ecc_event_t ecc_event;
 
   lmj_packetizer #(
       .Cfg(Cfg)
@@ -124,11 +128,14 @@ module tb;
       .publish_tag_o       (publish_tag),
       .publish_stripe_end_o(publish_stripe_end),
       .publish_job_end_o   (publish_job_end),
+      .publish_truncated_o (publish_truncated),
+      .publish_overlong_o  (publish_overlong),
       .packet_error_o      (packet_error),
       .packet_error_tag_o  (packet_error_tag),
       .desc_error_o        (desc_error),
       .desc_error_tag_o    (desc_error_tag),
-      .idle_o              (idle)
+      .idle_o              (idle),
+      .ecc_o               (ecc_event)
   );
 
   // results
@@ -293,8 +300,8 @@ module tb;
       end
       while (write_addresses.size() != 0 && write_bursts.size() != 0) finish_burst();
       if (mass_rsp.b_valid) void'(write_rsps.pop_front());
-      mass_rsp.aw_ready <= rng.chance(75);
-      mass_rsp.w_ready  <= rng.chance(75);
+      mass_rsp.aw_ready <= rng.chance(mass_ready_percent);
+      mass_rsp.w_ready  <= rng.chance(mass_ready_percent);
       mass_rsp.b_valid  <= 1'b0;
       if (write_rsps.size() != 0) begin
         write_rsp_t head;
@@ -346,6 +353,129 @@ module tb;
 
   always @(posedge clk_i) begin
     if (publish && publish_stripe_end) stripes_ended++;
+  end
+
+  // truncated and overlong indications of each publish, in descriptor order
+  bit [1:0] publish_flags[$];
+
+  always @(posedge clk_i) begin
+    if (rst_ni && publish) publish_flags.push_back({publish_truncated, publish_overlong});
+  end
+
+  // bit flips in the macro models of the two buffers, buffer 0 the read buffer, 1 the packet buffer
+  localparam int unsigned FifoWords = 32;
+  localparam int unsigned ReadWidth = 2 * $bits(lmj_pkt_pkg::read_beat_t);
+  localparam int unsigned PacketWidth = 2 * $bits(lmj_pkt_pkg::word_t);
+  localparam int unsigned ReadCode = ReadWidth + lmj_secded_pkg::check_bits(ReadWidth);
+  localparam int unsigned PacketCode = PacketWidth + lmj_secded_pkg::check_bits(PacketWidth);
+  localparam int unsigned ReadMacro = lmj_ram_pkg::sp_macro_select(FifoWords, ReadCode);
+  localparam int unsigned PacketMacro = lmj_ram_pkg::sp_macro_select(FifoWords, PacketCode);
+  localparam int unsigned ReadMacroWidth = lmj_ram_pkg::SpWidth[ReadMacro];
+  localparam int unsigned PacketMacroWidth = lmj_ram_pkg::SpWidth[PacketMacro];
+  localparam int unsigned ReadAddrBits = $clog2(lmj_ram_pkg::SpDepth[ReadMacro]);
+  localparam int unsigned PacketAddrBits = $clog2(lmj_ram_pkg::SpDepth[PacketMacro]);
+  localparam int unsigned ReadIndexBits = $clog2(ReadMacroWidth);
+  localparam int unsigned PacketIndexBits = $clog2(PacketMacroWidth);
+
+  if (ReadCode * FifoWords <= lmj_ram_pkg::FlopLimitBits
+      || PacketCode * FifoWords <= lmj_ram_pkg::FlopLimitBits
+      || lmj_ram_pkg::SpDepth[ReadMacro] < FifoWords
+      || lmj_ram_pkg::SpDepth[PacketMacro] < FifoWords) begin : gen_layout_check
+    $error("both buffers are expected in one row of macros");
+  end
+
+  int unsigned flip_buffer;
+  int unsigned flip_word;
+  int unsigned flip_position;
+  event flip_request;
+  logic [ReadCode-1:0] flip_mask[2][FifoWords];
+  int unsigned flip_reads[2][3];
+  int unsigned mass_ready_percent = 75;
+
+  for (genvar column = 0; column < (ReadCode + ReadMacroWidth - 1) / ReadMacroWidth;
+       column++) begin : gen_read_flip
+    always @(flip_request) begin
+      if (flip_buffer == 0 && flip_position / ReadMacroWidth == column) begin
+        dut.u_read_buffer.u_ram.gen_macros.gen_row[0].gen_column[column].u_macro.gen_macro.u_macro
+            .flip_bit(
+            ReadAddrBits'(flip_word), ReadIndexBits'(flip_position % ReadMacroWidth));
+      end
+    end
+  end
+
+  for (genvar column = 0; column < (PacketCode + PacketMacroWidth - 1) / PacketMacroWidth;
+       column++) begin : gen_packet_flip
+    always @(flip_request) begin
+      if (flip_buffer == 1 && flip_position / PacketMacroWidth == column) begin
+        dut.u_word_buffer.u_ram.gen_macros.gen_row[0].gen_column[column].u_macro.gen_macro.u_macro
+            .flip_bit(
+            PacketAddrBits'(flip_word), PacketIndexBits'(flip_position % PacketMacroWidth));
+      end
+    end
+  end
+
+  // reads of flipped words by the number of bits flipped, until the word is written again
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      if (dut.u_read_buffer.u_ram.req_i) begin
+        if (dut.u_read_buffer.u_ram.we_i) flip_mask[0][dut.u_read_buffer.u_ram.addr_i] = '0;
+        else flip_reads[0][$countones(flip_mask[0][dut.u_read_buffer.u_ram.addr_i])]++;
+      end
+      if (dut.u_word_buffer.u_ram.req_i) begin
+        if (dut.u_word_buffer.u_ram.we_i) flip_mask[1][dut.u_word_buffer.u_ram.addr_i] = '0;
+        else flip_reads[1][$countones(flip_mask[1][dut.u_word_buffer.u_ram.addr_i])]++;
+      end
+    end
+  end
+
+  // One flip a clock, because several triggers of one event in a time step can merge.
+  task automatic flip_one(input int unsigned buffer, input int unsigned word,
+                          input int unsigned position);
+    @(negedge clk_i);
+    flip_buffer = buffer;
+    flip_word = word;
+    flip_position = position;
+    ->flip_request;
+    flip_mask[buffer][word][position] = ~flip_mask[buffer][word][position];
+  endtask
+
+  // One bit, or two check bits so the data read stays correct, in clean words of one buffer.
+  task automatic flip_buffer_words(input int unsigned buffer, input int unsigned bits,
+                                   input int unsigned clocks);
+    int unsigned data_width;
+    int unsigned code_width;
+    data_width = (buffer == 0) ? ReadWidth : PacketWidth;
+    code_width = (buffer == 0) ? ReadCode : PacketCode;
+    for (int unsigned clock = 0; clock < clocks; clock++) begin
+      int unsigned word;
+      int unsigned first;
+      word = rng.below(FifoWords);
+      if (flip_mask[buffer][word] != '0) begin
+        @(negedge clk_i);
+        continue;
+      end
+      if (bits == 1) begin
+        flip_one(buffer, word, rng.below(code_width));
+      end else begin
+        first = rng.below(code_width - data_width);
+        flip_one(buffer, word, data_width + first);
+        flip_one(buffer, word, data_width + (first + 1 + rng.below(code_width - data_width - 1))
+                 % (code_width - data_width));
+      end
+    end
+  endtask
+
+  // memory error events of the packetizer
+  int unsigned ecc_singles = 0;
+  int unsigned ecc_doubles = 0;
+  tag_t ecc_tags[$];
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      if (ecc_event.single) ecc_singles++;
+      if (ecc_event.double) ecc_doubles++;
+      if (ecc_event.double && ecc_event.has_tag) ecc_tags.push_back(ecc_event.tag);
+    end
   end
 
   function automatic bytes_t ring_bytes(input int unsigned start, input int unsigned length);
@@ -409,6 +539,24 @@ module tb;
               }
               ));
         check(descriptor[127:104] == '0, "descriptor reserved bytes");
+        check(publish_flags.size() != 0, $sformatf("descriptor %0d seen at its publish", consumed));
+        if (publish_flags.size() != 0) begin
+          bit [1:0] flags_seen;
+          bit truncated;
+          bit overlong;
+          flags_seen = publish_flags.pop_front();
+          truncated = {want.bytes[23], want.bytes[22], want.bytes[21], want.bytes[20]}
+              < {want.bytes[27], want.bytes[26], want.bytes[25], want.bytes[24]};
+          overlong = want.overlong;
+          check(flags_seen == {truncated, overlong}, $sformatf(
+                "packet %0d published as truncated %0d overlong %0d, expected %0d %0d",
+                consumed,
+                flags_seen[1],
+                flags_seen[0],
+                truncated,
+                overlong
+                ));
+        end
         got = ring_bytes(descriptor[31:0], descriptor[63:32]);
         check(got == want.bytes, $sformatf("packet %0d bytes differ from the model", consumed));
         crc = crc_of(got, got.size() - 4);
@@ -511,6 +659,7 @@ module tb;
   endfunction
 
   // allocator results, offered per parity until released
+  bit alloc_hold = 1'b0;
   bit alloc_pending[2];
   alloc_result_t alloc_next[2];
   tag_t alloc_tag[2];
@@ -545,7 +694,7 @@ module tb;
           alloc_valid[parity] <= 1'b0;
           releases++;
         end else if (alloc_pending[parity] && alloc_due[parity] == 0 && !alloc_valid[parity]
-                     && rng.chance(30)) begin
+                     && !alloc_hold && rng.chance(30)) begin
           alloc_valid[parity] <= 1'b1;
           alloc[parity] <= alloc_next[parity];
           alloc_pending[parity] = 1'b0;
@@ -705,7 +854,7 @@ module tb;
       header_flags = '0;
       header_flags[0] = flags.fill && record.fill_segments[cube / 16] && record.fill_columns[cube % 16];
       header_flags[1] = flags.overlong || flags.extra_bands;
-      header_flags[2] = flags.saturated || hull_flags[2];
+      header_flags[2] = flags.saturated;
       header_flags[3] = report.slot_overflow || flags.slot_overflow || hull_flags[0];
       header_flags[4] = (mode == ModeFixedRate) && over_budget;
       if (mode == ModeFixedRate && over_budget) begin
@@ -743,6 +892,8 @@ module tb;
       packet.stripe_end = (cube == bands - 1);
       packet.job_end = (cube == bands - 1) && last_stripe;
       packet.error = packet_error_inject.exists(key) || (trailer_flags != 0);
+      // the count follows the lane report and the record, header bit 3 also takes the hull flag
+      packet.overlong = report.slot_overflow || flags.slot_overflow;
       expected.push_back(packet);
 
       item.report = report;
@@ -807,6 +958,7 @@ module tb;
     repeat (consume_delay + 5) @(posedge clk_i);
     check(16'(consumed) == desc_prod, $sformatf("%s: published packets consumed", what));
     expected.delete();
+    publish_flags.delete();
     ring_owned.delete();
     desc_owned.delete();
     desc_error_inject.delete();
@@ -914,6 +1066,102 @@ module tb;
     make_stripe(5, 0, 16, ModeFixedQuality, 0, 1'b1, '0, 0, 0, 0, 100);
     wait_drained("after abort");
     check(overwrites == 0 && bad_bursts == 0, "writes after abort well formed");
+
+    // bits flipped in stored reports while the stripe waits for its allocator result
+    set_rings(32'h2000_0000, 32'h10_0000, 64);
+    consume_delay = 0;
+    check(lmj_ram_pkg::rf_macro_select(2 * 256, $bits(dut.u_reader.u_reports.write_data_q)
+          + lmj_secded_pkg::check_bits($bits(dut.u_reader.u_reports.write_data_q))) == 0,
+          "report store built from 128-word regfiles");
+    begin
+      longint unsigned start;
+      int unsigned singles_before;
+      int unsigned doubles_before;
+      tag_t stripe_tag;
+      ecc_tags.delete();
+      singles_before = ecc_singles;
+      doubles_before = ecc_doubles;
+      check(ecc_singles == 0 && ecc_doubles == 0, "no memory error before any bit is flipped");
+      alloc_hold = 1'b1;
+      stripe_tag = tag_t'(stripe_count % Slots);
+      make_stripe(8, 0, 16, ModeFixedRate, 16 * 600, 1'b1, '0, 0, 0, 0, 50);
+      start = cycle;
+      while (dut.u_reader.u_reports.stored_q[15:0] != 16'hffff && cycle - start < Timeout) begin
+        @(posedge clk_i);
+      end
+      check(dut.u_reader.u_reports.stored_q[15:0] == 16'hffff, "every report stored");
+      // code bits 2 to 6 hold the top plane count of a stored report
+      dut.u_reader.u_reports.u_store.gen_regfiles.gen_row[0].gen_column[0].u_macro.gen_macro
+          .u_macro.flip_bit(7'd3, 6'd2);
+      dut.u_reader.u_reports.u_store.gen_regfiles.gen_row[0].gen_column[0].u_macro.gen_macro
+          .u_macro.flip_bit(7'd5, 6'd2);
+      dut.u_reader.u_reports.u_store.gen_regfiles.gen_row[0].gen_column[0].u_macro.gen_macro
+          .u_macro.flip_bit(7'd5, 6'd3);
+      @(posedge clk_i);
+      foreach (expected[index]) begin
+        if (expected[index].job == 8 && expected[index].cube == 5) begin
+          int unsigned trailer;
+          trailer = expected[index].bytes.size() - 16;
+          expected[index].bytes[13] ^= 8'h03;
+          expected[index].bytes[trailer] |= 8'h02;
+          put_bytes(expected[index].bytes, trailer + 12, crc_of(expected[index].bytes, trailer + 12),
+                    4);
+          expected[index].error = 1'b1;
+        end
+      end
+      alloc_hold = 1'b0;
+      wait_drained("flipped report bits");
+      check(ecc_singles == singles_before + 1, $sformatf(
+            "one corrected report read, %0d seen", ecc_singles - singles_before));
+      check(ecc_doubles == doubles_before + 1, $sformatf(
+            "one uncorrectable report read, %0d seen", ecc_doubles - doubles_before));
+      check(ecc_tags.size() == 1 && ecc_tags[0] == stripe_tag,
+            "uncorrectable report names its stripe");
+    end
+
+    // Words of one buffer flipped while a slow mass memory keeps both buffers full.
+    flip_mask = '{default: '0};
+    for (int unsigned phase = 0; phase < 4; phase++) begin
+      int unsigned buffer;
+      int unsigned bits;
+      int unsigned singles_before;
+      int unsigned doubles_before;
+      int unsigned published_before;
+      buffer = phase % 2;
+      bits = 1 + phase / 2;
+      flip_reads = '{default: 0};
+      singles_before = ecc_singles;
+      doubles_before = ecc_doubles;
+      ecc_tags.delete();
+      published_before = consumed;
+      make_stripe(9, phase, 16, ModeLossless, 0, phase == 3, '0, 0, 0, 0, 20);
+      while (consumed < published_before + 1) @(posedge clk_i);
+      mass_ready_percent = 10;
+      flip_buffer_words(buffer, bits, 600);
+      mass_ready_percent = 75;
+      wait_drained($sformatf("%0d bits flipped in buffer %0d", bits, buffer));
+      check(flip_reads[buffer][bits] != 0, $sformatf(
+            "buffer %0d: a flipped word was read", buffer));
+      check(ecc_singles - singles_before == flip_reads[buffer][1], $sformatf(
+            "buffer %0d: %0d corrected events for %0d reads of one-bit errors",
+            buffer,
+            ecc_singles - singles_before,
+            flip_reads[buffer][1]
+            ));
+      check(ecc_doubles - doubles_before == flip_reads[buffer][2], $sformatf(
+            "buffer %0d: %0d uncorrectable events for %0d reads of two-bit errors",
+            buffer,
+            ecc_doubles - doubles_before,
+            flip_reads[buffer][2]
+            ));
+      check(ecc_tags.size() == 0, $sformatf("buffer %0d: events carry no tag", buffer));
+      // words flipped but never read again are cleared for the next phase
+      for (int unsigned word = 0; word < FifoWords; word++) begin
+        for (int unsigned position = 0; position < ReadCode; position++) begin
+          if (flip_mask[buffer][word][position]) flip_one(buffer, word, position);
+        end
+      end
+    end
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("packetizer test failed");

@@ -44,6 +44,7 @@ module lmj_control #(
     input  logic                                                 sample_discarded_i,
     input  logic                                                 sample_filled_i,
     input  lmj_pkg::coef_done_t                                  coef_done_i,
+    input  lmj_pkg::saturated_count_t                            saturated_i,
     input  lmj_pkg::tag_event_t                                  loader_error_i,
     input  logic                                                 buffer_release_i,
     input  logic                   [                        1:0] buffer_release_id_i,
@@ -73,6 +74,8 @@ module lmj_control #(
     input  lmj_pkg::tag_t                                        publish_tag_i,
     input  logic                                                 publish_stripe_end_i,
     input  logic                                                 publish_job_end_i,
+    input  logic                                                 publish_truncated_i,
+    input  logic                                                 publish_overlong_i,
     input  logic                                                 packet_error_i,
     input  lmj_pkg::tag_t                                        packet_error_tag_i,
     input  logic                                                 desc_error_i,
@@ -439,6 +442,9 @@ module lmj_control #(
     stat_step[StatStripes] = CounterWidth'(publish_i && publish_stripe_end_i);
     stat_step[StatCubes] = CounterWidth'($countones(cube_coded_i));
     stat_step[StatBytes] = CounterWidth'(dring_wr_i - dring_wr_q);
+    stat_step[StatTruncated] = CounterWidth'(publish_i && publish_truncated_i);
+    stat_step[StatOverlong] = CounterWidth'(publish_i && publish_overlong_i);
+    stat_step[StatSaturated] = CounterWidth'(saturated_i);
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

@@ -31,7 +31,7 @@ package lmj_ctrl_pkg;
   localparam reg_addr_t AddrErrorLog = 12'h058;
   localparam reg_addr_t AddrIdleTimeout = 12'h05c;
   localparam reg_addr_t AddrStatFirst = 12'h060;
-  localparam reg_addr_t AddrStatLast = 12'h094;
+  localparam reg_addr_t AddrStatLast = 12'h0a0;
 
   localparam reg_data_t Version = 32'h0001_0000;
 
@@ -91,7 +91,7 @@ package lmj_ctrl_pkg;
   } error_log_t;
 
   // statistics counters in register order
-  localparam int unsigned Stats = 14;
+  localparam int unsigned Stats = 17;
   localparam int unsigned StatDiscarded = 0;
   localparam int unsigned StatFilled = 1;
   localparam int unsigned StatDropped = 2;
@@ -106,6 +106,9 @@ package lmj_ctrl_pkg;
   localparam int unsigned StatBytes = 11;
   localparam int unsigned StatLpddrErrors = 12;
   localparam int unsigned StatMassErrors = 13;
+  localparam int unsigned StatTruncated = 14;
+  localparam int unsigned StatOverlong = 15;
+  localparam int unsigned StatSaturated = 16;
 
   typedef logic [Stats-1:0][ApbDataWidth-1:0] stats_t;
 

@@ -37,11 +37,14 @@ module lmj_packetizer #(
     output lmj_pkg::tag_t                                      publish_tag_o,
     output logic                                               publish_stripe_end_o,
     output logic                                               publish_job_end_o,
+    output logic                                               publish_truncated_o,
+    output logic                                               publish_overlong_o,
     output logic                                               packet_error_o,
     output lmj_pkg::tag_t                                      packet_error_tag_o,
     output logic                                               desc_error_o,
     output lmj_pkg::tag_t                                      desc_error_tag_o,
-    output logic                                               idle_o
+    output logic                                               idle_o,
+    output lmj_pkg::ecc_event_t                                ecc_o
 );
 
   import lmj_pkg::*;
@@ -87,6 +90,7 @@ module lmj_packetizer #(
   logic ar_valid;
   logic record_route;
   read_beat_t read_in;
+  ecc_event_t report_ecc;
 
   lmj_pkt_reader #(
       .Cfg      (Cfg),
@@ -129,7 +133,8 @@ module lmj_packetizer #(
       .desc_ready_i   (desc_ready),
       .desc_o         (desc),
       .reads_idle_o   (reads_idle),
-      .idle_o         (reader_idle)
+      .idle_o         (reader_idle),
+      .ecc_o          (report_ecc)
   );
 
   always_comb begin
@@ -145,23 +150,27 @@ module lmj_packetizer #(
   logic read_valid;
   logic read_space;
   logic [ReadFillWidth-1:0] read_count;
+  logic read_ecc_single;
+  logic read_ecc_double;
 
   assign read_in = '{data: lpddr_rsp_i.r.data, error: lpddr_rsp_i.r.resp[1]};
 
-  lmj_fifo #(
+  lmj_fifo_sram #(
       .T    (read_beat_t),
       .Depth(ReadDepth)
   ) u_read_buffer (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (flush_q),
-      .in_valid_i (lpddr_rsp_i.r_valid && !record_route),
-      .in_ready_o (read_space),
-      .in_data_i  (read_in),
-      .out_valid_o(read_valid),
-      .out_ready_i(read_pop || flush_q),
-      .out_data_o (read_head),
-      .count_o    (read_count)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush_q),
+      .in_valid_i  (lpddr_rsp_i.r_valid && !record_route),
+      .in_ready_o  (read_space),
+      .in_data_i   (read_in),
+      .out_valid_o (read_valid),
+      .out_ready_i (read_pop || flush_q),
+      .out_data_o  (read_head),
+      .count_o     (read_count),
+      .ecc_single_o(read_ecc_single),
+      .ecc_double_o(read_ecc_double)
   );
 
   // assembler
@@ -203,23 +212,27 @@ module lmj_packetizer #(
   logic buffer_pop;
   word_t buffer_head;
   logic [BufferCountWidth-1:0] word_count;
+  logic word_ecc_single;
+  logic word_ecc_double;
 
   assign word_push = word_valid && word_space && trailer_ready;
 
-  lmj_fifo #(
+  lmj_fifo_sram #(
       .T    (word_t),
       .Depth(WordDepth)
   ) u_word_buffer (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (flush_q),
-      .in_valid_i (word_push),
-      .in_ready_o (word_space),
-      .in_data_i  (word),
-      .out_valid_o(buffer_valid),
-      .out_ready_i(buffer_pop || flush_q),
-      .out_data_o (buffer_head),
-      .count_o    (word_count)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .flush_i     (flush_q),
+      .in_valid_i  (word_push),
+      .in_ready_o  (word_space),
+      .in_data_i   (word),
+      .out_valid_o (buffer_valid),
+      .out_ready_i (buffer_pop || flush_q),
+      .out_data_o  (buffer_head),
+      .count_o     (word_count),
+      .ecc_single_o(word_ecc_single),
+      .ecc_double_o(word_ecc_double)
   );
 
   // writer
@@ -254,6 +267,8 @@ module lmj_packetizer #(
       .publish_tag_o       (publish_tag_o),
       .publish_stripe_end_o(publish_stripe_end_o),
       .publish_job_end_o   (publish_job_end_o),
+      .publish_truncated_o (publish_truncated_o),
+      .publish_overlong_o  (publish_overlong_o),
       .packet_error_o      (packet_error_o),
       .packet_error_tag_o  (packet_error_tag_o),
       .desc_error_o        (desc_error_o),
@@ -262,6 +277,25 @@ module lmj_packetizer #(
       .writes_idle_o       (writes_idle),
       .idle_o              (writer_idle)
   );
+
+  // Words of both buffers are read ahead of the packet that takes them, so their events carry no
+  // tag. Only the report store names its stripe.
+  ecc_event_t ecc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_q <= '0;
+    end else begin
+      ecc_q <= '{
+          single: read_ecc_single || word_ecc_single || report_ecc.single,
+          double: read_ecc_double || word_ecc_double || report_ecc.double,
+          has_tag: report_ecc.has_tag,
+          tag: report_ecc.tag
+      };
+    end
+  end
+
+  assign ecc_o = ecc_q;
 
   assign idle_o = reader_idle && assembler_idle && writer_idle && (read_count == '0)
                 && (word_count == '0) && !aborting_q;

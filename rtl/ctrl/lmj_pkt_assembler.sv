@@ -61,7 +61,6 @@ module lmj_pkt_assembler #(
   word_count_t words_left_q;
   logic hull_overflow_q;
   logic hull_lpddr_error_q;
-  logic hull_saturated_q;
   logic read_error_q;
   logic crc_ready_q;
 
@@ -79,7 +78,7 @@ module lmj_pkt_assembler #(
 
   always_comb begin
     header_flags = info_q.header_flags;
-    header_flags.saturated = info_q.header_flags.saturated || hull_saturated_q;
+    header_flags.saturated = info_q.header_flags.saturated;
     header_flags.slot_overflow = info_q.header_flags.slot_overflow || hull_overflow_q;
   end
 
@@ -199,7 +198,6 @@ module lmj_pkt_assembler #(
       words_left_q <= '0;
       hull_overflow_q <= 1'b0;
       hull_lpddr_error_q <= 1'b0;
-      hull_saturated_q <= 1'b0;
       read_error_q <= 1'b0;
       crc_ready_q <= 1'b0;
     end else if (flush_i) begin
@@ -213,7 +211,6 @@ module lmj_pkt_assembler #(
             words_left_q <= info_head.payload_words;
             hull_overflow_q <= 1'b0;
             hull_lpddr_error_q <= 1'b0;
-            hull_saturated_q <= 1'b0;
             read_error_q <= 1'b0;
             crc_ready_q <= 1'b0;
             state_q <= StateHull;
@@ -224,7 +221,6 @@ module lmj_pkt_assembler #(
           if (word_fire) begin
             hull_overflow_q <= hull_flags[0];
             hull_lpddr_error_q <= hull_flags[1];
-            hull_saturated_q <= hull_flags[2];
             read_error_q <= read_i.error;
             state_q <= StateHead;
           end
@@ -267,7 +263,7 @@ module lmj_pkt_assembler #(
   assign idle_o = (state_q == StateIdle) && (info_count == '0);
 
   logic unused_fields;
-  assign unused_fields = ^{info_q.payload_words, hull_flags[7:3]};
+  assign unused_fields = ^{info_q.payload_words, hull_flags[7:2]};
 
 `ifndef SYNTHESIS
   assert_word_stable :

@@ -41,6 +41,8 @@ package lmj_pkt_pkg;
     logic [CubeWidth-1:0] cube;
     logic stripe_end;
     logic job_end;
+    logic truncated;
+    logic overlong;
     logic [LengthWidth-1:0] start;
     logic [LengthWidth-1:0] length;
   } packet_desc_t;

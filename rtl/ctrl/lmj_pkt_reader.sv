@@ -41,7 +41,8 @@ module lmj_pkt_reader #(
     input  logic                                                        desc_ready_i,
     output lmj_pkt_pkg::packet_desc_t                                   desc_o,
     output logic                                                        reads_idle_o,
-    output logic                                                        idle_o
+    output logic                                                        idle_o,
+    output lmj_pkg::ecc_event_t                                         ecc_o
 );
 
   import lmj_pkg::*;
@@ -185,6 +186,8 @@ module lmj_pkt_reader #(
   logic report_take;
   cube_done_t report_stored_data;
   logic reports_empty;
+  logic report_single;
+  logic report_double;
 
   assign report_take = (state_q == StateReport) && report_stored && !discard_i && !flush_i;
 
@@ -204,8 +207,30 @@ module lmj_pkt_reader #(
       .stored_o     (report_stored),
       .read_i       (report_take),
       .report_o     (report_stored_data),
-      .empty_o      (reports_empty)
+      .empty_o      (reports_empty),
+      .ecc_single_o (report_single),
+      .ecc_double_o (report_double)
   );
+
+  // The record flag of an uncorrectable report arrives after record_q is taken, so the report's own
+  // packet is flagged here. A report is read only in StateReport, and its event comes two clocks
+  // later, before the packet starts.
+  logic report_ecc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      report_ecc_q <= 1'b0;
+    end else begin
+      report_ecc_q <= report_double || (report_ecc_q && state_q != StateReportLoad);
+    end
+  end
+
+  assign ecc_o = '{
+          single: report_single,
+          double: report_double,
+          has_tag: report_double,
+          tag: stripe_tag_q
+      };
 
   // ring space from registered differences
   logic [LengthWidth-1:0] ring_used_q;
@@ -544,7 +569,7 @@ module lmj_pkt_reader #(
     header_flags.over_budget = (record_q.mode == ModeFixedRate) && over_budget_q;
     trailer_flags = '0;
     trailer_flags.read_error = record_error_q;
-    trailer_flags.ecc_error = record_q.flags.ecc_error;
+    trailer_flags.ecc_error = record_q.flags.ecc_error || report_ecc_q;
     trailer_flags.cube_lpddr_error = record_q.flags.lpddr_error || report_q.lpddr_error;
   end
 
@@ -572,6 +597,8 @@ module lmj_pkt_reader #(
           cube: cube_q,
           stripe_end: last_cube,
           job_end: last_cube && record_q.last_stripe,
+          truncated: payload_q < report_q.stream_bytes,
+          overlong: header_flags.slot_overflow,
           start: alloc_wr_q,
           length: packet_bytes_q
       };

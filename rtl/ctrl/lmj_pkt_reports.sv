@@ -16,7 +16,9 @@ module lmj_pkt_reports #(
     output logic                                          stored_o,
     input  logic                                          read_i,
     output lmj_pkg::cube_done_t                           report_o,
-    output logic                                          empty_o
+    output logic                                          empty_o,
+    output logic                                          ecc_single_o,
+    output logic                                          ecc_double_o
 );
 
   import lmj_pkg::*;
@@ -118,8 +120,6 @@ module lmj_pkt_reports #(
   logic read;
   stored_report_t read_data;
   logic [CubeWidth-1:0] read_cube_q;
-  logic unused_ecc_single;
-  logic unused_ecc_double;
 
   assign read_addr = {read_parity_i, read_cube_i};
   assign read = read_i && !discard_i && !flush_i;
@@ -137,8 +137,8 @@ module lmj_pkt_reports #(
       .wr_req_i    (write),
       .wr_addr_i   (write_addr_q),
       .wdata_i     (write_data_q),
-      .ecc_single_o(unused_ecc_single),
-      .ecc_double_o(unused_ecc_double)
+      .ecc_single_o(ecc_single_o),
+      .ecc_double_o(ecc_double_o)
   );
 
   // A valid bit rises with its write, so a read of that entry always comes a
@@ -186,9 +186,6 @@ module lmj_pkt_reports #(
   end
 
   assign empty_o = lanes_empty && !write_q && (stored_q == '0);
-
-  logic unused_ecc;
-  assign unused_ecc = unused_ecc_single ^ unused_ecc_double;
 
 `ifndef SYNTHESIS
   assert_no_overwrite :

@@ -30,6 +30,8 @@ module lmj_pkt_writer #(
     output lmj_pkg::tag_t                                               publish_tag_o,
     output logic                                                        publish_stripe_end_o,
     output logic                                                        publish_job_end_o,
+    output logic                                                        publish_truncated_o,
+    output logic                                                        publish_overlong_o,
     output logic                                                        packet_error_o,
     output lmj_pkg::tag_t                                               packet_error_tag_o,
     output logic                                                        desc_error_o,
@@ -453,6 +455,8 @@ module lmj_pkt_writer #(
   assign publish_tag_o = desc_q.tag;
   assign publish_stripe_end_o = desc_q.stripe_end;
   assign publish_job_end_o = desc_q.job_end;
+  assign publish_truncated_o = desc_q.truncated;
+  assign publish_overlong_o = desc_q.overlong;
   assign packet_error_o = b_error && !track_head.descriptor;
   assign packet_error_tag_o = pending_head.tag;
   assign desc_error_o = b_error && track_head.descriptor;

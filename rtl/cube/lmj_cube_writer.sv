@@ -6,19 +6,20 @@ module lmj_cube_writer
     parameter type axi_req_t = lmj_pkg::axi_req_t,
     parameter type axi_rsp_t = lmj_pkg::axi_rsp_t
 ) (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    input  stripe_rec_t [Cfg.record_slots-1:0] records_i,
-    input  logic                               pair_valid_i[3],
-    output logic                               pair_ready_o[3],
-    input  dwt_pair_t                          pair_i      [3],
-    input  logic        [    AxiAddrWidth-1:0] coef_base_i,
-    output axi_req_t                           axi_req_o,
-    input  axi_rsp_t                           axi_rsp_i,
-    output coef_done_t                         done_o,
-    output tag_event_t                         aborted_o,
-    output logic                               idle_o,
-    output ecc_event_t                         ecc_o
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  stripe_rec_t [   Cfg.record_slots-1:0] records_i,
+    input  logic                                  pair_valid_i[3],
+    output logic                                  pair_ready_o[3],
+    input  dwt_pair_t                             pair_i      [3],
+    input  logic        [       AxiAddrWidth-1:0] coef_base_i,
+    output axi_req_t                              axi_req_o,
+    input  axi_rsp_t                              axi_rsp_i,
+    output coef_done_t                            done_o,
+    output tag_event_t                            aborted_o,
+    output logic                                  idle_o,
+    output ecc_event_t                            ecc_o,
+    output logic        [SaturatedCountWidth-1:0] saturated_o
 );
 
   localparam int unsigned Levels = 3;
@@ -37,6 +38,7 @@ module lmj_cube_writer
   // level gatherers
   logic [Levels-1:0] saturated_valid;
   tag_t saturated_tag[Levels];
+  logic [1:0] saturated_count[Levels];
   logic [Levels-1:0] abort_valid;
   tag_t abort_tag[Levels];
   logic [Levels-1:0] level_idle;
@@ -115,6 +117,7 @@ module lmj_cube_writer
         .pair_i           (pair_i[level]),
         .saturated_valid_o(saturated_valid[level]),
         .saturated_tag_o  (saturated_tag[level]),
+        .saturated_count_o(saturated_count[level]),
         .abort_valid_o    (abort_valid[level]),
         .abort_tag_o      (abort_tag[level]),
         .out_valid_o      (source_valid[2*level+1:2*level]),
@@ -370,6 +373,27 @@ module lmj_cube_writer
       aborted_o.tag <= complete_tag;
     end
   end
+
+  // clipped coefficients, counted by control
+  logic [SaturatedCountWidth-1:0] saturated_sum;
+  logic [SaturatedCountWidth-1:0] clipped_q;
+
+  always_comb begin
+    saturated_sum = '0;
+    for (int unsigned level = 0; level < Levels; level++) begin
+      saturated_sum += SaturatedCountWidth'(saturated_count[level]);
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      clipped_q <= '0;
+    end else begin
+      clipped_q <= saturated_sum;
+    end
+  end
+
+  assign saturated_o = clipped_q;
 
   // A completion still on its way to done_o or aborted_o keeps the writer busy,
   // because control clears the stripe records once the pipeline reports idle.

@@ -14,6 +14,7 @@ module lmj_cube_writer_gather
     input  dwt_pair_t                          pair_i,
     output logic                               saturated_valid_o,
     output tag_t                               saturated_tag_o,
+    output logic        [                 1:0] saturated_count_o,
     output logic                               abort_valid_o,
     output tag_t                               abort_tag_o,
     output logic        [                 1:0] out_valid_o,
@@ -84,6 +85,9 @@ module lmj_cube_writer_gather
                           && ((pair_i.lo_valid && low_saturated)
                            || (pair_i.hi_valid && high_saturated));
   assign saturated_tag_o = pair_i.tag;
+  assign saturated_count_o = (pair_take && !pair_i.abort)
+                           ? 2'(pair_i.lo_valid && low_saturated) + 2'(pair_i.hi_valid && high_saturated)
+                           : 2'd0;
   assign abort_valid_o = pair_take && pair_i.abort;
   assign abort_tag_o = pair_i.tag;
 

@@ -116,6 +116,8 @@ module lmj_engine #(
   tag_t publish_tag;
   logic publish_stripe_end;
   logic publish_job_end;
+  logic publish_truncated;
+  logic publish_overlong;
   logic packet_error;
   tag_t packet_error_tag;
   logic desc_error;
@@ -124,6 +126,7 @@ module lmj_engine #(
   logic [AxiAddrWidth-1:0] coef_base;
 
   coef_done_t coef_done;
+  saturated_count_t coef_saturated;
   tag_event_t coef_aborted;
   coef_done_t coef_event;
   tag_event_t buffer_release;
@@ -190,6 +193,7 @@ module lmj_engine #(
       .sample_discarded_i   (stat_discard),
       .sample_filled_i      (stat_fill),
       .coef_done_i          (coef_event),
+      .saturated_i          (coef_saturated),
       .loader_error_i       (loader_error),
       .buffer_release_i     (buffer_release.valid),
       .buffer_release_id_i  (records[buffer_release.tag].coef_buffer),
@@ -218,6 +222,8 @@ module lmj_engine #(
       .publish_tag_i        (publish_tag),
       .publish_stripe_end_i (publish_stripe_end),
       .publish_job_end_i    (publish_job_end),
+      .publish_truncated_i  (publish_truncated),
+      .publish_overlong_i   (publish_overlong),
       .packet_error_i       (packet_error),
       .packet_error_tag_i   (packet_error_tag),
       .desc_error_i         (desc_error),
@@ -391,7 +397,8 @@ module lmj_engine #(
       .done_o      (coef_done),
       .aborted_o   (coef_aborted),
       .idle_o      (cube_writer_idle),
-      .ecc_o       (ecc_events[EccCubeWriter])
+      .ecc_o       (ecc_events[EccCubeWriter]),
+      .saturated_o (coef_saturated)
   );
 
   // cube loader
@@ -554,11 +561,14 @@ module lmj_engine #(
       .publish_tag_o       (publish_tag),
       .publish_stripe_end_o(publish_stripe_end),
       .publish_job_end_o   (publish_job_end),
+      .publish_truncated_o (publish_truncated),
+      .publish_overlong_o  (publish_overlong),
       .packet_error_o      (packet_error),
       .packet_error_tag_o  (packet_error_tag),
       .desc_error_o        (desc_error),
       .desc_error_tag_o    (desc_error_tag),
-      .idle_o              (packet_idle)
+      .idle_o              (packet_idle),
+      .ecc_o               (ecc_events[EccPacketizer])
   );
 
   // Control outputs are held low by the input reset as well as the synchronized
