@@ -370,7 +370,12 @@ allocator result, one stored report gets one flipped bit and another gets
 two, through the regfile model's ``flip_bit``. The testbench then expects
 one corrected and one uncorrectable event, the stripe's tag on the second,
 and trailer bit 1 (with the flipped top plane bits) in that cube's packet.
-Bits are not flipped in the read buffer or the packet buffer.
+While a mass memory that is ready in a tenth of the clocks keeps both
+buffers full, words of the read buffer and then of the packet buffer get one
+flipped bit, and in a second pass two flipped check bits, so the data read
+stays correct. The testbench counts the reads of flipped words at the
+buffer's RAM port and expects one untagged event for each, and every packet
+still equal to the expected one.
 
 The control testbench also checks the packetizer as the tenth memory error
 source (its tag flags the record, and a lane's error in the same clock is
