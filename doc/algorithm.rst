@@ -217,8 +217,9 @@ Coefficient words
 
 A stored coefficient is a 20-bit sign-magnitude word: bit 19 is the sign (1
 for negative) and bits 18:0 the magnitude. Zero is stored with sign 0. A
-magnitude above 524,287 is saturated to it and the cube is flagged. No input
-reaches it with either filter (see Lifting).
+magnitude above 524,287 is saturated to it, counted in STAT_SATURATED, and
+header flag bit 2 is set in every packet of the stripe. No input reaches it
+with either filter (see Lifting).
 
 The plane count of a magnitude m is 0 for m = 0 and floor(log2 m) + 1
 otherwise. The plane count of a set is that of its largest magnitude. A set

@@ -509,7 +509,7 @@ CubeResult encode_cube(const std::vector<int32_t> &coefs, const CubeParams &para
   if (sink.ac.lost_carry) throw std::logic_error("carry out of the coded stream");
   r.emitted = sink.ac.out;
   r.lsp = coder.lsp;
-  r.flags = (r.slot_overflow ? 1u : 0u) | (params.load_error ? 2u : 0u) | (saturated ? 4u : 0u);
+  r.flags = (r.slot_overflow ? 1u : 0u) | (params.load_error ? 2u : 0u);
   r.hull = convex_hull(r.points);
   r.hull_record = hull_record(r);
   return r;

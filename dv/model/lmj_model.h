@@ -36,7 +36,7 @@ typedef struct {
   uint32_t quality_plane; /* used in fixed-quality mode only */
   uint32_t slot_bytes;    /* hull record plus stream capacity */
   uint32_t load_error;    /* hull record flag bit 1 */
-  uint32_t saturated;     /* hull record flag bit 2 */
+  uint32_t saturated;     /* a coefficient was clipped; flags the stripe, not the record */
 } lmj_cube_params_t;
 
 typedef struct {
@@ -44,7 +44,7 @@ typedef struct {
   uint32_t emitted_bytes; /* bytes produced including the flush */
   uint32_t passes;
   uint32_t top_planes;
-  uint32_t flags;        /* hull record flags: 1 slot overflow, 2 load error, 4 saturation */
+  uint32_t flags;        /* hull record flags: 1 slot overflow, 2 load error */
   uint32_t hull_points;  /* including the start point */
   uint32_t record_bytes; /* 16 + 16 * hull_points */
   uint32_t decisions;    /* beats the coder takes, pass and cube ends included */

@@ -262,13 +262,15 @@ JobOutput run_job(const std::vector<uint16_t> &sent, uint32_t stripes, const Job
       points.push_back(cut_points(r.hull, r.stream_bytes));
       results.push_back(std::move(r));
     }
+    // a clipped coefficient flags every packet of its stripe
+    const bool stripe_saturated = std::find(saturated.begin(), saturated.end(), true) != saturated.end();
     const bool fixed_rate = job.mode == kFixedRate;
     const RateAllocation alloc = fixed_rate ? allocate_stripe(points, job.budget) : RateAllocation();
 
     for (uint32_t c = 0; c < job.bands; c++) {
       const CubeResult &r = results[c];
       const uint32_t payload = fixed_rate ? alloc.payload[c] : r.stream_bytes;
-      const uint32_t header_flags = line_fault_flags(line_flags[s], c) | (saturated[c] ? 4u : 0u) |
+      const uint32_t header_flags = line_fault_flags(line_flags[s], c) | (stripe_saturated ? 4u : 0u) |
                                     (r.slot_overflow ? 8u : 0u) | (fixed_rate && alloc.over_budget ? 16u : 0u);
       const std::vector<uint8_t> packet = make_packet(job, s, c, r, payload, header_flags, 0);
 

@@ -452,13 +452,13 @@ void test_coder() {
     check(none.passes == 0 && none.stream_bytes == 0 && none.finished, "fixed_quality_above_top");
   }
 
-  // load error and saturation flags reach the record
+  // the load error flag reaches the record, saturation stays out of it
   {
     CubeParams p;
     p.load_error = true;
     p.saturated = true;
     const CubeResult r = encode_cube(sparse_cube(8), p);
-    check(r.hull_record[7] == 6, "record_flags");
+    check(r.hull_record[7] == 2, "record_flags");
   }
 }
 
