@@ -369,7 +369,7 @@ module tb;
     for (logic [11:0] address = RegJobBudget; address <= RegDescBase; address += 4) begin
       if (address != RegSlotBytes && address != RegDringSize) expect_reg(address, '1, 0, "reset");
     end
-    for (logic [11:0] address = RegDescProd; address <= RegStatMassErrors; address += 4) begin
+    for (logic [11:0] address = RegDescProd; address <= RegStatSaturated; address += 4) begin
       if (address != RegDescCount) expect_reg(address, '1, 0, "reset");
     end
     tb_check(!irq, "irq_o high after reset");
@@ -418,7 +418,10 @@ module tb;
         RegStatCubes,
         RegStatBytes,
         RegStatLpddrErrors,
-        RegStatMassErrors
+        RegStatMassErrors,
+        RegStatTruncated,
+        RegStatOverlong,
+        RegStatSaturated
     };
     foreach (read_only[index]) begin
       u_apb.write(read_only[index], 32'h5A5A_5A5A, slverr);
@@ -426,7 +429,7 @@ module tb;
     end
     expect_reg(RegId, '1, 32'h4C4D_0001, "ID after a write");
     expect_reg(RegDescProd, '1, 0, "DESC_PROD after a write");
-    unlisted = '{12'h098, 12'h09C, 12'h100, 12'h800, 12'hFFC};
+    unlisted = '{12'h0A4, 12'h0A8, 12'h100, 12'h800, 12'hFFC};
     foreach (unlisted[index]) begin
       u_apb.read(unlisted[index], data, slverr);
       tb_check(slverr, $sformatf("read of unlisted %03x without PSLVERR", unlisted[index]));

@@ -67,6 +67,9 @@ package tb_top_pkg;
   localparam logic [11:0] RegStatBytes = 12'h08C;
   localparam logic [11:0] RegStatLpddrErrors = 12'h090;
   localparam logic [11:0] RegStatMassErrors = 12'h094;
+  localparam logic [11:0] RegStatTruncated = 12'h098;
+  localparam logic [11:0] RegStatOverlong = 12'h09C;
+  localparam logic [11:0] RegStatSaturated = 12'h0A0;
 
   // status and interrupt bits
   localparam int StatusActive = 0;
