@@ -1025,6 +1025,8 @@ module tb;
     void'(tb_missing(job.job_id, 1));
   endtask
 
+  `include "dv/top/tb_tests_errors.svh"
+
   // sustained input rate over a long job at a target rate in Msamples/s at 333 MHz
   task automatic test_rate(input int bands, input int mode, input int stripes,
                            input int budget_per_band, input int target);
@@ -1106,6 +1108,10 @@ module tb;
       "payload_error", "descriptor_error": test_mass_error(test_name == "descriptor_error");
       "ring_full": test_ring_full();
       "ring_drop": test_ring_drop();
+      "ecc_single", "ecc_double_line_store", "ecc_double_cube_store", "ecc_double_pixel_list",
+      "lpddr_error_cube_writer", "lpddr_error_stream_writer", "lpddr_error_cube_loader",
+      "lpddr_error_packetizer":
+      test_errors(test_name);
       "short_line", "long_line", "missing_bands": begin
         test_line_fault(
             test_name == "short_line" ? FaultShort :

@@ -162,6 +162,25 @@ uint64_t squared_error(const std::vector<int32_t> &a, const std::vector<int32_t>
   return sum;
 }
 
+// packets whose trailer must or may carry error flags, by (job, stripe, cube); WholeStripe names
+// every cube of a stripe
+constexpr uint32_t kWholeStripe = 0x1FF;
+struct FlagRule {
+  uint32_t flags;
+  bool optional;  // the packet is the model's, with these trailer flags or without any
+};
+std::map<uint64_t, FlagRule> flag_rules;
+
+uint64_t rule_key(uint32_t job, uint32_t stripe, uint32_t cube) {
+  return (uint64_t(job & 0xFF) << 32) | (uint64_t(stripe & 0xFFFF) << 9) | (cube & 0x1FF);
+}
+
+const FlagRule *find_rule(uint32_t job, uint32_t stripe, uint32_t cube) {
+  auto it = flag_rules.find(rule_key(job, stripe, cube));
+  if (it == flag_rules.end()) it = flag_rules.find(rule_key(job, stripe, kWholeStripe));
+  return it == flag_rules.end() ? nullptr : &it->second;
+}
+
 // decode the payload and check the prefix invariants
 void check_decoding(const Expected &e, const std::vector<uint8_t> &packet) {
   JobData &job = jobs[e.pattern_slot];
@@ -201,6 +220,47 @@ void check_decoding(const Expected &e, const std::vector<uint8_t> &packet) {
   }
   check(monotonic, where(e) + ": prefix decoding is not monotonic");
   check(last_decisions == decisions, where(e) + ": whole payload decoded differently in steps");
+}
+
+// A packet under a flag rule. Where the flags are required, the data read with the error is
+// undefined, so only the fields that do not depend on the cube's coefficients are compared.
+void check_flagged(const Expected &e, const std::vector<uint8_t> &d, const std::vector<uint8_t> &packet,
+                   const FlagRule &rule, const std::string &id) {
+  const size_t length = packet.size();
+  const uint32_t flags = packet[length - 16];
+  std::vector<uint8_t> want = e.packet;
+  if (flags != 0 && want.size() >= 48) {
+    want[want.size() - 16] = uint8_t(flags);
+    const uint32_t crc = lmj_crc32(want.data(), uint32_t(want.size() - 4));
+    for (int i = 0; i < 4; i++) want[want.size() - 4 + i] = uint8_t(crc >> (8 * i));
+  }
+  std::vector<uint8_t> want_desc = e.descriptor;
+  std::vector<uint8_t> seen_desc = d;
+  for (int i = 0; i < 4; i++) want_desc[i] = seen_desc[i] = 0;
+  if (flags != 0) want_desc[12] |= 1;
+  const bool content = packet == want;
+
+  if (rule.optional) {
+    check(flags == 0 || flags == rule.flags,
+          id + ": trailer flags " + hex(flags) + ", expected 0 or " + hex(rule.flags));
+    check(content, id + ": packet differs from the model" + (flags ? std::string(" with trailer flags added") : ""));
+    check(seen_desc == want_desc, id + ": descriptor differs from the model");
+    if (flags == 0 && content) check_decoding(e, packet);
+    return;
+  }
+
+  check(flags == rule.flags, id + ": trailer flags " + hex(flags) + ", expected " + hex(rule.flags));
+  check((d[12] & 1) != 0, id + ": descriptor error bit clear with trailer flags " + hex(flags));
+  for (int i = 4; i < 8; i++) seen_desc[i] = want_desc[i] = 0;
+  seen_desc[12] |= 1;
+  want_desc[12] |= 1;
+  check(seen_desc == want_desc, id + ": descriptor job, stripe, cube or last bits differ from the model");
+  static const int fixed[] = {0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 15, 16, 17, 18, 19, 28, 29, 30, 31};
+  bool header = true;
+  for (int i : fixed) header = header && packet[i] == e.packet[i];
+  check(header, id + ": header fields other than the coded ones differ from the model");
+  std::printf("%s: trailer flags %s, packet %s the model's with the flags added\n", id.c_str(),
+              hex(flags).c_str(), content ? "equals" : "differs from");
 }
 
 void fill_pattern(JobData &job, int pattern, uint32_t seed) {
@@ -449,6 +509,13 @@ int tb_consume(unsigned desc_base, unsigned desc_count, unsigned desc_index, uns
     check(get32(&packet[length - 12]) == payload, id + ": trailer length");
   }
 
+  const FlagRule *rule = find_rule(job, stripe, cube);
+  if (rule && 48 + padded == length) {
+    check_flagged(e, d, packet, *rule, id);
+    stripe_flags[key_of(job, stripe, 0)] |= packet[28];
+    return int(length);
+  }
+
   // descriptor and packet against the model
   std::vector<uint8_t> want = e.descriptor;
   want[0] = want[1] = want[2] = want[3] = 0;
@@ -470,6 +537,13 @@ int tb_consume(unsigned desc_base, unsigned desc_count, unsigned desc_index, uns
   }
   if (48 + padded == length) check_decoding(e, packet);
   return int(length);
+}
+
+// trailer flags that the packets of a stripe (cube -1) or of one cube must carry, or with optional
+// set may carry
+void tb_expect_flags(int job_id, int stripe, int cube, int flags, int optional) {
+  const uint32_t which = cube < 0 ? kWholeStripe : uint32_t(cube);
+  flag_rules[rule_key(uint32_t(job_id), uint32_t(stripe), which)] = FlagRule{uint32_t(flags), optional != 0};
 }
 
 // packets of a job not seen; stripes in the list of dropped ones are excused
@@ -553,6 +627,7 @@ void tb_forget_jobs() {
   stripe_bytes.clear();
   stripe_packets.clear();
   stripe_flags.clear();
+  flag_rules.clear();
   jobs.clear();
 }
 
