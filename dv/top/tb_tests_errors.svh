@@ -114,6 +114,16 @@
     end
   end
 
+  // when each descriptor write was accepted, to place packets against memory error counts
+  longint unsigned descriptor_clocks[$];
+  longint unsigned rise_clock = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && mass_req.aw_valid && mass_rsp.aw_ready && mass_req.aw.addr >= DescBase) begin
+      descriptor_clocks.push_back(cycle);
+    end
+  end
+
   // loader reads of the given number of bursts, or a failure at the deadline
   task automatic wait_coef_reads(input int unsigned bursts, input longint unsigned deadline,
                                  input string what);
@@ -129,10 +139,12 @@
     longint unsigned deadline;
     deadline = cycle + longint'(clocks);
     do begin
-      wait_cycles(500);
+      wait_cycles(100);
       reg_read(address, data);
     end while (data == previous && cycle < deadline);
-    $display("%s: counter %03x from %0d to %0d, clock %0d", what, address, previous, data, cycle);
+    rise_clock = cycle;
+    $display("%s: counter %03x from %0d to %0d, clock %0d, %0d descriptors written", what, address,
+             previous, data, cycle, descriptor_clocks.size());
     tb_check(data > previous, $sformatf("%s: counter %03x still %0d after %0d clocks", what, address,
                                       data, clocks));
   endtask
@@ -238,6 +250,10 @@
       reg_read(RegErrorLog, data);
       tb_check(32'(data[7:0]) != ReasonEcc, $sformatf("ERROR_LOG %08x after single flips", data));
       return;
+    end
+    if (descriptor_clocks.size() != 0 && rise_clock != 0) begin
+      $display("first descriptor write at clock %0d, first uncorrectable count seen at clock %0d",
+               descriptor_clocks[0], rise_clock);
     end
     tb_check(uncorrected != 0, "STAT_ECC_UNCORRECTED zero after double flips");
     tb_check(corrected == 0, $sformatf("STAT_ECC_CORRECTED %0d after double flips only",
