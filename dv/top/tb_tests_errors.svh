@@ -176,7 +176,7 @@
   // Bits flipped in the level-1 line stores halfway through stripe 0, in the leaf stores of every
   // lane once the loader reads cube 8 of stripe 0, and in every lane's significant-pixel list
   // once it reads cube 8 of a stripe. Single flips must leave every packet equal to the model's.
-  // Double flips must flag every packet of stripe 0 and leave stripe 1 exact.
+  // Double flips must flag the packets of stripe 0 started after the error and leave stripe 1 exact.
   task automatic test_ecc(input int memory, input bit double_error);
     job_t job;
     logic [31:0] corrected;
@@ -189,7 +189,14 @@
     program_rings(32'h0100_0000, 1024);
     job = make_job(0, PatternScene, 16, 2, JobLossless, 101 + memory);
     prepare(job);
-    if (double_error) tb_expect_flags(job.job_id, 0, -1, TrailerEcc, 0);
+    // a list error is first read while cubes 8 to 11 are coded, and a packet started before the
+    // flag reaches control keeps its trailer clear, so only cubes 12 to 15 must carry it
+    if (double_error && memory == FlipPixelList) begin
+      tb_expect_flags(job.job_id, 0, -1, TrailerEcc, 2);
+      for (int cube = 12; cube < 16; cube++) tb_expect_flags(job.job_id, 0, cube, TrailerEcc, 0);
+    end else if (double_error) begin
+      tb_expect_flags(job.job_id, 0, -1, TrailerEcc, 0);
+    end
     flip_double = double_error;
     counter = double_error ? RegStatEccUncorrected : RegStatEccCorrected;
     program_job(job);

@@ -167,7 +167,8 @@ uint64_t squared_error(const std::vector<int32_t> &a, const std::vector<int32_t>
 constexpr uint32_t kWholeStripe = 0x1FF;
 struct FlagRule {
   uint32_t flags;
-  bool optional;  // the packet is the model's, with these trailer flags or without any
+  bool optional;  // the packet may go out with these trailer flags or without any
+  bool exact;     // an optional packet with the flags still holds the model's data
 };
 std::map<uint64_t, FlagRule> flag_rules;
 
@@ -240,7 +241,8 @@ void check_flagged(const Expected &e, const std::vector<uint8_t> &d, const std::
   if (flags != 0) want_desc[12] |= 1;
   const bool content = packet == want;
 
-  if (rule.optional) {
+  // an optional flag over undefined data is judged as a required one when it is set
+  if (rule.optional && (flags == 0 || rule.exact)) {
     check(flags == 0 || flags == rule.flags,
           id + ": trailer flags " + hex(flags) + ", expected 0 or " + hex(rule.flags));
     check(content, id + ": packet differs from the model" + (flags ? std::string(" with trailer flags added") : ""));
@@ -539,11 +541,12 @@ int tb_consume(unsigned desc_base, unsigned desc_count, unsigned desc_index, uns
   return int(length);
 }
 
-// trailer flags that the packets of a stripe (cube -1) or of one cube must carry, or with optional
-// set may carry
+// trailer flags that the packets of a stripe (cube -1) or of one cube must carry (optional 0), may
+// carry over the model's data (1), or may carry over undefined data (2)
 void tb_expect_flags(int job_id, int stripe, int cube, int flags, int optional) {
   const uint32_t which = cube < 0 ? kWholeStripe : uint32_t(cube);
-  flag_rules[rule_key(uint32_t(job_id), uint32_t(stripe), which)] = FlagRule{uint32_t(flags), optional != 0};
+  flag_rules[rule_key(uint32_t(job_id), uint32_t(stripe), which)] =
+      FlagRule{uint32_t(flags), optional != 0, optional == 1};
 }
 
 // packets of a job not seen; stripes in the list of dropped ones are excused
