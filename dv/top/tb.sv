@@ -26,6 +26,7 @@ module tb;
     int job_id;
     int slot_bytes;
     int packets;
+    int filter;
   } job_t;
 
   logic clk;
@@ -189,10 +190,12 @@ module tb;
     job.job_id = job_id;
     job.slot_bytes = LosslessSlot;
     job.packets = 0;
+    job.filter = 0;
     return job;
   endfunction
 
   task automatic prepare(ref job_t job);
+    tb_job_filter(job.filter);
     job.packets = tb_job_prepare(
         job.slot,
         job.seed,
@@ -211,7 +214,7 @@ module tb;
 
   task automatic program_job(input job_t job);
     reg_write(RegJobBands, job.bands);
-    reg_write(RegJobMode, job.mode | (job.quality << 8) | (job.cap << 16));
+    reg_write(RegJobMode, job.mode | (job.filter << 4) | (job.quality << 8) | (job.cap << 16));
     reg_write(RegJobStripes, job.stripes);
     reg_write(RegJobBudget, job.budget);
     reg_write(RegJobId, job.job_id);
@@ -1064,6 +1067,8 @@ module tb;
     report_rate(mode == JobLossless ? "lossless" : "fixed rate", job, start_cycle, target);
   endtask
 
+  `include "dv/top/tb_tests_97.svh"
+
   initial begin
     rst_n = 1'b1;
     consume_interval = 500;
@@ -1135,6 +1140,12 @@ module tb;
         test_rate(16, test_name == "rate_lossless" ? JobLossless : JobFixedRate, 16,
                   budget_per_band, test_name == "rate_lossless" ? 50 : 100);
       end
+      "main16_97_rate", "main16_97_quality", "main192_97_rate", "quality192_97": begin
+        test_main_97(test_name.substr(0, 5) == "main16" ? 16 : 192,
+                     test_name.substr(test_name.len() - 4, test_name.len() - 1) == "rate" ?
+                         JobFixedRate : JobFixedQuality);
+      end
+      "filter_switch": test_filter_switch();
       default: tb_check(0, {"unknown test ", test_name});
     endcase
 

@@ -1,5 +1,6 @@
 #include <algorithm>
 #include <array>
+#include <cmath>
 #include <cstdint>
 #include <cstdio>
 #include <cstring>
@@ -87,9 +88,15 @@ struct JobData {
   uint32_t mode = 0;
   uint32_t budget = 0;
   uint32_t job_id = 0;
+  uint32_t filter = 0;
   std::vector<uint16_t> samples;  // [line][band][pixel], as the engine should code them
   std::vector<uint16_t> sent;     // as the sensor sends them
   std::vector<std::vector<int32_t>> mallat;  // per stripe, filled on demand
+  // decoded lossy cubes against the model transform
+  uint64_t truth_energy = 0;
+  uint64_t decoded_error = 0;
+  uint64_t model_error = 0;
+  uint32_t decoded_cubes = 0;
 };
 
 Memory memories[2];
@@ -111,6 +118,9 @@ std::map<uint64_t, uint32_t> stripe_flags;
 
 // line fault of the next prepared job, as the sensor model sends it
 int fault_kind = 0, fault_line = -1, fault_band = 0, fault_length = 0;
+
+// filter of the next prepared job
+uint32_t next_filter = 0;
 
 uint64_t key_of(uint32_t job, uint32_t stripe, uint32_t cube) {
   return (uint64_t(job & 0xFF) << 32) | (uint64_t(stripe & 0xFFFF) << 8) | (cube & 0xFF);
@@ -148,7 +158,7 @@ const std::vector<int32_t> &stripe_mallat(JobData &job, uint32_t stripe) {
     for (size_t i = 0; i < count; i++)
       shifted[i] = int32_t(job.samples[stripe * count + i] & 0x3FFF) - 8192;
     m.resize(count);
-    lmj_transform_stripe(shifted.data(), job.bands, m.data());
+    lmj_transform_stripe_filter(shifted.data(), job.bands, job.filter, m.data());
   }
   return m;
 }
@@ -181,6 +191,17 @@ void check_decoding(const Expected &e, const std::vector<uint8_t> &packet) {
     check(decoded == truth, where(e) + ": lossless reconstruction differs from the transform");
     check(passes_done == passes, where(e) + ": decoder finished " + std::to_string(passes_done) +
                                      " of " + std::to_string(passes) + " passes");
+  } else if (e.packet.size() >= 48) {
+    // a lossy cube must decode to what the model's own packet decodes to
+    std::vector<int32_t> want(LMJ_CUBE_COEFS);
+    uint32_t want_decisions = 0, want_passes = 0;
+    lmj_decode_prefix(e.packet.data() + 32, get32(&e.packet[20]), e.packet[13], e.packet[14], want.data(),
+                      &want_decisions, &want_passes);
+    check(decoded == want, where(e) + ": decoded cube differs from the model's");
+    job.truth_energy += squared_error(truth, std::vector<int32_t>(LMJ_CUBE_COEFS, 0));
+    job.decoded_error += squared_error(truth, decoded);
+    job.model_error += squared_error(truth, want);
+    job.decoded_cubes++;
   }
 
   // every prefix decodes and distortion never rises; the whole payload's reconstruction is the
@@ -321,6 +342,8 @@ int tb_job_prepare(int slot, int seed, int pattern, int bands, int stripes, int 
   job.mode = uint32_t(mode);
   job.budget = uint32_t(budget);
   job.job_id = uint32_t(job_id) & 0xFF;
+  job.filter = next_filter;
+  next_filter = 0;
   // the sensor sends the scene, the model codes what ingest should make of it
   const int kind = fault_kind;
   fault_kind = 0;
@@ -332,7 +355,7 @@ int tb_job_prepare(int slot, int seed, int pattern, int bands, int stripes, int 
   lmj_job_params_t params{};
   params.bands = job.bands;
   params.mode = job.mode;
-  params.filter = 0;
+  params.filter = job.filter;
   params.quality_plane = uint32_t(quality);
   params.cube_cap = uint32_t(cap);
   params.budget = job.budget;
@@ -373,6 +396,22 @@ int tb_job_prepare(int slot, int seed, int pattern, int bands, int stripes, int 
   fault_kind = 0;
   fault_line = -1;
   return int(descriptors);
+}
+
+void tb_job_filter(int filter) { next_filter = uint32_t(filter); }
+
+// coefficient SNR of a job's decoded lossy cubes, the engine's packets against the model's
+void tb_decode_report(int slot) {
+  const JobData &job = jobs[slot];
+  check(job.decoded_cubes != 0, "job " + std::to_string(job.job_id) + ": no lossy cube decoded");
+  if (job.decoded_cubes == 0) return;
+  auto snr = [&](uint64_t error) {
+    return error ? 10.0 * std::log10(double(job.truth_energy) / double(error)) : 999.0;
+  };
+  std::printf("decode: job %u, filter %s, %u cubes, coefficient SNR %.2f dB, model %.2f dB\n", job.job_id,
+              job.filter ? "9/7" : "5/3", job.decoded_cubes, snr(job.decoded_error), snr(job.model_error));
+  check(job.decoded_error == job.model_error,
+        "job " + std::to_string(job.job_id) + ": decoded error differs from the model's");
 }
 
 void tb_fault(int kind, int line, int band, int length) {

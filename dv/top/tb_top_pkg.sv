@@ -133,6 +133,8 @@ package tb_top_pkg;
     input int job_id,
     input int slot_bytes
   );
+  import "DPI-C" function void tb_job_filter(input int filter);
+  import "DPI-C" function void tb_decode_report(input int slot);
   import "DPI-C" function void tb_fault(
     input int kind,
     input int line,

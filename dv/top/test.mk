@@ -9,7 +9,7 @@ TOP_FILELIST := rtl/lmj_engine.f
 TOP_RTL := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*/*.f)
 # the engine's list leaves out the macro models, which synthesis takes as black boxes
 TOP_MACROS := rtl/macros/macros.f
-TOP_TB_FILES := $(shell cat dv/top/tb.f)
+TOP_TB_FILES := $(shell cat dv/top/tb.f) $(wildcard dv/top/*.svh)
 TOP_WAIVERS := dv/top/tb.vlt $(wildcard rtl/lint.vlt rtl/*/*.vlt)
 TOP_MODEL_SOURCES := $(addprefix dv/model/,transform.cpp cube.cpp coder.cpp packet.cpp scene.cpp api.cpp)
 TOP_CXX_SOURCES := $(TOP_MODEL_SOURCES) dv/top/tb_top_dpi.cpp
@@ -23,8 +23,10 @@ TOP_CI_TESTS := registers main16_lossless main16_rate main64_lossless zero_regio
   tiny_budget back_to_back random_start slow_response payload_error descriptor_error ring_full \
   ring_drop short_line long_line missing_bands quality_top quality_middle quality_zero \
   reset_ingest reset_transform reset_coding reset_packetizing reset_descriptor \
-  abort_ingest abort_transform abort_coding abort_packetizing
-TOP_LONG_TESTS := main192_lossless main192_rate quality192_middle missing96_192 missing191_192
+  abort_ingest abort_transform abort_coding abort_packetizing \
+  main16_97_rate main16_97_quality filter_switch
+TOP_LONG_TESTS := main192_lossless main192_rate quality192_middle missing96_192 missing191_192 \
+  main192_97_rate quality192_97
 TOP_RATE_TESTS := rate_fixed_half rate_fixed_one rate_fixed_two rate_lossless
 TOP_SIM_TESTS := registers
 
