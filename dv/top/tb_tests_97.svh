@@ -39,9 +39,8 @@
     end
     written = descriptor_writes;
     tb_check(accepted, $sformatf("START of job %0d never accepted", job.job_id));
-    $display({"job %0d: START accepted %0d clocks after the last beat of job %0d, %0d tries, ",
-              "%0d of %0d earlier descriptors written"}, job.job_id, cycle - last_beat,
-             previous.job_id, tries, written, owed);
+    $display("job %0d: START %0d clocks after job %0d's last beat, %0d tries, %0d of %0d written",
+             job.job_id, cycle - last_beat, previous.job_id, tries, written, owed);
     tb_check(written < owed, $sformatf(
              "job %0d: START accepted only after every descriptor of the earlier jobs was written",
              job.job_id));
