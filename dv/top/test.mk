@@ -28,8 +28,10 @@ TOP_CI_TESTS := registers main16_lossless main16_rate main64_lossless zero_regio
   reset_ingest reset_transform reset_coding reset_packetizing reset_descriptor \
   abort_ingest abort_transform abort_coding abort_packetizing \
   ecc_single ecc_double_line_store ecc_double_cube_store ecc_double_pixel_list \
-  lpddr_error_cube_writer lpddr_error_stream_writer lpddr_error_cube_loader lpddr_error_packetizer
-TOP_LONG_TESTS := main192_lossless main192_rate quality192_middle missing96_192 missing191_192
+  lpddr_error_cube_writer lpddr_error_stream_writer lpddr_error_cube_loader lpddr_error_packetizer \
+  main16_97_rate main16_97_quality filter_switch
+TOP_LONG_TESTS := main192_lossless main192_rate quality192_middle missing96_192 missing191_192 \
+  main192_97_rate quality192_97
 TOP_RATE_TESTS := rate_fixed_half rate_fixed_one rate_fixed_two rate_lossless
 TOP_SIM_TESTS := registers
 
