@@ -544,20 +544,25 @@ module tb;
     run_job(job, 1000);
   endtask
 
-  // two overlapping jobs, and a START refused while the earlier job is in ingest
+  // Two overlapping jobs sent at one sample per clock hold all three coefficient buffers when
+  // the third job's only stripe starts, so that stripe is dropped with reason 1 and ends its
+  // job. A fourth job with the third one's band count and mode then runs on the idle engine.
   task automatic test_back_to_back();
     job_t earlier;
     job_t later;
+    job_t dropped_job;
     job_t last_job;
     bit accepted;
+    bit idle;
     logic [31:0] data;
     program_rings(32'h0100_0000, 1024);
     earlier = make_job(0, PatternScene, 32, 2, JobLossless, 21);
     later = make_job(1, PatternScene, 16, 2, JobFixedRate, 22);
-    last_job = make_job(2, PatternScene, 48, 1, JobFixedQuality, 23);
+    dropped_job = make_job(2, PatternScene, 16, 1, JobFixedQuality, 23);
+    last_job = make_job(3, PatternScene, 48, 1, JobFixedQuality, 24);
     prepare(earlier);
     prepare(later);
-    prepare(last_job);
+    prepare(dropped_job);
     consumer_on = 1'b1;
 
     program_job(earlier);
@@ -584,16 +589,51 @@ module tb;
     // the later job starts while the earlier one is still coding
     start_when_accepted(later, 200000);
     u_sensor.send_lines(later.slot, 0, later.stripes * StripeLines, later.bands);
-    program_job(last_job);
-    start_when_accepted(last_job, 200000);
-    u_sensor.send_lines(last_job.slot, 0, last_job.stripes * StripeLines, last_job.bands);
+    expect_reg(RegIrqStatus, 32'h1 << IrqDropped, 0, "drop interrupt before the third job");
+    program_job(dropped_job);
+    start_when_accepted(dropped_job, 200000);
+    u_sensor.send_lines(dropped_job.slot, 0, dropped_job.stripes * StripeLines, dropped_job.bands);
+
+    // no free buffer at the third job's stripe start
+    expect_reg(RegErrorLog, '1, {8'(dropped_job.job_id), 16'd0, 8'(ReasonNoBuffer)},
+               "error log after the third job");
+    expect_reg(RegStatDropped, '1, 1, "STAT_DROPPED after the third job");
+    reg_read(RegIrqStatus, data);
+    tb_check(data[IrqDropped], $sformatf("IRQ_STATUS %08x without the drop bit", data));
+    tb_check(irq, "irq_o low with a drop pending and enabled");
+    tb_drop_stripe(dropped_job.job_id, 0);
+
+    // the first two jobs complete, and the dropped stripe ends the third
     finish_job(earlier, 0, 1'b0);
     finish_job(later, earlier.packets, 1'b0);
-    finish_job(last_job, earlier.packets + later.packets);
-    reg_read(RegStatDropped, data);
-    tb_check(data == 0, $sformatf("%0d stripes dropped", data));
-    reg_read(RegErrorLog, data);
-    $display("ERROR_LOG %08x", data);
+    wait_idle(job_timeout(earlier), idle);
+    tb_check(idle, "engine not idle after the first two jobs and the dropped one");
+    reg_read(RegStatus, data);
+    tb_check(!data[StatusError], $sformatf("STATUS %08x with the job error bit", data));
+    reg_read(RegIrqStatus, data);
+    tb_check(data[IrqJobDone] && data[IrqDescriptor] && data[IrqDropped] && !data[IrqJobError],
+             $sformatf("IRQ_STATUS %08x after the first three jobs", data));
+    tb_check(irq == |(data & 32'h3F), $sformatf("irq_o %0b with IRQ_STATUS %08x", irq, data));
+    reg_write(RegIrqStatus, data);
+    tb_check(tb_stripe_published(dropped_job.job_id, 0) == 0,
+             "packets published from the dropped stripe");
+    void'(tb_missing(dropped_job.job_id, 1));
+    expect_reg(RegStatPackets, '1, earlier.packets + later.packets, "STAT_PACKETS");
+    expect_reg(RegStatStripes, '1, earlier.stripes + later.stripes, "STAT_STRIPES");
+    expect_reg(RegStatCubes, '1, earlier.packets + later.packets, "STAT_CUBES");
+    expect_reg(RegDringWr, '1, tb_ring_written(), "DRING_WR after the first three jobs");
+    expect_reg(RegErrorLog, '1, {8'(dropped_job.job_id), 16'd0, 8'(ReasonNoBuffer)},
+               "error log after the first three jobs");
+
+    // a fourth job runs clean
+    run_job(last_job, 1000);
+    expect_reg(RegStatDropped, '1, 1, "STAT_DROPPED after the fourth job");
+    expect_reg(RegStatPackets, '1, earlier.packets + later.packets + last_job.packets,
+               "STAT_PACKETS after the fourth job");
+    expect_reg(RegStatStripes, '1, earlier.stripes + later.stripes + last_job.stripes,
+               "STAT_STRIPES after the fourth job");
+    expect_reg(RegStatCubes, '1, earlier.packets + later.packets + last_job.packets,
+               "STAT_CUBES after the fourth job");
   endtask
 
   function automatic string phase_name(input int phase);
