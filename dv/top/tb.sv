@@ -12,6 +12,7 @@ module tb;
   localparam int unsigned StreamBase = 32'h2000_0000;
   localparam int unsigned DringBase = 32'h4000_0000;
   localparam int unsigned DescBase = 32'h5000_0000;
+  localparam int unsigned ProgressInterval = 250000;
 
   typedef struct {
     int slot;
@@ -57,6 +58,7 @@ module tb;
   int unsigned consume_errors = 0;
   int unsigned resets = 0;
   bit check_budget_fill = 1'b0;
+  bit progress_on = 1'b0;
 
   // descriptor writes seen on the mass-memory bus
   int unsigned descriptor_writes = 0;
@@ -1065,6 +1067,23 @@ module tb;
     void'(tb_missing(job.job_id, 1));
   endtask
 
+  // counters of a long job, printed while it runs, to show which unit holds the rate back
+  task automatic report_progress();
+    logic [31:0] cubes;
+    logic [31:0] packets;
+    logic [31:0] stripes;
+    logic [31:0] dropped;
+    reg_read(RegStatCubes, cubes);
+    reg_read(RegStatPackets, packets);
+    reg_read(RegStatStripes, stripes);
+    reg_read(RegStatDropped, dropped);
+    $write("progress: clock %0d, %0d beats, %0d cubes coded, %0d packets, %0d stripes, ", cycle,
+           u_sensor.beats, cubes, packets, stripes);
+    $display("%0d dropped, LPDDR %0d reads %0d writes, %0d and %0d outstanding", dropped,
+             u_lpddr.reads_accepted, u_lpddr.writes_accepted, u_lpddr.reads.size(),
+             u_lpddr.writes.size());
+  endtask
+
   // sustained input rate over a long job at a target rate in Msamples/s at 333 MHz
   task automatic test_rate(input int bands, input int mode, input int stripes,
                            input int budget_per_band, input int target);
@@ -1089,8 +1108,16 @@ module tb;
     if (!$value$plusargs("rate_permille=%d", permille)) permille = (target * 1000 + 332) / 333 + 5;
     u_sensor.rate_permille = permille;
     start_cycle = cycle;
+    progress_on = 1'b1;
+    fork
+      while (progress_on) begin
+        wait_cycles(ProgressInterval);
+        if (progress_on) report_progress();
+      end
+    join_none
     u_sensor.send_lines(job.slot, 0, job.stripes * StripeLines, job.bands);
     wait_idle(job_timeout(job), idle);
+    progress_on = 1'b0;
     tb_check(idle, "engine not idle after the job");
     wait_cycles(2000);
     consumer_on = 1'b0;
