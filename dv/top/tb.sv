@@ -12,6 +12,7 @@ module tb;
   localparam int unsigned StreamBase = 32'h2000_0000;
   localparam int unsigned DringBase = 32'h4000_0000;
   localparam int unsigned DescBase = 32'h5000_0000;
+  localparam int unsigned ProgressInterval = 250000;
 
   typedef struct {
     int slot;
@@ -58,6 +59,7 @@ module tb;
   int unsigned consume_errors = 0;
   int unsigned resets = 0;
   bit check_budget_fill = 1'b0;
+  bit progress_on = 1'b0;
 
   // descriptor writes seen on the mass-memory bus
   int unsigned descriptor_writes = 0;
@@ -550,20 +552,25 @@ module tb;
     run_job(job, 1000);
   endtask
 
-  // two overlapping jobs, and a START refused while the earlier job is in ingest
+  // Two overlapping jobs sent at one sample per clock hold all three coefficient buffers when
+  // the third job's only stripe starts, so that stripe is dropped with reason 1 and ends its
+  // job. A fourth job with the third one's band count and mode then runs on the idle engine.
   task automatic test_back_to_back();
     job_t earlier;
     job_t later;
+    job_t dropped_job;
     job_t last_job;
     bit accepted;
+    bit idle;
     logic [31:0] data;
     program_rings(32'h0100_0000, 1024);
     earlier = make_job(0, PatternScene, 32, 2, JobLossless, 21);
     later = make_job(1, PatternScene, 16, 2, JobFixedRate, 22);
-    last_job = make_job(2, PatternScene, 48, 1, JobFixedQuality, 23);
+    dropped_job = make_job(2, PatternScene, 16, 1, JobFixedQuality, 23);
+    last_job = make_job(3, PatternScene, 48, 1, JobFixedQuality, 24);
     prepare(earlier);
     prepare(later);
-    prepare(last_job);
+    prepare(dropped_job);
     consumer_on = 1'b1;
 
     program_job(earlier);
@@ -590,16 +597,51 @@ module tb;
     // the later job starts while the earlier one is still coding
     start_when_accepted(later, 200000);
     u_sensor.send_lines(later.slot, 0, later.stripes * StripeLines, later.bands);
-    program_job(last_job);
-    start_when_accepted(last_job, 200000);
-    u_sensor.send_lines(last_job.slot, 0, last_job.stripes * StripeLines, last_job.bands);
+    expect_reg(RegIrqStatus, 32'h1 << IrqDropped, 0, "drop interrupt before the third job");
+    program_job(dropped_job);
+    start_when_accepted(dropped_job, 200000);
+    u_sensor.send_lines(dropped_job.slot, 0, dropped_job.stripes * StripeLines, dropped_job.bands);
+
+    // no free buffer at the third job's stripe start
+    expect_reg(RegErrorLog, '1, {8'(dropped_job.job_id), 16'd0, 8'(ReasonNoBuffer)},
+               "error log after the third job");
+    expect_reg(RegStatDropped, '1, 1, "STAT_DROPPED after the third job");
+    reg_read(RegIrqStatus, data);
+    tb_check(data[IrqDropped], $sformatf("IRQ_STATUS %08x without the drop bit", data));
+    tb_check(irq, "irq_o low with a drop pending and enabled");
+    tb_drop_stripe(dropped_job.job_id, 0);
+
+    // the first two jobs complete, and the dropped stripe ends the third
     finish_job(earlier, 0, 1'b0);
     finish_job(later, earlier.packets, 1'b0);
-    finish_job(last_job, earlier.packets + later.packets);
-    reg_read(RegStatDropped, data);
-    tb_check(data == 0, $sformatf("%0d stripes dropped", data));
-    reg_read(RegErrorLog, data);
-    $display("ERROR_LOG %08x", data);
+    wait_idle(job_timeout(earlier), idle);
+    tb_check(idle, "engine not idle after the first two jobs and the dropped one");
+    reg_read(RegStatus, data);
+    tb_check(!data[StatusError], $sformatf("STATUS %08x with the job error bit", data));
+    reg_read(RegIrqStatus, data);
+    tb_check(data[IrqJobDone] && data[IrqDescriptor] && data[IrqDropped] && !data[IrqJobError],
+             $sformatf("IRQ_STATUS %08x after the first three jobs", data));
+    tb_check(irq == |(data & 32'h3F), $sformatf("irq_o %0b with IRQ_STATUS %08x", irq, data));
+    reg_write(RegIrqStatus, data);
+    tb_check(tb_stripe_published(dropped_job.job_id, 0) == 0,
+             "packets published from the dropped stripe");
+    void'(tb_missing(dropped_job.job_id, 1));
+    expect_reg(RegStatPackets, '1, earlier.packets + later.packets, "STAT_PACKETS");
+    expect_reg(RegStatStripes, '1, earlier.stripes + later.stripes, "STAT_STRIPES");
+    expect_reg(RegStatCubes, '1, earlier.packets + later.packets, "STAT_CUBES");
+    expect_reg(RegDringWr, '1, tb_ring_written(), "DRING_WR after the first three jobs");
+    expect_reg(RegErrorLog, '1, {8'(dropped_job.job_id), 16'd0, 8'(ReasonNoBuffer)},
+               "error log after the first three jobs");
+
+    // a fourth job runs clean
+    run_job(last_job, 1000);
+    expect_reg(RegStatDropped, '1, 1, "STAT_DROPPED after the fourth job");
+    expect_reg(RegStatPackets, '1, earlier.packets + later.packets + last_job.packets,
+               "STAT_PACKETS after the fourth job");
+    expect_reg(RegStatStripes, '1, earlier.stripes + later.stripes + last_job.stripes,
+               "STAT_STRIPES after the fourth job");
+    expect_reg(RegStatCubes, '1, earlier.packets + later.packets + last_job.packets,
+               "STAT_CUBES after the fourth job");
   endtask
 
   function automatic string phase_name(input int phase);
@@ -1031,6 +1073,23 @@ module tb;
     void'(tb_missing(job.job_id, 1));
   endtask
 
+  // counters of a long job, printed while it runs, to show which unit holds the rate back
+  task automatic report_progress();
+    logic [31:0] cubes;
+    logic [31:0] packets;
+    logic [31:0] stripes;
+    logic [31:0] dropped;
+    reg_read(RegStatCubes, cubes);
+    reg_read(RegStatPackets, packets);
+    reg_read(RegStatStripes, stripes);
+    reg_read(RegStatDropped, dropped);
+    $write("progress: clock %0d, %0d beats, %0d cubes coded, %0d packets, %0d stripes, ", cycle,
+           u_sensor.beats, cubes, packets, stripes);
+    $display("%0d dropped, LPDDR %0d reads %0d writes, %0d and %0d outstanding", dropped,
+             u_lpddr.reads_accepted, u_lpddr.writes_accepted, u_lpddr.reads.size(),
+             u_lpddr.writes.size());
+  endtask
+
   `include "dv/top/tb_tests_errors.svh"
 
   // sustained input rate over a long job at a target rate in Msamples/s at 333 MHz
@@ -1057,8 +1116,16 @@ module tb;
     if (!$value$plusargs("rate_permille=%d", permille)) permille = (target * 1000 + 332) / 333 + 5;
     u_sensor.rate_permille = permille;
     start_cycle = cycle;
+    progress_on = 1'b1;
+    fork
+      while (progress_on) begin
+        wait_cycles(ProgressInterval);
+        if (progress_on) report_progress();
+      end
+    join_none
     u_sensor.send_lines(job.slot, 0, job.stripes * StripeLines, job.bands);
     wait_idle(job_timeout(job), idle);
+    progress_on = 1'b0;
     tb_check(idle, "engine not idle after the job");
     wait_cycles(2000);
     consumer_on = 1'b0;
