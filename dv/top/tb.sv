@@ -1064,6 +1064,8 @@ module tb;
     report_rate(mode == JobLossless ? "lossless" : "fixed rate", job, start_cycle, target);
   endtask
 
+  `include "dv/top/tb_tests_flush.svh"
+
   initial begin
     rst_n = 1'b1;
     consume_interval = 500;
@@ -1101,6 +1103,7 @@ module tb;
                      test_name == "zero_region" ? 32 : 16, JobLossless);
       end
       "tiny_budget": test_tiny_budget();
+      "flush_cut": test_flush_cut();
       "back_to_back": test_back_to_back();
       "slow_response": test_slow_response();
       "payload_error", "descriptor_error": test_mass_error(test_name == "descriptor_error");

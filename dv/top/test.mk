@@ -10,9 +10,10 @@ TOP_RTL := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*/*.f)
 # the engine's list leaves out the macro models, which synthesis takes as black boxes
 TOP_MACROS := rtl/macros/macros.f
 TOP_TB_FILES := $(shell cat dv/top/tb.f)
+TOP_TB_INCLUDES := $(wildcard dv/top/*.svh)
 TOP_WAIVERS := dv/top/tb.vlt $(wildcard rtl/lint.vlt rtl/*/*.vlt)
 TOP_MODEL_SOURCES := $(addprefix dv/model/,transform.cpp cube.cpp coder.cpp packet.cpp scene.cpp api.cpp)
-TOP_CXX_SOURCES := $(TOP_MODEL_SOURCES) dv/top/tb_top_dpi.cpp
+TOP_CXX_SOURCES := $(TOP_MODEL_SOURCES) dv/top/tb_top_dpi.cpp dv/top/tb_flush_dpi.cpp
 TOP_BUILD_JOBS ?= 0
 # one build for every test: random_start picks random initial values at run time.
 # The engine's clocked and combinational logic comes out as functions of over a
@@ -25,14 +26,14 @@ TOP_CI_TESTS := registers main16_lossless main16_rate main64_lossless zero_regio
   tiny_budget back_to_back random_start slow_response payload_error descriptor_error ring_full \
   ring_drop short_line long_line missing_bands quality_top quality_middle quality_zero \
   reset_ingest reset_transform reset_coding reset_packetizing reset_descriptor \
-  abort_ingest abort_transform abort_coding abort_packetizing
+  abort_ingest abort_transform abort_coding abort_packetizing flush_cut
 TOP_LONG_TESTS := main192_lossless main192_rate quality192_middle missing96_192 missing191_192
 TOP_RATE_TESTS := rate_fixed_half rate_fixed_one rate_fixed_two rate_lossless
 TOP_SIM_TESTS := registers
 
 .PHONY: test-top test-top-verilator test-top-sim test-top-long test-top-rate test-top-random-sim
 
-$(TOP_BUILD)/engine/tb: $(TOP_TB_FILES) $(TOP_CXX_SOURCES) $(TOP_WAIVERS) $(TOP_FILELIST) $(TOP_RTL)
+$(TOP_BUILD)/engine/tb: $(TOP_TB_FILES) $(TOP_TB_INCLUDES) $(TOP_CXX_SOURCES) $(TOP_WAIVERS) $(TOP_FILELIST) $(TOP_RTL)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(TOP_VERILATOR_FLAGS) $(TOP_WAIVERS) \
 	  -f $(TOP_FILELIST) -f $(TOP_MACROS) -f dv/top/tb.f $(TOP_CXX_SOURCES) -Mdir $(@D)
@@ -47,7 +48,7 @@ TOP_LONGEST_FIRST := back_to_back main64_lossless main16_lossless ring_drop shor
   missing_bands quality_top zero_region reset_coding reset_packetizing reset_transform \
   reset_descriptor reset_ingest quality_zero slow_response ring_full quality_middle abort_ingest \
   abort_coding abort_packetizing abort_transform main16_rate descriptor_error payload_error \
-  random_start tiny_budget hot_pixel registers
+  random_start flush_cut tiny_budget hot_pixel registers
 top_longest_first = $(filter-out $(TOP_LONGEST_FIRST),$(1)) $(filter $(1),$(TOP_LONGEST_FIRST))
 
 test-top: test-top-verilator test-top-sim
