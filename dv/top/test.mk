@@ -13,7 +13,7 @@ TOP_TB_FILES := $(shell cat dv/top/tb.f)
 TOP_TB_INCLUDES := $(wildcard dv/top/*.svh)
 TOP_WAIVERS := dv/top/tb.vlt $(wildcard rtl/lint.vlt rtl/*/*.vlt)
 TOP_MODEL_SOURCES := $(addprefix dv/model/,transform.cpp cube.cpp coder.cpp packet.cpp scene.cpp api.cpp)
-TOP_CXX_SOURCES := $(TOP_MODEL_SOURCES) dv/top/tb_top_dpi.cpp
+TOP_CXX_SOURCES := $(TOP_MODEL_SOURCES) dv/top/tb_top_dpi.cpp dv/top/tb_flush_dpi.cpp
 TOP_BUILD_JOBS ?= 0
 # one build for every test: random_start picks random initial values at run time.
 # The engine's clocked and combinational logic comes out as functions of over a
@@ -29,7 +29,7 @@ TOP_CI_TESTS := registers main16_lossless main16_rate main64_lossless zero_regio
   abort_ingest abort_transform abort_coding abort_packetizing \
   ecc_single ecc_double_line_store ecc_double_cube_store ecc_double_pixel_list \
   lpddr_error_cube_writer lpddr_error_stream_writer lpddr_error_cube_loader lpddr_error_packetizer \
-  main16_97_rate main16_97_quality filter_switch
+  main16_97_rate main16_97_quality filter_switch flush_cut
 TOP_LONG_TESTS := main192_lossless main192_rate quality192_middle missing96_192 missing191_192 \
   main192_97_rate quality192_97
 TOP_RATE_TESTS := rate_fixed_half rate_fixed_one rate_fixed_two rate_lossless
@@ -52,7 +52,7 @@ TOP_LONGEST_FIRST := back_to_back main64_lossless main16_lossless ring_drop shor
   missing_bands quality_top zero_region reset_coding reset_packetizing reset_transform \
   reset_descriptor reset_ingest quality_zero slow_response ring_full quality_middle abort_ingest \
   abort_coding abort_packetizing abort_transform main16_rate descriptor_error payload_error \
-  random_start tiny_budget hot_pixel registers
+  random_start flush_cut tiny_budget hot_pixel registers
 top_longest_first = $(filter-out $(TOP_LONGEST_FIRST),$(1)) $(filter $(1),$(TOP_LONGEST_FIRST))
 
 test-top: test-top-verilator test-top-sim
