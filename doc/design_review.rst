@@ -87,8 +87,10 @@ that covers it. "Not yet covered" means no test exercises the case yet.
        their tails the same way.
      - ``test-dwt-along`` runs ``l1_97``, ``l2_97`` and ``l3_97`` (two 9/7
        stripes at 256 bands back to back at one sample per clock, in_ready
-       never low) and the mixed runs; 9/7 is not yet enabled at START, so
-       no top-level test covers it
+       never low) and the mixed runs; at the top level ``main16_97_rate``,
+       ``main16_97_quality`` and ``filter_switch`` (``make test-top``) and
+       ``main192_97_rate`` (``make test-top-long``) send two 9/7 stripes at
+       one sample per clock
    * - DR-8
      - The threshold is found after the early cubes' pass recorders are
        reused, and stripes mix in one histogram.
@@ -113,7 +115,8 @@ that covers it. "Not yet covered" means no test exercises the case yet.
      - Descriptors carry an error bit, and a failed descriptor write holds
        the producer index and ends the job with an error.
      - ``test-packetizer`` with error responses on a payload write and on a
-       descriptor write; the top-level tests are known failures
+       descriptor write; top-level ``payload_error`` and
+       ``descriptor_error``
    * - DR-11
      - Filling 96 missing band-lines at the flight rate overflows an
        unsized input FIFO.
@@ -126,11 +129,11 @@ that covers it. "Not yet covered" means no test exercises the case yet.
    * - DR-12
      - The SRAM budget left out the SECDED check bits.
      - moderate
-     - The budget counts check bits and wide words. SECDED itself is not
-       built yet.
-     - ``make synth`` reports 34.45 Mbit of macros with SECDED check bits,
-       22.5 Mbit of them stored words, against the specification's budget
-       of about 37 Mbit
+     - The budget counts check bits and wide words, and every RAM wrapper
+       stores SECDED.
+     - ``make synth`` reports the macro bits per unit with check bits. The
+       engine holds 54.8 Mbit against the specification's budget of about
+       37 Mbit, a known issue
 
 .. list-table:: Second review
    :header-rows: 1
@@ -176,10 +179,11 @@ that covers it. "Not yet covered" means no test exercises the case yet.
        previous job's two held rows in its first lines.
      - moderate
      - START is accepted only when every transform stage is idle, and every
-       stage drains its tail without further input. The 9/7 path is not
-       built yet.
+       stage drains its tail without further input.
      - ``test-control``: START refused while a transform stage is busy; the
-       tail drain is covered by the stage tests; the 9/7 path is not built
+       tail drain is covered by the stage tests; top-level
+       ``filter_switch`` runs a 9/7 job and a 5/3 job with another band
+       count one after the other, in both orders
    * - SR-5
      - An LPDDR read error near the end of a payload gives a packet whose
        header flags are clean and whose CRC covers the bad bytes.

@@ -585,6 +585,19 @@ If that response is an error, DESC_PROD is held, the job ends with an error
 (STATUS bit 4, IRQ_STATUS bit 2, reason 5) and no further packet is
 written. Packets of a stripe are written in cube order, and stripes in order.
 
+LPDDR errors
+------------
+
+An error response (SLVERR or DECERR) on the LPDDR master is counted in
+STAT_LPDDR_ERRORS and STAT_BUS_ERRORS, once per read beat and once per write
+response, and logged with reason 3 and the job and stripe of the burst. The
+data of an errored read is used as it arrives. The packet of the cube whose
+data the burst carried is flagged in its trailer (bit 2 for a cube writer,
+loader or stream writer burst, bit 0 for a packetizer read of the hull
+record or payload) and in its descriptor's error bit. The other packets of
+that stripe either hold their normal contents or carry the same flag. STATUS
+bit 4 is not set, the job goes on, and the next stripe is not affected.
+
 Memory errors
 -------------
 

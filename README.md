@@ -34,12 +34,14 @@ control: APB4 registers, job start and abort, stripe records, dispatch, statisti
   bands set per job, with line and band checks, fill and flags, an
   IDLE_TIMEOUT fill of an unfinished line, a 16,384-sample input FIFO, and
   stripe drops with a named reason in the error log.
-- Three-level 5/3 integer lifting: spectral across each 16-band segment,
-  cross-track across the whole 512-pixel line, along-track across 32-line
-  stripes, symmetric extension at every edge, single-port stores with at
-  most one access per clock, each stage checked bit-exact against a NumPy
-  reference. The three stages also carry the 9/7 filter in fixed point,
-  tested on their own (see known issues).
+- Three-level lifting, reversible 5/3 integer or 9/7 in fixed point (9/7
+  in fixed-rate and fixed-quality jobs, with the samples tripled ahead of
+  the first level): spectral across each 16-band segment, cross-track
+  across the whole 512-pixel line, along-track across 32-line stripes,
+  symmetric extension at every edge, single-port stores with at most one
+  access per clock, each stage checked bit-exact against a NumPy
+  reference. The filter is chosen per job and carried with each stripe, so
+  jobs of either filter follow one another.
 - Cube writer (20-bit sign-magnitude, LPDDR cube layout, four AXI IDs) and
   an LPDDR port with four clients and 16 reads and 16 writes outstanding.
 - Cube loader with a credit-based staging buffer and an octree sweep, and
@@ -54,7 +56,8 @@ control: APB4 registers, job start and abort, stripe records, dispatch, statisti
 - Packets with header, trailer and CRC-32, a data ring and a descriptor ring
   with producer and consumer pointers, and an interrupt.
 - SECDED on every on-chip RAM, in the RAM wrappers, with corrected and
-  uncorrectable errors counted, logged and flagged on their stripe.
+  uncorrectable errors of ten sources counted, logged and flagged on their
+  stripe, and LPDDR error responses flagged on their cube.
 - APB4 registers with a job context copied at START, stripe records carried
   with every stripe, statistics and an error log. The register header is
   `include/lmj_regs.h`.
