@@ -297,3 +297,33 @@ that covers it. "Not yet covered" means no test exercises the case yet.
        every control output low while either reset is low, and clears
        WLAST in reset, which came from unreset queue storage.
      - top-level ``random_start``; the along-track stage's random-start run
+   * - LR-13
+     - Every 9/7 lifting step rounds to an integer, and the fixed point
+       lost up to 0.113 dB against double precision at 1.0 bit per sample.
+     - moderate
+     - Samples of a 9/7 job are tripled ahead of the first level, which
+       the coefficient range allows (largest 9/7 coefficient 448,051).
+     - ``test-psnr``; ``test-dwt-ref`` for the range
+   * - LR-14
+     - An uncorrectable error read after the first packets of its stripe
+       had left could not flag them, while the interface chapter promised
+       the flag on every packet of the stripe and no packet held back.
+     - moderate
+     - The chapter now flags the packets started after the event reaches
+       control.
+     - top-level ``ecc_double_pixel_list``
+   * - LR-15
+     - The hull record's flag byte was described three ways, and the model
+       wrote saturation into it.
+     - minor
+     - Saturation stays out of the hull record and flags every packet of
+       its stripe, in the specification, the packetizer and the model.
+     - ``test-model``, ``test-packetizer``
+   * - LR-16
+     - The pass recorder's point RAM and the packetizer's buffers and
+       report store corrected errors without reporting them.
+     - moderate
+     - The recorder reports through its lane, the packetizer is a tenth
+       source.
+     - ``test-coder``, ``test-lane``, ``test-packetizer``,
+       ``test-control``
