@@ -64,57 +64,43 @@ control: APB4 registers, job start and abort, stripe records, dispatch, statisti
 
 ## Measured results
 
-Every figure below was measured on this tree by the make target named with
-it.
+Every figure below was measured on this tree, or on a tree with the same
+RTL, by the make target named with it.
 
 | Figure | Result | Target |
 |---|---|---|
+| sustained input of 16 fixed-rate stripes of 16 bands at 0.5, 1.0 and 2.0 bits per sample, LPDDR reads 40 to 300 cycles, 25% write back-pressure | 101.9 Msamples/s at each rate, no stripe dropped (the sensor offers 101.9) | `make test-top-rate` |
+| budget use of each of those 48 fixed-rate stripes | 100.0% in every stripe | `make test-top-rate` |
+| budget use of two fixed-rate stripes, 192 bands, 1 bit per sample | 100.0% and 100.0% | `make test-top-long` (main192_rate) |
+| top-level jobs of two 192-band stripes, lossless and fixed rate | pass, 11.9 and 23.8 million clocks | `make test-top-long` |
+| 9/7 fixed point against double precision, three scenes, 0.5 and 1.0 bits per sample | largest difference 0.028 dB, every scene within 0.1 dB | `make test-psnr` |
+| largest 9/7 coefficient (samples tripled), fixed point, any input | 448,051, below the 524,287 limit | `make test-dwt-ref` |
 | lane decisions per clock, dense and sparse cube | 0.995 and 0.961 | `make test-lane` |
 | sequencer decisions per clock, dense and sparse cube | 1.000 and 0.997 | `make test-sequencer` |
 | rate allocator search, a stripe alone | 398 clocks | `make test-rate-alloc` |
-| budget use of two fixed-rate stripes, 192 bands, 1 bit per sample | 100.0% and 100.0% | `make test-top-long` (main192_rate) |
-| top-level jobs of two 192-band stripes, lossless and fixed rate | pass, 11.9 and 23.8 million clocks | `make test-top-long` |
 | cube writer, levels mixed, 40 to 300 cycle write latency | 703 input samples per 1,000 clocks | `make test-cube-writer` |
 | cube loader, back-to-back cubes | 4,682 clocks per cube | `make test-cube-loader` |
-| 9/7 fixed point against double precision, three scenes together, 0.5 and 1.0 bits per sample | -0.015 and -0.047 dB | `make test-psnr` |
-| 9/7 against double precision, worst single scene at 1.0 bits per sample | -0.113 dB | `make test-psnr` |
-| lane alone at 3.0 ns, slow corner (synthesis estimate) | +100 ps worst slack, interval loop +635.7 ps | `make synth-lane` |
-| engine at 3.0 ns, slow corner (synthesis estimate) | +56 ps worst slack | `make synth` |
-| engine size | 432,471 cells, 839 macros holding 54.8 Mbit | `make synth` |
+| lane alone at 3.0 ns, slow corner (synthesis estimate) | +104 ps worst slack, interval loop +519.7 ps | `make synth-lane` |
+| lifting steps and scaling alone at 3.0 ns (synthesis estimate) | +28, +17 and +1 ps | `make synth-lift` |
+| engine at 3.0 ns, slow corner (synthesis estimate) | +85 ps worst slack | `make synth` |
+| engine size | 432,238 cells, 839 macros holding 54.8 Mbit | `make synth` |
 | formal proofs (FIFOs, arbiters, LPDDR port) | 28 proved, all unbounded | `make formal` |
-| line and branch coverage of the RTL, unit and top-level tests | 98.8% and 99.4% | `make coverage` |
+| mutation table, 30 deliberate one-line faults (15 control, 15 data) | 28 killed, 2 waived with reasons | `make mutants` |
+| line and branch coverage of the RTL, unit and top-level tests | 98.9% and 99.5% | `make coverage` |
 
 The coder's single-cycle interval update meets the clock in the engine with
-648 ps to spare. `doc/synthesis.rst` gives the paths.
+523 ps to spare. `doc/synthesis.rst` gives the paths.
 
 ## Known issues
 
 Each line is a missed target, a failing test or a feature not yet built.
 
-- At the top level, back_to_back fails: its third job's only stripe is
-  dropped for want of a coefficient buffer, as the specification requires
-  when the two jobs before it were sent at one sample per clock, so the
-  test's expectation must change (`dv/top/known_failures.txt`). Every other
-  test of the CI set passes against the model in Verilator: 16-, 32- and
-  64-band jobs in the three modes, the hot-pixel, tiny-budget,
-  slow-response, error-response, ring-full, ring-drop, line-fault, reset
-  and abort tests and random_start (`make test-top`). Only `registers` also
-  runs in the four-state simulator at this level.
-- Of the long top-level tests (`make test-top-long`), main192_lossless and
-  main192_rate pass. The fixed-quality job at 192 bands and the 96- and
-  191-band-line fault jobs have not been run to the end, and neither have
-  the throughput and budget-fill targets (`make test-top-rate`: 16 stripes
-  at 0.5, 1.0 and 2.0 bits per sample against 100 Msamples/s and 97 to 100%
-  of each budget, lossless against 50 Msamples/s), so the throughput figures
-  are not measured.
-- START refuses 9/7 jobs. The lifting unit and the three transform stages
-  pass their 9/7 tests bit-exact against the NumPy reference
-  (`make test-dwt-lift test-dwt-spectral test-dwt-cross test-dwt-along`),
-  but no 9/7 job has been run at the top level.
-- The 9/7 fixed point misses the 0.1 dB target on two of three scenes at
-  1.0 bits per sample (-0.105 and -0.113 dB), because every lifting step
-  rounds to an integer. It meets it over the three scenes together
-  (`make test-psnr`, which is not in CI while it fails).
+- The lossless throughput target (50 Msamples/s, `make test-top-rate`,
+  rate_lossless) is not measured: its run was stopped after 9 of 16
+  stripes, taken at 51.9 Msamples/s with no drop. LONG_LOSSLESS
+- Of the long top-level tests (`make test-top-long`), main192_lossless,
+  main192_rate and main192_97_rate pass (main192_97_rate on the 9/7
+  arithmetic before the samples were tripled). LONG_OTHERS
 - The engine holds 54.8 Mbit of macros against the specification's budget
   of about 37 Mbit, mostly in the along-track stores, whose 55-bit words
   take two 39-bit macro columns (`make synth`).
@@ -123,32 +109,50 @@ Each line is a missed target, a failing test or a feature not yet built.
   because the specification's limit of 16 writes outstanding bounds it. With
   the 2 to 81 clocks of the top-level LPDDR model it sustains 999
   (`make test-cube-writer`).
+- In `make synth-lane` the lane's latest path, from the pass recorder's
+  point register into its slope comparison, has -224 ps when the netlist is
+  timed as written without buffering, against +104 ps in the synthesis
+  estimate, so the layout must buffer it well or the path must be split.
 - No layout, equivalence check or gate-level simulation has been run.
-- No unit or top-level test injects a memory error inside the engine, so the
-  path from a unit's RAM to the counters, the error log and the trailer
-  flag is tested in the control testbench alone. The pass recorder's point
-  RAM, the packetizer's two deep FIFOs and its report store correct errors
-  but do not report them, and some events carry an approximate stripe tag.
-- The statistics have no counters of truncated or overlong cubes yet.
-- A saturated coefficient flags every packet of its stripe, not only its
-  cube, and is not counted. Neither filter can reach the 19-bit limit
-  (the 9/7 bound is 148,219), so no test sees it.
-- The interface chapter says bits 7:2 of the hull record's flag byte are
-  zero, while the control chapter adds a hull saturation bit to header
-  bit 2, and the reference model writes saturation into hull bit 2.
+- Memory errors are injected at the top level only in the level-1
+  along-track line stores, the lanes' leaf stores and significant-pixel
+  lists. The octree, set queues, spectral stores, cube writer rows, loader
+  staging, ingest FIFO and the level-2 and level-3 line stores are injected
+  in their units' own testbenches or not at all. The LPDDR model answers
+  errors with SLVERR only, so DECERR is not tested.
+- An uncorrectable error in the packetizer's read buffer is counted and
+  logged without a stripe tag, so no packet is flagged and the packet goes
+  out with a CRC over the corrupted word. One in its packet buffer is also
+  untagged, and the packet then fails its own CRC in the ring.
+- Two flipped data bits in a stored pass recorder point make the recorder's
+  assertion on rising lengths fire in simulation, so the recorder tests flip
+  check bits only and the hardware's behaviour with points out of order is
+  not tested.
+- STAT_TRUNCATED, STAT_OVERLONG and STAT_SATURATED are checked in the
+  control testbench only. A saturated coefficient, which neither filter can
+  produce, flags every packet of its stripe, not only its cube.
+- flush_cut reaches a cut inside a cube's flush only at a cube cap of one
+  share. At the default cap every final pass falls below the threshold, and
+  only two-byte flushes cut after their first byte were found.
+- The rate tests measure the sensor's offered rate with no stripe dropped,
+  so they show the target is met but not the margin. back_to_back's drop
+  depends on the lanes being slower than the sensor, so a much faster lane
+  would make it fail.
+- The specification does not say whether IRQ_STATUS bit 1 is set when a job
+  ends with a dropped last stripe, and back_to_back does not check it.
 - The spectral and cross-track stages run in the four-state simulator at
-  level 3 only.
-- The mutation table has 28 rows, short of 30: row 15 left it earlier, row
-  12 when its line left the rewritten along-track stage and row 28 when its
-  line became ambiguous, and no new draw has been made. Rows 4 and 19 are
-  waived with their reasons.
-- CI is far above its aim of ten minutes. The last run of `.ci/run` took
-  63 minutes on eight cores, most of it the top-level tests (29 tests of 5
-  to 40 minutes each), the cube writer's testbench build and the mutant
-  rebuilds. It stopped at the mutant step on two wall-clock time-outs of
-  the cube loader's testbench, which now bounds its waits, and on row 28,
-  which has left the table. Its coverage step was run on its data
-  afterwards.
+  level 3 only. The four-state simulator prints "unique case: no item
+  matches" for the lane coder's and stream writer's case statements at the
+  start of each run, which was not traced to its cause.
+- The packetizer testbench runs seven more checks with seed 3 in the
+  four-state simulator than in Verilator (1,376 against 1,369), which
+  points to an ordering dependence in the testbench.
+- CI is above its aim of half an hour with coverage, formal and mutants.
+  The last run of `.ci/run` took 43 minutes on eight cores and passed every
+  step (lint, elab, 28 proofs, every unit test in both simulators, 41
+  top-level tests in Verilator and `registers` in the four-state simulator,
+  coverage, and 30 mutants), most of it the top-level tests and the mutant
+  rebuilds.
 
 ## Building and testing
 
@@ -158,8 +162,9 @@ The test command, which CI runs, is
 
 `make lint` runs Verilator with -Wall and slang on the engine's file list.
 `make test` builds each unit testbench once per simulator and runs every
-seed and case as its own make target, in parallel, then the top-level tests
-from one Verilator build. A run passes only with exit status zero and a
+seed and case as its own make target, in parallel, with the top-level tests
+from one Verilator build, longest first, and `registers` also in the
+four-state simulator. A run passes only with exit status zero and a
 closing line `N passed, 0 failed`. `make elab` has the synthesis tool read
 the whole design and refuse latches, combinational loops, undriven or
 multiply driven nets and reads past the end of an array. `make formal` runs
