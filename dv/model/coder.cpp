@@ -505,6 +505,7 @@ CubeResult encode_cube(const std::vector<int32_t> &coefs, const CubeParams &para
     coder.run(r.top, last_plane);
   } catch (const Stop &) {
   }
+  r.flush_start = uint32_t(sink.ac.out.size());
   sink.ac.flush();
   if (sink.ac.lost_carry) throw std::logic_error("carry out of the coded stream");
   r.emitted = sink.ac.out;

@@ -158,6 +158,7 @@ struct CubeParams {
 
 struct CubeResult {
   std::vector<uint8_t> emitted;  // every byte the coder produced, flush included
+  uint32_t flush_start = 0;      // bytes of emitted that were final before the flush
   uint32_t stream_bytes = 0;
   uint32_t passes = 0;
   int top = 0;

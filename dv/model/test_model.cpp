@@ -400,6 +400,7 @@ void test_coder() {
       ok = ok && is_prefix(d.decisions, r.decisions);
     }
     check(ok, "truncation_in_flush");
+    check(r.flush_start < r.emitted.size() && r.emitted.size() - r.flush_start <= 8, "flush_bytes_after_start");
   }
 
   // slot too small for the cube
