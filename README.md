@@ -72,7 +72,8 @@ RTL, by the make target named with it.
 | sustained input of 16 fixed-rate stripes of 16 bands at 0.5, 1.0 and 2.0 bits per sample, LPDDR reads 40 to 300 cycles, 25% write back-pressure | 101.9 Msamples/s at each rate, no stripe dropped (the sensor offers 101.9) | `make test-top-rate` |
 | budget use of each of those 48 fixed-rate stripes | 100.0% in every stripe | `make test-top-rate` |
 | budget use of two fixed-rate stripes, 192 bands, 1 bit per sample | 100.0% and 100.0% | `make test-top-long` (main192_rate) |
-| top-level jobs of two 192-band stripes, lossless and fixed rate | pass, 11.9 and 23.8 million clocks | `make test-top-long` |
+| top-level jobs of two 192-band stripes, lossless, fixed rate and fixed quality | pass, 11.9, 23.8 and 7.2 million clocks | `make test-top-long` |
+| 96 of 192 band-lines missing at the flight rate, filled without a drop | pass, 15.0 million clocks | `make test-top-long` (missing96_192) |
 | 9/7 fixed point against double precision, three scenes, 0.5 and 1.0 bits per sample | largest difference 0.028 dB, every scene within 0.1 dB | `make test-psnr` |
 | largest 9/7 coefficient (samples tripled), fixed point, any input | 448,051, below the 524,287 limit | `make test-dwt-ref` |
 | lane decisions per clock, dense and sparse cube | 0.995 and 0.961 | `make test-lane` |
@@ -96,11 +97,13 @@ The coder's single-cycle interval update meets the clock in the engine with
 Each line is a missed target, a failing test or a feature not yet built.
 
 - The lossless throughput target (50 Msamples/s, `make test-top-rate`,
-  rate_lossless) is not measured: its run was stopped after 9 of 16
-  stripes, taken at 51.9 Msamples/s with no drop. LONG_LOSSLESS
+  rate_lossless) is not measured. Its runs were stopped before the end,
+  the longest after 9 of 16 stripes taken at 51.9 Msamples/s with no drop.
 - Of the long top-level tests (`make test-top-long`), main192_lossless,
-  main192_rate and main192_97_rate pass (main192_97_rate on the 9/7
-  arithmetic before the samples were tripled). LONG_OTHERS
+  main192_rate, quality192_middle and missing96_192 pass. main192_97_rate
+  passed on the 9/7 arithmetic before the samples were tripled and has not
+  been run to the end since. quality192_97 and missing191_192 have not been
+  run to the end.
 - The engine holds 54.8 Mbit of macros against the specification's budget
   of about 37 Mbit, mostly in the along-track stores, whose 55-bit words
   take two 39-bit macro columns (`make synth`).
