@@ -69,7 +69,7 @@ RTL, by the make target named with it.
 
 | Figure | Result | Target |
 |---|---|---|
-| sustained input of 16 fixed-rate stripes of 16 bands at 0.5, 1.0 and 2.0 bits per sample, LPDDR reads 40 to 300 cycles, 25% write back-pressure | 101.9 Msamples/s at each rate, no stripe dropped (the sensor offers 101.9) | `make test-top-rate` |
+| sustained input of 16 fixed-rate stripes of 16 bands at 0.5, 1.0 and 2.0 bits per sample, LPDDR reads 40 to 300 cycles, 25% write back-pressure | 101.9 Msamples/s at each rate, no stripe dropped | `make test-top-rate` |
 | budget use of each of those 48 fixed-rate stripes | 100.0% in every stripe | `make test-top-rate` |
 | budget use of two fixed-rate stripes, 192 bands, 1 bit per sample | 100.0% and 100.0% | `make test-top-long` (main192_rate) |
 | top-level jobs of two 192-band stripes, lossless, fixed rate and fixed quality | pass, 11.9, 23.8 and 7.2 million clocks | `make test-top-long` |
