@@ -77,3 +77,39 @@ synth_paths = set --; while read -r from to; do \
 tools_check = for tool in $(POPPY) $(GATESYN); do \
   command -v $$tool >/dev/null || { echo "missing tool: $$tool"; exit 1; }; done; \
   $(GATESYN) --version | head -n 1
+
+# synth_stages_run: file list, top, constraints, netlist out, stages folder, extra options.
+# The stages guide the equivalence check of the netlist and of its layout.
+synth_stages_run = $(call synth_run,$(1),$(2),$(3),$(4),--stages $(5) $(6))
+
+# equiv_ref: file list, top, reference out. The macros stay boxes, compared at
+# their pins, and file.boxes lists their ports.
+equiv_ref = $(GATESYN) ref --top $(2) $(foreach lib,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),--lib $(lib)) \
+  --findings $(3).findings -o $(3) -f $(1)
+
+# equiv_job: job file, top, clock, wall seconds. The checker refuses inputs in
+# its own folder, so the reference ref.v, the netlist net.v and the stages
+# folder lie in in/ below the job file.
+equiv_job = printf '%s\n' \
+  "input_paths:" \
+  "  - ['in/ref.v', 'in/ref.v.boxes']" \
+  "  - ['in/net.v', 'in/ref.v.boxes']" \
+  "verilog_design1_top: '$(2)'" \
+  "verilog_design2_top: '$(2)'" \
+  "liberty_files: [$(subst $(lmj_space),$(lmj_comma)$(lmj_space),$(strip $(foreach lib,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),'$(lib)')))]" \
+  "mode: replace" \
+  "golden_x: free" \
+  "coarse_cells: true" \
+  "clock: ['$(3)']" \
+  "hints: ['in/stages']" \
+  "budget_wall_s: $(4)" \
+  "report_json: report.json" \
+  "log_file: equiv.log" >$(1)
+lmj_comma := ,
+lmj_empty :=
+lmj_space := $(lmj_empty) $(lmj_empty)
+
+# gate_sim_run: file list, top, seed, extra options. A netlist with the kit's cell
+# models, their timing left out, four-state from unknown values.
+gate_sim_command = $(call sim_command,$(1),$(2),$(3),-nospecify $(4))
+gate_sim_run = $(call lmj_sim_closing,$(call gate_sim_command,$(1),$(2),$(3),$(4)))
