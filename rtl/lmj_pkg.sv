@@ -274,6 +274,7 @@ package lmj_pkg;
     logic [PlaneWidth-1:0] top_planes;
     logic slot_overflow;
     logic lpddr_error;
+    logic ecc_error;
   } cube_done_t;
 
   // hull records to the rate allocator

@@ -19,3 +19,6 @@ lint_off -rule SYNCASYNCNET -file "*/lmj_rst_sync.sv" -match "*sync_q*"
 // clients are whole structs, so a response field that steers a request field
 // reads as a loop here; the synthesis tool's loop check finds none
 lint_off -rule UNOPTFLAT -file "*/lmj_lpddr_port.sv"
+
+// ram error marks are left open where a unit reports its errors at the ram read
+lint_off -rule PINCONNECTEMPTY -file "*" -match "*error*_o*"

@@ -28,6 +28,9 @@ module lmj_fifo #(
     // corrected but not counted. Units that must report them instantiate lmj_fifo_sram.
     logic ecc_single;
     logic ecc_double;
+    logic out_error;
+    logic out_error_first;
+    logic error_dropped;
 
     lmj_fifo_sram #(
         .T    (T),
@@ -43,12 +46,15 @@ module lmj_fifo #(
         .out_ready_i(out_ready_i),
         .out_data_o (out_data_o),
         .count_o    (count_o),
+        .out_error_o(out_error),
+        .out_error_first_o(out_error_first),
+        .error_dropped_o(error_dropped),
         .ecc_single_o(ecc_single),
         .ecc_double_o(ecc_double)
     );
 
     logic unused_ecc;
-    assign unused_ecc = ecc_single ^ ecc_double;
+    assign unused_ecc = ^{ecc_single, ecc_double, out_error, out_error_first, error_dropped};
   end else begin : gen_flops
     localparam int unsigned PtrWidth = (Depth > 1) ? $clog2(Depth) : 1;
     localparam logic [PtrWidth-1:0] LastPtr = PtrWidth'(Depth - 1);

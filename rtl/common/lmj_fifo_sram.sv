@@ -13,6 +13,9 @@ module lmj_fifo_sram #(
     input  logic                  out_ready_i,
     output T                      out_data_o,
     output logic [CountWidth-1:0] count_o,
+    output logic                  out_error_o,
+    output logic                  out_error_first_o,
+    output logic                  error_dropped_o,
     output logic                  ecc_single_o,
     output logic                  ecc_double_o
 );
@@ -56,6 +59,8 @@ module lmj_fifo_sram #(
 
   // output entries
   T head_data_q[HeadDepth];
+  logic [HeadDepth-1:0] head_error_q;
+  logic [HeadDepth-1:0] head_first_q;
   logic [HeadPtrWidth-1:0] head_write_ptr_q;
   logic [HeadPtrWidth-1:0] head_read_ptr_q;
   logic [HeadCountWidth-1:0] head_count_q;
@@ -233,6 +238,66 @@ module lmj_fifo_sram #(
     end
   end
 
+  // Both entries of a ram word read with an uncorrectable error are marked. The older one also
+  // carries the event, so a reader that reports at the pop counts each ram read once. The check
+  // flags come a clock after the data, so the marks of a word that just landed are read directly.
+  logic landed_q;
+  logic landed_flushed_q;
+  logic [HeadPtrWidth-1:0] landed_ptr_q;
+  logic landed_error;
+  logic [HeadDepth-1:0] head_live;
+  logic [HeadDepth-1:0] head_pending;
+
+  for (genvar entry = 0; entry < HeadDepth; entry++) begin : gen_head_live
+    logic [HeadPtrWidth-1:0] offset;
+    assign offset = HeadPtrWidth'(entry) - head_read_ptr_q;
+    assign head_live[entry] = (HeadCountWidth'(offset) < head_count_q);
+  end
+
+  assign head_pending = head_live & head_first_q;
+  assign landed_error = landed_q && !landed_flushed_q && ram_ecc_double;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      landed_q <= 1'b0;
+      landed_flushed_q <= 1'b0;
+      landed_ptr_q <= '0;
+      head_error_q <= '0;
+      head_first_q <= '0;
+    end else begin
+      landed_q <= read_pending_q;
+      landed_flushed_q <= read_pending_q && flush_i;
+      landed_ptr_q <= head_write_ptr_q;
+      if (read_pending_q) begin
+        head_error_q[head_write_ptr_q] <= 1'b0;
+        head_error_q[head_write_ptr_q+1'b1] <= 1'b0;
+        head_first_q[head_write_ptr_q] <= 1'b0;
+        head_first_q[head_write_ptr_q+1'b1] <= 1'b0;
+      end else begin
+        if (pair_to_head || input_to_head) begin
+          head_error_q[head_write_ptr_q] <= 1'b0;
+          head_first_q[head_write_ptr_q] <= 1'b0;
+        end
+        if (pair_to_head && input_to_head) begin
+          head_error_q[head_write_ptr_q+1'b1] <= 1'b0;
+          head_first_q[head_write_ptr_q+1'b1] <= 1'b0;
+        end
+      end
+      if (landed_error && !flush_i) begin
+        head_error_q[landed_ptr_q] <= 1'b1;
+        head_error_q[landed_ptr_q+1'b1] <= 1'b1;
+        head_first_q[landed_ptr_q] <= !(pop && head_read_ptr_q == landed_ptr_q);
+      end
+    end
+  end
+
+  assign out_error_o = head_error_q[head_read_ptr_q] || (landed_error
+                     && (head_read_ptr_q == landed_ptr_q || head_read_ptr_q == landed_ptr_q + 1'b1));
+  assign out_error_first_o = head_first_q[head_read_ptr_q]
+                           || (landed_error && head_read_ptr_q == landed_ptr_q);
+  assign error_dropped_o = (flush_i && ((head_pending != '0) || landed_error))
+                         || (landed_q && landed_flushed_q && ram_ecc_double);
+
   assign ecc_single_o = ram_ecc_single;
   assign ecc_double_o = ram_ecc_double;
 
@@ -269,6 +334,11 @@ module lmj_fifo_sram #(
   assert_empty_no_valid :
   assert property (@(posedge clk_i) disable iff (!rst_ni) (count_q == '0) |-> !out_valid_o)
   else $error("empty fifo raised out_valid");
+
+  assert_first_marked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    out_valid_o && out_error_first_o |-> out_error_o)
+  else $error("entry carries an error event without its mark");
 
   assert_out_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)

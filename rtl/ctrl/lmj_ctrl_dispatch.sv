@@ -59,22 +59,18 @@ module lmj_ctrl_dispatch #(
   logic share_start;
   logic share_done;
   logic share_busy;
-  logic [LengthWidth-1:0] unused_limit;
-  logic unused_over_budget;
   logic [LengthWidth-1:0] cap_bytes;
 
   lmj_ctrl_share u_share (
-      .clk_i        (clk_i),
-      .rst_ni       (rst_ni),
-      .start_i      (share_start),
-      .budget_i     (records_i[ready_tag_i].budget),
-      .bands_i      (records_i[ready_tag_i].bands),
-      .cap_i        (records_i[ready_tag_i].cube_cap),
-      .busy_o       (share_busy),
-      .done_o       (share_done),
-      .limit_o      (unused_limit),
-      .over_budget_o(unused_over_budget),
-      .cap_bytes_o  (cap_bytes)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (share_start),
+      .budget_i   (records_i[ready_tag_i].budget),
+      .bands_i    (records_i[ready_tag_i].bands),
+      .cap_i      (records_i[ready_tag_i].cube_cap),
+      .busy_o     (share_busy),
+      .done_o     (share_done),
+      .cap_bytes_o(cap_bytes)
   );
 
   // a stripe starts once its stream area is clear
@@ -208,8 +204,8 @@ module lmj_ctrl_dispatch #(
   assign job_o = job_q;
   assign idle_o = (state_q == StateIdle) && !job_valid_q;
 
-  logic unused_share;
-  assign unused_share = ^{unused_limit, unused_over_budget, record};
+  logic unused_record;
+  assign unused_record = ^record;
 
 `ifndef SYNTHESIS
   assert_job_stable :

@@ -7,8 +7,6 @@ module lmj_ctrl_share (
     input  logic [                        7:0] cap_i,
     output logic                               busy_o,
     output logic                               done_o,
-    output logic [   lmj_pkg::LengthWidth-1:0] limit_o,
-    output logic                               over_budget_o,
     output logic [   lmj_pkg::LengthWidth-1:0] cap_bytes_o
 );
 
@@ -39,7 +37,6 @@ module lmj_ctrl_share (
   logic [CapWidth-1:0] cap_q;
   logic [LengthWidth-1:0] share;
   logic [LengthWidth-1:0] limit_q;
-  logic over_budget_q;
   logic [ProductWidth-1:0] product_q;
   logic [LengthWidth-1:0] cap_bytes_q;
   logic done_q;
@@ -66,7 +63,6 @@ module lmj_ctrl_share (
       divisor_q <= '0;
       cap_q <= '0;
       limit_q <= '0;
-      over_budget_q <= 1'b0;
       product_q <= '0;
       cap_bytes_q <= '0;
       done_q <= 1'b0;
@@ -94,7 +90,6 @@ module lmj_ctrl_share (
         end
 
         StateLimit: begin
-          over_budget_q <= share < OverheadBytes;
           limit_q <= (share < OverheadBytes) ? '0 : share - OverheadBytes;
           product_q <= '0;
           step_q <= '0;
@@ -128,8 +123,6 @@ module lmj_ctrl_share (
 
   assign busy_o = (state_q != StateIdle);
   assign done_o = done_q;
-  assign limit_o = limit_q;
-  assign over_budget_o = over_budget_q;
   assign cap_bytes_o = cap_bytes_q;
 
 `ifndef SYNTHESIS

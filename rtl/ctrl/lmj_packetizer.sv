@@ -150,6 +150,9 @@ module lmj_packetizer #(
   logic read_valid;
   logic read_space;
   logic [ReadFillWidth-1:0] read_count;
+  logic read_ecc_error;
+  logic read_ecc_first;
+  logic read_ecc_dropped;
   logic read_ecc_single;
   logic read_ecc_double;
 
@@ -159,51 +162,56 @@ module lmj_packetizer #(
       .T    (read_beat_t),
       .Depth(ReadDepth)
   ) u_read_buffer (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (flush_q),
-      .in_valid_i  (lpddr_rsp_i.r_valid && !record_route),
-      .in_ready_o  (read_space),
-      .in_data_i   (read_in),
-      .out_valid_o (read_valid),
-      .out_ready_i (read_pop || flush_q),
-      .out_data_o  (read_head),
-      .count_o     (read_count),
-      .ecc_single_o(read_ecc_single),
-      .ecc_double_o(read_ecc_double)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_i          (flush_q),
+      .in_valid_i       (lpddr_rsp_i.r_valid && !record_route),
+      .in_ready_o       (read_space),
+      .in_data_i        (read_in),
+      .out_valid_o      (read_valid),
+      .out_ready_i      (read_pop || flush_q),
+      .out_data_o       (read_head),
+      .count_o          (read_count),
+      .out_error_o      (read_ecc_error),
+      .out_error_first_o(read_ecc_first),
+      .error_dropped_o  (read_ecc_dropped),
+      .ecc_single_o     (read_ecc_single),
+      .ecc_double_o     (read_ecc_double)
   );
 
   // assembler
-  logic  word_valid;
-  logic  word_space;
+  logic word_valid;
+  logic word_space;
   word_t word;
-  logic  trailer_valid;
-  logic  trailer_ready;
-  logic  trailer_error;
-  logic  assembler_idle;
-  logic  read_ready;
+  logic trailer_valid;
+  logic trailer_ready;
+  trailer_info_t trailer;
+  tag_t assembler_tag;
+  logic assembler_idle;
+  logic read_ready;
 
   assign read_pop = read_valid && read_ready;
 
   lmj_pkt_assembler #(
       .Cfg(Cfg)
   ) u_assembler (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .flush_i        (flush_q),
-      .info_valid_i   (info_valid),
-      .info_ready_o   (info_ready),
-      .info_i         (info),
-      .read_valid_i   (read_valid),
-      .read_ready_o   (read_ready),
-      .read_i         (read_head),
-      .word_valid_o   (word_valid),
-      .word_ready_i   (word_space && trailer_ready),
-      .word_o         (word),
-      .trailer_valid_o(trailer_valid),
-      .trailer_ready_i(trailer_ready),
-      .trailer_error_o(trailer_error),
-      .idle_o         (assembler_idle)
+      .clk_i           (clk_i),
+      .rst_ni          (rst_ni),
+      .flush_i         (flush_q),
+      .info_valid_i    (info_valid),
+      .info_ready_o    (info_ready),
+      .info_i          (info),
+      .read_valid_i    (read_valid),
+      .read_ready_o    (read_ready),
+      .read_i          (read_head),
+      .read_ecc_error_i(read_ecc_error),
+      .word_valid_o    (word_valid),
+      .word_ready_i    (word_space && trailer_ready),
+      .word_o          (word),
+      .trailer_valid_o (trailer_valid),
+      .trailer_o       (trailer),
+      .tag_o           (assembler_tag),
+      .idle_o          (assembler_idle)
   );
 
   // packet words, a whole burst present before its address
@@ -212,6 +220,9 @@ module lmj_packetizer #(
   logic buffer_pop;
   word_t buffer_head;
   logic [BufferCountWidth-1:0] word_count;
+  logic word_ecc_error;
+  logic word_ecc_first;
+  logic word_ecc_dropped;
   logic word_ecc_single;
   logic word_ecc_double;
 
@@ -221,22 +232,27 @@ module lmj_packetizer #(
       .T    (word_t),
       .Depth(WordDepth)
   ) u_word_buffer (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .flush_i     (flush_q),
-      .in_valid_i  (word_push),
-      .in_ready_o  (word_space),
-      .in_data_i   (word),
-      .out_valid_o (buffer_valid),
-      .out_ready_i (buffer_pop || flush_q),
-      .out_data_o  (buffer_head),
-      .count_o     (word_count),
-      .ecc_single_o(word_ecc_single),
-      .ecc_double_o(word_ecc_double)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_i          (flush_q),
+      .in_valid_i       (word_push),
+      .in_ready_o       (word_space),
+      .in_data_i        (word),
+      .out_valid_o      (buffer_valid),
+      .out_ready_i      (buffer_pop || flush_q),
+      .out_data_o       (buffer_head),
+      .count_o          (word_count),
+      .out_error_o      (word_ecc_error),
+      .out_error_first_o(word_ecc_first),
+      .error_dropped_o  (word_ecc_dropped),
+      .ecc_single_o     (word_ecc_single),
+      .ecc_double_o     (word_ecc_double)
   );
 
   // writer
   logic writer_idle;
+  logic writer_ecc_double;
+  tag_t writer_ecc_tag;
 
   lmj_pkt_writer #(
       .WordDepth(WordDepth)
@@ -252,9 +268,11 @@ module lmj_packetizer #(
       .word_valid_i        (buffer_valid),
       .word_ready_o        (buffer_pop),
       .word_i              (buffer_head),
+      .word_ecc_error_i    (word_ecc_error),
+      .word_ecc_first_i    (word_ecc_first),
       .trailer_valid_i     (trailer_valid),
       .trailer_ready_o     (trailer_ready),
-      .trailer_error_i     (trailer_error),
+      .trailer_i           (trailer),
       .dring_base_i        (dring_base_i),
       .dring_size_i        (dring_size_i),
       .desc_base_i         (desc_base_i),
@@ -273,25 +291,55 @@ module lmj_packetizer #(
       .packet_error_tag_o  (packet_error_tag_o),
       .desc_error_o        (desc_error_o),
       .desc_error_tag_o    (desc_error_tag_o),
+      .ecc_double_o        (writer_ecc_double),
+      .ecc_tag_o           (writer_ecc_tag),
       .halted_o            (halted),
       .writes_idle_o       (writes_idle),
       .idle_o              (writer_idle)
   );
 
-  // Words of both buffers are read ahead of the packet that takes them, so their events carry no
-  // tag. Only the report store names its stripe.
+  // Corrected words count at the ram read. An uncorrectable ram word counts when its older entry
+  // leaves the buffer, so the event names the packet that takes it, or untagged when an abort
+  // clears it first. The report store's tag goes first, then the read buffer's.
+  logic read_ecc_taken;
+  ecc_event_t ecc_d;
   ecc_event_t ecc_q;
+
+  assign read_ecc_taken = read_pop && read_ecc_first && !flush_q;
+
+  always_comb begin
+    ecc_d = '{
+        single: read_ecc_single || word_ecc_single || report_ecc.single,
+        double:
+        report_ecc.double
+        ||
+        read_ecc_taken
+        ||
+        writer_ecc_double
+        ||
+        read_ecc_dropped
+        ||
+        word_ecc_dropped,
+        has_tag: 1'b0,
+        tag: '0
+    };
+    if (report_ecc.double) begin
+      ecc_d.has_tag = report_ecc.has_tag;
+      ecc_d.tag = report_ecc.tag;
+    end else if (read_ecc_taken) begin
+      ecc_d.has_tag = 1'b1;
+      ecc_d.tag = assembler_tag;
+    end else if (writer_ecc_double) begin
+      ecc_d.has_tag = 1'b1;
+      ecc_d.tag = writer_ecc_tag;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ecc_q <= '0;
     end else begin
-      ecc_q <= '{
-          single: read_ecc_single || word_ecc_single || report_ecc.single,
-          double: read_ecc_double || word_ecc_double || report_ecc.double,
-          has_tag: report_ecc.has_tag,
-          tag: report_ecc.tag
-      };
+      ecc_q <= ecc_d;
     end
   end
 
@@ -299,6 +347,9 @@ module lmj_packetizer #(
 
   assign idle_o = reader_idle && assembler_idle && writer_idle && (read_count == '0)
                 && (word_count == '0) && !aborting_q;
+
+  logic unused_ecc;
+  assign unused_ecc = read_ecc_double ^ word_ecc_double;
 
   logic unused_lpddr;
   assign unused_lpddr = ^{lpddr_rsp_i.aw_ready, lpddr_rsp_i.w_ready, lpddr_rsp_i.b,

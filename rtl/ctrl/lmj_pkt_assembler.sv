@@ -2,22 +2,23 @@ module lmj_pkt_assembler #(
     parameter lmj_pkg::cfg_t Cfg = lmj_pkg::DefaultCfg,
     parameter int unsigned InfoDepth = 4
 ) (
-    input  logic                      clk_i,
-    input  logic                      rst_ni,
-    input  logic                      flush_i,
-    input  logic                      info_valid_i,
-    output logic                      info_ready_o,
-    input  lmj_pkt_pkg::packet_info_t info_i,
-    input  logic                      read_valid_i,
-    output logic                      read_ready_o,
-    input  lmj_pkt_pkg::read_beat_t   read_i,
-    output logic                      word_valid_o,
-    input  logic                      word_ready_i,
-    output lmj_pkt_pkg::word_t        word_o,
-    output logic                      trailer_valid_o,
-    input  logic                      trailer_ready_i,
-    output logic                      trailer_error_o,
-    output logic                      idle_o
+    input  logic                       clk_i,
+    input  logic                       rst_ni,
+    input  logic                       flush_i,
+    input  logic                       info_valid_i,
+    output logic                       info_ready_o,
+    input  lmj_pkt_pkg::packet_info_t  info_i,
+    input  logic                       read_valid_i,
+    output logic                       read_ready_o,
+    input  lmj_pkt_pkg::read_beat_t    read_i,
+    input  logic                       read_ecc_error_i,
+    output logic                       word_valid_o,
+    input  logic                       word_ready_i,
+    output lmj_pkt_pkg::word_t         word_o,
+    output logic                       trailer_valid_o,
+    output lmj_pkt_pkg::trailer_info_t trailer_o,
+    output lmj_pkg::tag_t              tag_o,
+    output logic                       idle_o
 );
 
   import lmj_pkt_pkg::*;
@@ -25,13 +26,11 @@ module lmj_pkt_assembler #(
   localparam logic [31:0] EngineId = Cfg.engine_id;
   localparam int unsigned InfoCountWidth = $clog2(InfoDepth + 1);
 
-  typedef enum logic [2:0] {
+  typedef enum logic [1:0] {
     StateIdle,
     StateHull,
     StateHead,
-    StatePayload,
-    StateTrailer,
-    StateCrc
+    StatePayload
   } state_e;
 
   // packets announced by the reader
@@ -62,7 +61,7 @@ module lmj_pkt_assembler #(
   logic hull_overflow_q;
   logic hull_lpddr_error_q;
   logic read_error_q;
-  logic crc_ready_q;
+  logic ecc_error_q;
 
   // hull record header
   logic [7:0] hull_passes;
@@ -123,29 +122,26 @@ module lmj_pkt_assembler #(
     end
   end
 
-  // trailer word
-  trailer_flags_t trailer_flags;
-  logic [31:0] crc;
-  logic crc_valid;
-  word_t trailer_word;
+  // trailer fields, closed with the packet's last word
+  logic word_fire;
+  logic last_word;
+  logic read_taken;
+
+  assign read_taken = (state_q == StateHull || state_q == StatePayload) && word_fire;
 
   always_comb begin
-    trailer_flags = info_q.trailer_flags;
-    trailer_flags.read_error = info_q.trailer_flags.read_error || read_error_q;
-    trailer_flags.cube_lpddr_error = info_q.trailer_flags.cube_lpddr_error || hull_lpddr_error_q;
+    trailer_o = '{payload_bytes: info_q.payload_bytes, flags: info_q.trailer_flags};
+    trailer_o.flags.read_error = info_q.trailer_flags.read_error || read_error_q
+                               || (read_taken && read_i.error);
+    trailer_o.flags.ecc_error = info_q.trailer_flags.ecc_error || ecc_error_q
+                              || (read_taken && read_ecc_error_i);
+    trailer_o.flags.cube_lpddr_error = info_q.trailer_flags.cube_lpddr_error || hull_lpddr_error_q;
   end
 
-  assign trailer_word = {crc, 32'h0000_0000, info_q.payload_bytes, 24'h00_0000, trailer_flags};
-
-  // word mux and crc feed
-  logic word_fire;
-  logic crc_feed;
-  logic crc_first;
-  logic crc_last;
-
+  // word mux
   always_comb begin
     word_valid_o = 1'b0;
-    word_o = trailer_word;
+    word_o = header_second;
     read_ready_o = 1'b0;
     case (state_q)
       StateHull: begin
@@ -162,34 +158,17 @@ module lmj_pkt_assembler #(
         word_o = payload_word;
         read_ready_o = word_ready_i;
       end
-      StateCrc: begin
-        word_valid_o = crc_ready_q && trailer_ready_i;
-        word_o = trailer_word;
-      end
-      StateIdle, StateTrailer: ;
-      default: ;
+      StateIdle: ;
+      default:   ;
     endcase
   end
 
   assign word_fire = word_valid_o && word_ready_i;
-  assign crc_feed = (word_fire && state_q != StateCrc) || (state_q == StateTrailer);
-  assign crc_first = (state_q == StateHull);
-  assign crc_last = (state_q == StateTrailer);
-  assign trailer_valid_o = (state_q == StateCrc) && crc_ready_q && word_ready_i;
-  assign trailer_error_o = |trailer_flags;
+  assign last_word = (state_q == StateHead && words_left_q == '0)
+                   || (state_q == StatePayload && last_payload);
+  assign trailer_valid_o = word_fire && last_word;
+  assign tag_o = info_q.tag;
   assign info_pop = (state_q == StateIdle) && info_valid;
-
-  lmj_crc32 u_crc (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .valid_i    (crc_feed),
-      .first_i    (crc_first),
-      .last_i     (crc_last),
-      .short_i    (crc_last),
-      .data_i     (crc_last ? trailer_word : word_o),
-      .crc_valid_o(crc_valid),
-      .crc_o      (crc)
-  );
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -199,10 +178,9 @@ module lmj_pkt_assembler #(
       hull_overflow_q <= 1'b0;
       hull_lpddr_error_q <= 1'b0;
       read_error_q <= 1'b0;
-      crc_ready_q <= 1'b0;
+      ecc_error_q <= 1'b0;
     end else if (flush_i) begin
       state_q <= StateIdle;
-      crc_ready_q <= 1'b0;
     end else begin
       case (state_q)
         StateIdle: begin
@@ -212,7 +190,7 @@ module lmj_pkt_assembler #(
             hull_overflow_q <= 1'b0;
             hull_lpddr_error_q <= 1'b0;
             read_error_q <= 1'b0;
-            crc_ready_q <= 1'b0;
+            ecc_error_q <= 1'b0;
             state_q <= StateHull;
           end
         end
@@ -222,36 +200,25 @@ module lmj_pkt_assembler #(
             hull_overflow_q <= hull_flags[0];
             hull_lpddr_error_q <= hull_flags[1];
             read_error_q <= read_i.error;
+            ecc_error_q <= read_ecc_error_i;
             state_q <= StateHead;
           end
         end
 
         StateHead: begin
           if (word_fire) begin
-            state_q <= (words_left_q == '0) ? StateTrailer : StatePayload;
+            state_q <= (words_left_q == '0) ? StateIdle : StatePayload;
           end
         end
 
         StatePayload: begin
           if (word_fire) begin
             read_error_q <= read_error_q || read_i.error;
+            ecc_error_q  <= ecc_error_q || read_ecc_error_i;
             words_left_q <= words_left_q - 1'b1;
             if (last_payload) begin
-              state_q <= StateTrailer;
+              state_q <= StateIdle;
             end
-          end
-        end
-
-        StateTrailer: begin
-          state_q <= StateCrc;
-        end
-
-        StateCrc: begin
-          if (crc_valid) begin
-            crc_ready_q <= 1'b1;
-          end
-          if (word_fire) begin
-            state_q <= StateIdle;
           end
         end
 
@@ -268,19 +235,10 @@ module lmj_pkt_assembler #(
 `ifndef SYNTHESIS
   assert_word_stable :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
-    word_valid_o && !word_ready_i && state_q != StateCrc |=> $stable(
+    word_valid_o && !word_ready_i |=> $stable(
       word_o
   ) || !word_valid_o)
   else $error("packet word changed while stalled");
-
-  assert_trailer_with_word :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    trailer_valid_o |-> word_fire && trailer_ready_i)
-  else $error("trailer error pushed without the trailer word");
-
-  assert_crc_in_time :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) state_q == StateTrailer |-> ##2 crc_valid)
-  else $error("crc result missing two clocks after the trailer");
 `endif
 
 endmodule

@@ -49,6 +49,7 @@ package lmj_pkt_pkg;
 
   // what the assembler needs to build one packet
   typedef struct packed {
+    tag_t tag;
     logic [JobWidth-1:0] job;
     logic [StripeNumWidth-1:0] stripe;
     logic [CubeWidth-1:0] cube;
@@ -62,6 +63,12 @@ package lmj_pkt_pkg;
     header_flags_t header_flags;
     trailer_flags_t trailer_flags;
   } packet_info_t;
+
+  // what the writer needs to close a packet with its trailer
+  typedef struct packed {
+    logic [LengthWidth-1:0] payload_bytes;
+    trailer_flags_t flags;
+  } trailer_info_t;
 
   // one beat returned by the lpddr read client
   typedef struct packed {
@@ -78,6 +85,8 @@ package lmj_pkt_pkg;
   // one burst waiting for its data beats
   typedef struct packed {
     logic descriptor;
+    logic packet_last;
+    tag_t tag;
     logic [BeatCountWidth-1:0] beats;
   } write_order_t;
 

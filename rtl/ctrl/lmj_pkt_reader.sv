@@ -569,12 +569,13 @@ module lmj_pkt_reader #(
     header_flags.over_budget = (record_q.mode == ModeFixedRate) && over_budget_q;
     trailer_flags = '0;
     trailer_flags.read_error = record_error_q;
-    trailer_flags.ecc_error = record_q.flags.ecc_error || report_ecc_q;
+    trailer_flags.ecc_error = record_q.flags.ecc_error || report_ecc_q || report_q.ecc_error;
     trailer_flags.cube_lpddr_error = record_q.flags.lpddr_error || report_q.lpddr_error;
   end
 
   assign info_valid_o = packet_start;
   assign info_o = '{
+          tag: stripe_tag_q,
           job: record_q.job,
           stripe: record_q.stripe,
           cube: cube_q,

@@ -29,7 +29,9 @@ module lmj_pkt_reports #(
   localparam int unsigned StoreDepth = 2 * (2 ** CubeWidth);
   localparam int unsigned StoreAddrWidth = CubeWidth + 1;
 
+  // the ECC flag sits on top, so the other fields keep their code bit positions
   typedef struct packed {
+    logic ecc_error;
     tag_t tag;
     logic [LengthWidth-1:0] stream_bytes;
     logic [PlaneWidth-1:0] top_planes;
@@ -106,7 +108,8 @@ module lmj_pkt_reports #(
             stream_bytes: report_granted.stream_bytes,
             top_planes: report_granted.top_planes,
             slot_overflow: report_granted.slot_overflow,
-            lpddr_error: report_granted.lpddr_error
+            lpddr_error: report_granted.lpddr_error,
+            ecc_error: report_granted.ecc_error
         };
       end
     end
@@ -172,7 +175,8 @@ module lmj_pkt_reports #(
           stream_bytes: read_data.stream_bytes,
           top_planes: read_data.top_planes,
           slot_overflow: read_data.slot_overflow,
-          lpddr_error: read_data.lpddr_error
+          lpddr_error: read_data.lpddr_error,
+          ecc_error: read_data.ecc_error
       };
 
   // empty

@@ -4,41 +4,45 @@ module lmj_pkt_writer #(
     parameter int unsigned TrailerDepth = 8,
     parameter int unsigned WordDepth = 64
 ) (
-    input  logic                                                        clk_i,
-    input  logic                                                        rst_ni,
-    input  logic                                                        flush_i,
-    input  logic                                                        stop_i,
-    input  logic                                                        desc_valid_i,
-    output logic                                                        desc_ready_o,
-    input  lmj_pkt_pkg::packet_desc_t                                   desc_i,
-    input  logic                                                        word_push_i,
-    input  logic                                                        word_valid_i,
-    output logic                                                        word_ready_o,
-    input  lmj_pkt_pkg::word_t                                          word_i,
-    input  logic                                                        trailer_valid_i,
-    output logic                                                        trailer_ready_o,
-    input  logic                                                        trailer_error_i,
-    input  logic                      [      lmj_pkg::AxiAddrWidth-1:0] dring_base_i,
-    input  logic                      [       lmj_pkg::LengthWidth-1:0] dring_size_i,
-    input  logic                      [      lmj_pkg::AxiAddrWidth-1:0] desc_base_i,
-    input  logic                      [       lmj_pkg::LengthWidth-1:0] desc_count_i,
-    output lmj_pkg::axi_req_t                                           mass_req_o,
-    input  lmj_pkg::axi_rsp_t                                           mass_rsp_i,
-    output logic                      [       lmj_pkg::LengthWidth-1:0] dring_wr_o,
-    output logic                      [lmj_pkt_pkg::DescIndexWidth-1:0] desc_prod_o,
-    output logic                                                        publish_o,
-    output lmj_pkg::tag_t                                               publish_tag_o,
-    output logic                                                        publish_stripe_end_o,
-    output logic                                                        publish_job_end_o,
-    output logic                                                        publish_truncated_o,
-    output logic                                                        publish_overlong_o,
-    output logic                                                        packet_error_o,
-    output lmj_pkg::tag_t                                               packet_error_tag_o,
-    output logic                                                        desc_error_o,
-    output lmj_pkg::tag_t                                               desc_error_tag_o,
-    output logic                                                        halted_o,
-    output logic                                                        writes_idle_o,
-    output logic                                                        idle_o
+    input  logic                                                         clk_i,
+    input  logic                                                         rst_ni,
+    input  logic                                                         flush_i,
+    input  logic                                                         stop_i,
+    input  logic                                                         desc_valid_i,
+    output logic                                                         desc_ready_o,
+    input  lmj_pkt_pkg::packet_desc_t                                    desc_i,
+    input  logic                                                         word_push_i,
+    input  logic                                                         word_valid_i,
+    output logic                                                         word_ready_o,
+    input  lmj_pkt_pkg::word_t                                           word_i,
+    input  logic                                                         word_ecc_error_i,
+    input  logic                                                         word_ecc_first_i,
+    input  logic                                                         trailer_valid_i,
+    output logic                                                         trailer_ready_o,
+    input  lmj_pkt_pkg::trailer_info_t                                   trailer_i,
+    input  logic                       [      lmj_pkg::AxiAddrWidth-1:0] dring_base_i,
+    input  logic                       [       lmj_pkg::LengthWidth-1:0] dring_size_i,
+    input  logic                       [      lmj_pkg::AxiAddrWidth-1:0] desc_base_i,
+    input  logic                       [       lmj_pkg::LengthWidth-1:0] desc_count_i,
+    output lmj_pkg::axi_req_t                                            mass_req_o,
+    input  lmj_pkg::axi_rsp_t                                            mass_rsp_i,
+    output logic                       [       lmj_pkg::LengthWidth-1:0] dring_wr_o,
+    output logic                       [lmj_pkt_pkg::DescIndexWidth-1:0] desc_prod_o,
+    output logic                                                         publish_o,
+    output lmj_pkg::tag_t                                                publish_tag_o,
+    output logic                                                         publish_stripe_end_o,
+    output logic                                                         publish_job_end_o,
+    output logic                                                         publish_truncated_o,
+    output logic                                                         publish_overlong_o,
+    output logic                                                         packet_error_o,
+    output lmj_pkg::tag_t                                                packet_error_tag_o,
+    output logic                                                         desc_error_o,
+    output lmj_pkg::tag_t                                                desc_error_tag_o,
+    output logic                                                         ecc_double_o,
+    output lmj_pkg::tag_t                                                ecc_tag_o,
+    output logic                                                         halted_o,
+    output logic                                                         writes_idle_o,
+    output logic                                                         idle_o
 );
 
   import lmj_pkg::*;
@@ -57,6 +61,12 @@ module lmj_pkt_writer #(
     StateLimit,
     StateWait
   } state_e;
+
+  typedef enum logic [1:0] {
+    CloseBody,
+    CloseCrc,
+    CloseReady
+  } close_e;
 
   typedef struct packed {
     packet_desc_t desc;
@@ -134,14 +144,14 @@ module lmj_pkt_writer #(
       .count_o    (ready_count)
   );
 
-  // trailer error flags in packet order
+  // trailer fields of assembled packets, in packet order
   logic trailer_valid;
   logic trailer_pop;
-  logic trailer_error;
+  trailer_info_t trailer_head;
   logic [TrailerCountWidth-1:0] trailer_count;
 
   lmj_fifo #(
-      .T    (logic),
+      .T    (trailer_info_t),
       .Depth(TrailerDepth)
   ) u_trailer (
       .clk_i      (clk_i),
@@ -149,11 +159,35 @@ module lmj_pkt_writer #(
       .flush_i    (flush_i),
       .in_valid_i (trailer_valid_i),
       .in_ready_o (trailer_ready_o),
-      .in_data_i  (trailer_error_i),
+      .in_data_i  (trailer_i),
       .out_valid_o(trailer_valid),
       .out_ready_i(trailer_pop || flush_i),
-      .out_data_o (trailer_error),
+      .out_data_o (trailer_head),
       .count_o    (trailer_count)
+  );
+
+  // trailer flags of written packets, waiting for their last response
+  logic closed_push;
+  logic closed_ready;
+  logic closed_valid;
+  logic closed_error;
+  logic closed_error_in;
+  logic [WriteCountWidth-1:0] closed_count;
+
+  lmj_fifo #(
+      .T    (logic),
+      .Depth(WriteDepth)
+  ) u_closed (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .flush_i    (flush_i),
+      .in_valid_i (closed_push),
+      .in_ready_o (closed_ready),
+      .in_data_i  (closed_error_in),
+      .out_valid_o(closed_valid),
+      .out_ready_i(pending_pop || flush_i),
+      .out_data_o (closed_error),
+      .count_o    (closed_count)
   );
 
   // bursts waiting for their data beats
@@ -249,13 +283,22 @@ module lmj_pkt_writer #(
   assign aw_free = !aw_valid_q;
   assign desc_issue = ready_valid && !desc_busy_q && aw_free && !stop_i && !halted_q
                     && order_ready && track_ready;
+  // the trailer of a last burst is formed behind the buffer, so it takes no buffered word
+  logic [BeatCountWidth-1:0] buffered_beats;
+
+  assign buffered_beats = beats_q - BeatCountWidth'(last_burst);
   assign data_issue = (state_q == StateWait) && !desc_issue && aw_free && !stop_i && !halted_q
-                    && order_ready && track_ready && (avail_q >= AvailWidth'(beats_q))
+                    && order_ready && track_ready && (avail_q >= AvailWidth'(buffered_beats))
                     && (!last_burst || (pending_ready
                         && packets_open_q < (PacketCountWidth + 1)'(PacketDepth)));
 
   assign order_push = desc_issue || data_issue;
-  assign order_in = '{descriptor: desc_issue, beats: desc_issue ? BeatCountWidth'(1) : beats_q};
+  assign order_in = '{
+          descriptor: desc_issue,
+          packet_last: !desc_issue && last_burst,
+          tag: packet_head.tag,
+          beats: desc_issue ? BeatCountWidth'(1) : beats_q
+      };
   assign track_in = '{descriptor: desc_issue, packet_last: data_issue && last_burst};
   assign pending_push = data_issue && last_burst;
   assign packet_pop = pending_push;
@@ -337,7 +380,7 @@ module lmj_pkt_writer #(
     end else if (flush_i) begin
       avail_q <= '0;
     end else begin
-      avail_q <= avail_q + AvailWidth'(word_push_i) - (data_issue ? AvailWidth'(beats_q) : '0);
+      avail_q <= avail_q + AvailWidth'(word_push_i) - (data_issue ? AvailWidth'(buffered_beats) : '0);
     end
   end
 
@@ -346,12 +389,19 @@ module lmj_pkt_writer #(
   logic w_valid;
   logic w_last;
   logic w_fire;
+  logic trailer_beat;
+  logic body_fire;
+  close_e close_q;
+  logic trailer_known;
 
-  assign w_valid = order_valid && (order_head.descriptor || word_valid_i);
+  assign trailer_beat = order_valid && !order_head.descriptor && order_head.packet_last && w_last;
+  assign w_valid = order_valid && (order_head.descriptor
+                 || (trailer_beat ? trailer_known : word_valid_i));
   assign w_last = (beat_q == order_head.beats - 1'b1);
   assign w_fire = w_valid && mass_rsp_i.w_ready;
   assign order_pop = w_fire && w_last;
-  assign word_ready_o = w_fire && !order_head.descriptor;
+  assign body_fire = w_fire && !order_head.descriptor && !trailer_beat;
+  assign word_ready_o = body_fire;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -363,14 +413,110 @@ module lmj_pkt_writer #(
     end
   end
 
+  // The CRC runs over the words as they leave the buffer, so it covers what is written even when
+  // a word was read with an uncorrectable error. The trailer follows once its CRC is known, and
+  // its fields hold until it is written because nothing else feeds the CRC in between.
+  logic crc_first_q;
+  logic body_error_q;
+  trailer_flags_t close_flags;
+  word_t close_word;
+  logic crc_feed;
+  logic crc_trailer;
+  logic crc_valid;
+  logic [31:0] crc;
+
+  always_comb begin
+    close_flags = trailer_head.flags;
+    close_flags.ecc_error = trailer_head.flags.ecc_error || body_error_q;
+  end
+
+  assign close_word = {crc, 32'h0000_0000, trailer_head.payload_bytes, 24'h00_0000, close_flags};
+  assign crc_trailer = (close_q == CloseBody) && trailer_beat && trailer_valid;
+  assign crc_feed = body_fire || crc_trailer;
+  assign trailer_known = (close_q == CloseReady) || (close_q == CloseCrc && crc_valid);
+
+  // The CRC input is registered because the beat decode behind w_fire and the XOR tree of a
+  // whole word do not fit in one clock together. The trailer waits a clock longer for its CRC.
+  logic  crc_feed_q;
+  logic  crc_start_q;
+  logic  crc_trailer_q;
+  word_t crc_word_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      crc_feed_q <= 1'b0;
+      crc_start_q <= 1'b0;
+      crc_trailer_q <= 1'b0;
+    end else if (flush_i) begin
+      crc_feed_q <= 1'b0;
+      crc_start_q <= 1'b0;
+      crc_trailer_q <= 1'b0;
+    end else begin
+      crc_feed_q <= crc_feed;
+      crc_start_q <= crc_first_q && !crc_trailer;
+      crc_trailer_q <= crc_trailer;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (crc_feed) begin
+      crc_word_q <= crc_trailer ? close_word : word_i;
+    end
+  end
+
+  lmj_crc32 u_crc (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .valid_i    (crc_feed_q),
+      .first_i    (crc_start_q),
+      .last_i     (crc_trailer_q),
+      .short_i    (crc_trailer_q),
+      .data_i     (crc_word_q),
+      .crc_valid_o(crc_valid),
+      .crc_o      (crc)
+  );
+
+  assign trailer_pop = w_fire && trailer_beat;
+  assign closed_push = trailer_pop;
+  assign closed_error_in = |close_flags;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      close_q <= CloseBody;
+      crc_first_q <= 1'b1;
+      body_error_q <= 1'b0;
+    end else if (flush_i) begin
+      close_q <= CloseBody;
+      crc_first_q <= 1'b1;
+      body_error_q <= 1'b0;
+    end else begin
+      if (body_fire) begin
+        crc_first_q  <= 1'b0;
+        body_error_q <= body_error_q || word_ecc_error_i;
+      end
+      if (crc_trailer) begin
+        close_q <= CloseCrc;
+      end else if (trailer_pop) begin
+        crc_first_q <= 1'b1;
+        body_error_q <= 1'b0;
+        close_q <= CloseBody;
+      end else if (close_q == CloseCrc && crc_valid) begin
+        close_q <= CloseReady;
+      end
+    end
+  end
+
+  // an uncorrectable word names the packet that takes it
+  assign ecc_double_o = body_fire && word_ecc_first_i;
+  assign ecc_tag_o = order_head.tag;
+
   // write responses in issue order
   assign b_fire = mass_rsp_i.b_valid;
   assign b_error = b_fire && mass_rsp_i.b.resp[1];
   assign track_pop = b_fire;
   assign pending_pop = b_fire && !track_head.descriptor && track_head.packet_last;
-  assign trailer_pop = pending_pop;
   assign ready_push = pending_pop;
-  assign ready_in = '{desc: pending_head, error: packet_error_q || b_error || trailer_error};
+  assign ready_in = '{desc: pending_head, error: packet_error_q || b_error || closed_error};
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -441,7 +587,7 @@ module lmj_pkt_writer #(
     mass_req_o = '0;
     mass_req_o.aw = aw_q;
     mass_req_o.aw_valid = aw_valid_q;
-    mass_req_o.w.data = order_head.descriptor ? desc_word_q : word_i;
+    mass_req_o.w.data = order_head.descriptor ? desc_word_q : trailer_beat ? close_word : word_i;
     mass_req_o.w.strb = '1;
     mass_req_o.w.last = w_last;
     mass_req_o.w_valid = w_valid;
@@ -464,12 +610,12 @@ module lmj_pkt_writer #(
   assign halted_o = halted_q;
   assign writes_idle_o = !aw_valid_q && (order_count == '0) && (track_count == '0);
   assign idle_o = writes_idle_o && (packet_count == '0) && (pending_count == '0)
-                && (ready_count == '0) && (trailer_count == '0) && !desc_busy_q
-                && (state_q == StateIdle);
+                && (ready_count == '0) && (trailer_count == '0) && (closed_count == '0)
+                && !desc_busy_q && (state_q == StateIdle) && (close_q == CloseBody);
 
   logic unused_response;
   assign unused_response = ^{mass_rsp_i.b.id, mass_rsp_i.ar_ready, mass_rsp_i.r, mass_rsp_i.r_valid,
-                             ready_space, desc_q.job, desc_q.stripe, desc_q.cube, desc_q.start,
+                             ready_space, closed_ready, desc_q.job, desc_q.stripe, desc_q.cube, desc_q.start,
                              desc_q.length, packet_head.tag, packet_head.job, packet_head.stripe,
                              packet_head.cube, packet_head.stripe_end, packet_head.job_end};
 
@@ -496,8 +642,21 @@ module lmj_pkt_writer #(
 
   assert_data_counted :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    order_valid && !order_head.descriptor && !word_valid_i |-> !w_valid)
+    order_valid && !order_head.descriptor && !trailer_beat && !word_valid_i |-> !w_valid)
   else $error("write beat offered without its data");
+
+  assert_trailer_known :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    trailer_beat && close_q == CloseBody |-> trailer_valid)
+  else $error("trailer beat reached before its packet was assembled");
+
+  assert_crc_in_time :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) crc_trailer |-> ##3 crc_valid)
+  else $error("crc result missing three clocks after the trailer");
+
+  assert_closed_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) closed_push |-> closed_ready)
+  else $error("trailer written without room for its flag");
 
   assert_response_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) mass_rsp_i.b_valid |-> track_valid)
@@ -505,7 +664,7 @@ module lmj_pkt_writer #(
 
   assert_packet_complete :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pending_pop |-> pending_valid && trailer_valid && ready_space)
+    pending_pop |-> pending_valid && closed_valid && ready_space)
   else $error("packet finished without its record, trailer flag or descriptor room");
 
   assert_avail_bound :

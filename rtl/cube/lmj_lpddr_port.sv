@@ -4,16 +4,14 @@ module lmj_lpddr_port #(
     parameter type rsp_t = lmj_pkg::axi_rsp_t,
     localparam int unsigned Clients = 4
 ) (
-    input  logic                   clk_i,
-    input  logic                   rst_ni,
-    input  req_t                   client_req_i        [Clients],
-    output rsp_t                   client_rsp_o        [Clients],
-    output req_t                   mem_req_o,
-    input  rsp_t                   mem_rsp_i,
-    output logic                   read_error_o,
-    output lmj_pkg::lpddr_client_e read_error_client_o,
-    output logic                   write_error_o,
-    output lmj_pkg::lpddr_client_e write_error_client_o
+    input  logic clk_i,
+    input  logic rst_ni,
+    input  req_t client_req_i [Clients],
+    output rsp_t client_rsp_o [Clients],
+    output req_t mem_req_o,
+    input  rsp_t mem_rsp_i,
+    output logic read_error_o,
+    output logic write_error_o
 );
 
   import lmj_pkg::*;
@@ -134,7 +132,6 @@ module lmj_lpddr_port #(
   end
 
   assign read_error_o = r_valid_q && r_q.resp[1];
-  assign read_error_client_o = lpddr_client_e'(r_client_q);
 
   // write address arbitration
   logic [WriteCountWidth-1:0] writes_q;
@@ -254,7 +251,6 @@ module lmj_lpddr_port #(
   logic b_pop;
   axi_b_t b_client_data;
   logic write_error_q;
-  client_t write_error_client_q;
 
   assign mem_req_o.b_ready = b_queue_ready;
   assign b_accept = mem_rsp_i.b_valid && b_queue_ready;
@@ -287,18 +283,13 @@ module lmj_lpddr_port #(
     if (!rst_ni) begin
       writes_q <= '0;
       write_error_q <= 1'b0;
-      write_error_client_q <= '0;
     end else begin
       writes_q <= writes_q + WriteCountWidth'(aw_push) - WriteCountWidth'(b_accept);
       write_error_q <= b_accept && mem_rsp_i.b.resp[1];
-      if (b_accept) begin
-        write_error_client_q <= mem_rsp_i.b.id[AxiIdWidth-1-:ClientWidth];
-      end
     end
   end
 
   assign write_error_o = write_error_q;
-  assign write_error_client_o = lpddr_client_e'(write_error_client_q);
 
   // responses to the clients
   always_comb begin

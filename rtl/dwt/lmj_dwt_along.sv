@@ -31,10 +31,19 @@ module lmj_dwt_along #(
   localparam int unsigned PositionWidth = $clog2(MaxPositions);
   localparam bit HasNext = Level < Cfg.levels;
 
-  // line stores, two coefficients a word
-  localparam int unsigned StoreDepth = MaxPositions / 2;
+  // Line stores keep 21-bit values, because no value inside an along-track
+  // pass reaches 2^20 in magnitude. Eight values share a word at levels 1 and
+  // 2 and four at level 3, so the words fill 2,048-word macros with few
+  // spare bits. Every line is a whole number of words.
+  localparam int unsigned StoreCoefWidth = 21;
+  localparam int unsigned PlaceWidth = BandWidth + PixelWidth;
+  localparam int unsigned Pack = (Level < 3) ? 8 : 4;
+  localparam int unsigned SlotWidth = $clog2(Pack);
+  localparam int unsigned StoreDepth = MaxPositions / Pack;
   localparam int unsigned StoreAddrWidth = $clog2(StoreDepth);
-  localparam int unsigned WordWidth = 2 * CoefWidth;
+  localparam int unsigned CoefWordWidth = Pack * StoreCoefWidth;
+  localparam int unsigned PlaceWordWidth = Pack * PlaceWidth;
+  localparam int unsigned WordWidth = CoefWordWidth;
   localparam int unsigned LineStores = 6;
   localparam int unsigned StoreEven = 0;
   localparam int unsigned StoreOdd = 1;
@@ -60,15 +69,19 @@ module lmj_dwt_along #(
   localparam logic [LineWidth-1:0] TailLowLine = LineWidth'(HalfLines - 1);
   localparam logic [LineWidth-1:0] TailHighLine = LineWidth'(Lines - 1);
   localparam logic [WriteCountWidth-1:0] WriteBacklog = WriteCountWidth'(1);
+  localparam logic [SlotWidth-1:0] LastSlot = SlotWidth'(Pack - 1);
 
   typedef logic [PositionWidth-1:0] position_t;
   typedef logic [StoreAddrWidth-1:0] store_addr_t;
   typedef logic [WordWidth-1:0] word_t;
+  typedef logic [SlotWidth-1:0] slot_t;
+  typedef logic signed [StoreCoefWidth-1:0] store_value_t;
+  typedef logic [PlaceWidth-1:0] place_t;
 
   typedef struct packed {
     logic marker;
     logic filter97;
-    logic odd_position;
+    slot_t slot;
     logic read_word;
     logic lift_first;
     logic first_mirror;
@@ -91,7 +104,7 @@ module lmj_dwt_along #(
   } info_t;
 
   typedef struct packed {
-    logic odd_position;
+    slot_t slot;
     logic last;
     logic [BandWidth-1:0] band;
     logic [PixelWidth-1:0] pixel;
@@ -104,7 +117,7 @@ module lmj_dwt_along #(
     word_t detail_word;
     word_t smooth_word;
     word_t second_detail_word;
-    word_t position_word;
+    logic [PlaceWordWidth-1:0] position_word;
   } write_req_t;
 
   // stripe position
@@ -149,12 +162,11 @@ module lmj_dwt_along #(
   logic [Stages-1:0] tail_valid_q;
   tail_t tail_q[Stages];
 
-  logic column_capture;
-  logic column_odd;
+  slot_t column_slot;
   logic second_enable;
   logic second_mirror;
   logic column_scaled;
-  coef_t position_old;
+  place_t position_old;
   logic first_unsupported;
   coef_t detail;
   coef_t smooth;
@@ -162,12 +174,14 @@ module lmj_dwt_along #(
   coef_t result_low;
   coef_t result_high;
 
-  coef_t sample_lower_q;
-  coef_t detail_lower_q;
-  coef_t smooth_lower_q;
-  coef_t second_detail_lower_q;
-  coef_t position_lower_q;
-  coef_t position_here;
+  store_value_t sample_held_q[Pack-1];
+  store_value_t detail_held_q[Pack-1];
+  store_value_t smooth_held_q[Pack-1];
+  store_value_t second_detail_held_q[Pack-1];
+  place_t position_held_q[Pack-1];
+  place_t position_here;
+  logic write_stage_valid;
+  logic write_stage_last;
 
   // stores
   logic read_cycle;
@@ -226,8 +240,8 @@ module lmj_dwt_along #(
     entry = '0;
     entry_read = '0;
     entry.marker = marker;
-    entry.odd_position = position_q[0];
-    entry.word = position_q[PositionWidth-1:1];
+    entry.slot = position_q[SlotWidth-1:0];
+    entry.word = position_q[PositionWidth-1:SlotWidth];
     entry.sample = in_i.data;
     entry.band = in_i.band;
     entry.pixel = in_i.pixel;
@@ -242,7 +256,7 @@ module lmj_dwt_along #(
       entry.first_mirror = (line_q == FirstLiftLine);
       entry.second_mirror = (line_q == FirstSecondLine);
       entry.make_pair = entry.filter97 ? entry.lift_second : entry.lift_first;
-      entry.read_word = entry.lift_first && !position_q[0];
+      entry.read_word = entry.lift_first && (entry.slot == '0);
       entry.pair_line = (line_q - 1'b1) >> 1;
       if (entry.filter97) begin
         entry.pair_line = entry.pair_line - 1'b1;
@@ -314,12 +328,13 @@ module lmj_dwt_along #(
   // last pair of a 9/7 stripe, sent from the stores after the stripe
   assign tail_start = accept && !marker && stripe_end && entry.filter97;
   assign tail_write_conflict = write_pop && ((write_out.write & TailStores) != '0);
-  assign tail_issue = tail_busy_q && room && (tail_position_q[0] || !tail_write_conflict);
-  assign tail_read = tail_issue && !tail_position_q[0];
+  assign tail_issue = tail_busy_q && room
+                    && ((tail_position_q[SlotWidth-1:0] != '0) || !tail_write_conflict);
+  assign tail_read = tail_issue && (tail_position_q[SlotWidth-1:0] == '0);
 
   always_comb begin
     tail_entry = '0;
-    tail_entry.odd_position = tail_position_q[0];
+    tail_entry.slot = tail_position_q[SlotWidth-1:0];
     tail_entry.last = (tail_position_q == tail_last_position_q);
   end
 
@@ -361,7 +376,7 @@ module lmj_dwt_along #(
         store_we[store]  = 1'b1;
       end else if (tail_read && TailStores[store]) begin
         store_req[store]  = 1'b1;
-        store_addr[store] = tail_position_q[PositionWidth-1:1];
+        store_addr[store] = tail_position_q[PositionWidth-1:SlotWidth];
       end
     end
   end
@@ -371,11 +386,16 @@ module lmj_dwt_along #(
   assign store_wdata[StoreDetail] = write_out.detail_word;
   assign store_wdata[StoreSmooth] = write_out.smooth_word;
   assign store_wdata[StoreSecondDetail] = write_out.second_detail_word;
-  assign store_wdata[StorePosition] = write_out.position_word;
+  assign store_wdata[StorePosition] = word_t'(write_out.position_word);
 
+  // the position store is narrower than the others
   for (genvar store = 0; store < LineStores; store++) begin : gen_store
+    localparam int unsigned Width = (store == StorePosition) ? PlaceWordWidth : CoefWordWidth;
+
+    logic [Width-1:0] rdata;
+
     lmj_ram_sp #(
-        .Width(WordWidth),
+        .Width(Width),
         .Depth(StoreDepth)
     ) u_store (
         .clk_i       (clk_i),
@@ -383,11 +403,13 @@ module lmj_dwt_along #(
         .req_i       (store_req[store]),
         .we_i        (store_we[store]),
         .addr_i      (store_addr[store]),
-        .wdata_i     (store_wdata[store]),
-        .rdata_o     (store_rdata[store]),
+        .wdata_i     (store_wdata[store][Width-1:0]),
+        .rdata_o     (rdata),
         .ecc_single_o(store_ecc_single[store]),
         .ecc_double_o(store_ecc_double[store])
     );
+
+    assign store_rdata[store] = word_t'(rdata);
   end
 
   // stage valids
@@ -414,30 +436,31 @@ module lmj_dwt_along #(
   end
 
   // lifting datapath
-  assign column_capture = (stage_valid_q[0] && info_q[0].read_word)
-                        || (tail_valid_q[0] && !tail_q[0].odd_position);
-  assign column_odd = tail_valid_q[0] ? tail_q[0].odd_position : info_q[0].odd_position;
+  assign column_slot = tail_valid_q[0] ? tail_q[0].slot : info_q[0].slot;
   assign second_enable = (stage_valid_q[3] && info_q[3].lift_second) || tail_valid_q[3];
   assign second_mirror = !tail_valid_q[3] && info_q[3].second_mirror;
   assign column_scaled = (stage_valid_q[WriteStage] && info_q[WriteStage].filter97
                           && info_q[WriteStage].make_pair) || tail_valid_q[WriteStage];
 
-  lmj_dwt_along_datapath u_datapath (
+  lmj_dwt_along_datapath #(
+      .Pack          (Pack),
+      .StoreCoefWidth(StoreCoefWidth),
+      .PlaceWidth    (PlaceWidth)
+  ) u_datapath (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
-      .capture_i           (column_capture),
-      .odd_position_i      (column_odd),
+      .slot_i              (column_slot),
       .even_word_i         (store_rdata[StoreEven]),
       .odd_word_i          (store_rdata[StoreOdd]),
       .detail_word_i       (store_rdata[StoreDetail]),
       .smooth_word_i       (store_rdata[StoreSmooth]),
       .second_detail_word_i(store_rdata[StoreSecondDetail]),
-      .position_word_i     (store_rdata[StorePosition]),
+      .position_word_i     (store_rdata[StorePosition][PlaceWordWidth-1:0]),
       .first_enable_i      (stage_valid_q[1] && info_q[1].lift_first),
       .first_filter_i      (info_q[1].filter97 ? Filter97 : Filter53),
       .first_mirror_i      (info_q[1].first_mirror),
-      .last_line_i         (info_q[1].last_line),
-      .sample_i            (info_q[1].sample),
+      .last_line_i         (info_q[0].last_line),
+      .sample_i            (info_q[0].sample),
       .position_o          (position_old),
       .first_unsupported_o (first_unsupported),
       .second_enable_i     (second_enable),
@@ -451,31 +474,42 @@ module lmj_dwt_along #(
       .high_o              (result_high)
   );
 
-  // store write of the word once both halves are known, which puts it on the
-  // clocks of odd positions, clear of the reads
-  assign position_here = coef_t'({info_q[WriteStage].band, info_q[WriteStage].pixel});
+  // store write of the word once its last value is known, which puts it on a
+  // clock clear of the reads at one beat per clock
+  assign position_here = {info_q[WriteStage].band, info_q[WriteStage].pixel};
+  assign write_stage_valid = stage_valid_q[WriteStage] && !info_q[WriteStage].marker;
+  assign write_stage_last = info_q[WriteStage].slot == LastSlot;
 
   always_ff @(posedge clk_i) begin
-    if (stage_valid_q[WriteStage] && !info_q[WriteStage].odd_position) begin
-      sample_lower_q <= info_q[WriteStage].sample;
-      detail_lower_q <= detail;
-      smooth_lower_q <= smooth;
-      second_detail_lower_q <= second_detail;
-      position_lower_q <= position_here;
+    if (write_stage_valid && !write_stage_last) begin
+      sample_held_q[info_q[WriteStage].slot] <= store_value_t'(info_q[WriteStage].sample);
+      detail_held_q[info_q[WriteStage].slot] <= store_value_t'(detail);
+      smooth_held_q[info_q[WriteStage].slot] <= store_value_t'(smooth);
+      second_detail_held_q[info_q[WriteStage].slot] <= store_value_t'(second_detail);
+      position_held_q[info_q[WriteStage].slot] <= position_here;
     end
   end
 
-  assign write_push = stage_valid_q[WriteStage] && info_q[WriteStage].odd_position
-                    && (info_q[WriteStage].write != '0);
+  assign write_push = write_stage_valid && write_stage_last && (info_q[WriteStage].write != '0);
 
+  // slot 0 in the low bits
   always_comb begin
-    write_in.word = info_q[WriteStage].word;
+    write_in.word  = info_q[WriteStage].word;
     write_in.write = info_q[WriteStage].write;
-    write_in.sample_word = {info_q[WriteStage].sample, sample_lower_q};
-    write_in.detail_word = {detail, detail_lower_q};
-    write_in.smooth_word = {smooth, smooth_lower_q};
-    write_in.second_detail_word = {second_detail, second_detail_lower_q};
-    write_in.position_word = {position_here, position_lower_q};
+    for (int unsigned slot = 0; slot < Pack - 1; slot++) begin
+      write_in.sample_word[slot*StoreCoefWidth+:StoreCoefWidth] = sample_held_q[slot];
+      write_in.detail_word[slot*StoreCoefWidth+:StoreCoefWidth] = detail_held_q[slot];
+      write_in.smooth_word[slot*StoreCoefWidth+:StoreCoefWidth] = smooth_held_q[slot];
+      write_in.second_detail_word[slot*StoreCoefWidth+:StoreCoefWidth] = second_detail_held_q[slot];
+      write_in.position_word[slot*PlaceWidth+:PlaceWidth] = position_held_q[slot];
+    end
+    write_in.sample_word[LastSlot*StoreCoefWidth+:StoreCoefWidth] =
+        store_value_t'(info_q[WriteStage].sample);
+    write_in.detail_word[LastSlot*StoreCoefWidth+:StoreCoefWidth] = store_value_t'(detail);
+    write_in.smooth_word[LastSlot*StoreCoefWidth+:StoreCoefWidth] = store_value_t'(smooth);
+    write_in.second_detail_word[LastSlot*StoreCoefWidth+:StoreCoefWidth] =
+        store_value_t'(second_detail);
+    write_in.position_word[LastSlot*PlaceWidth+:PlaceWidth] = position_here;
   end
 
   lmj_fifo #(
@@ -643,10 +677,13 @@ module lmj_dwt_along #(
   // unused inputs and status
   logic unused_signals;
   assign unused_signals = ^{in_i.first, in_i.last, in_i.line,
-                            next_ready_i, next_in, next_push, next_in_ready, write_count,
-                            position_old[CoefWidth-1:PixelWidth+BandWidth]};
+                            next_ready_i, next_in, next_push, next_in_ready, write_count};
 
 `ifndef SYNTHESIS
+  function automatic bit fits_store(input coef_t value);
+    return coef_t'(store_value_t'(value)) == value;
+  endfunction
+
   assert_pair_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni) pair_push |-> pair_in_ready)
   else $error("pair queue overflow");
@@ -719,6 +756,36 @@ module lmj_dwt_along #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     tail_push |-> !main_pair_push && !main_next_push)
   else $error("tail and stripe share an output clock");
+
+  assert_sample_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    write_stage_valid && (info_q[WriteStage].write[StoreOdd:StoreEven] != '0)
+    |-> fits_store(
+      info_q[WriteStage].sample
+  ))
+  else $error("sample %0d too wide for the line store", info_q[WriteStage].sample);
+
+  assert_detail_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    write_stage_valid && info_q[WriteStage].write[StoreDetail] |-> fits_store(
+      detail
+  ))
+  else $error("detail %0d too wide for the line store", detail);
+
+  assert_smooth_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    write_stage_valid && info_q[WriteStage].write[StoreSmooth] |-> fits_store(
+      smooth
+  ))
+  else $error("smooth value %0d too wide for the line store", smooth);
+
+  assert_second_detail_range :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    write_stage_valid && info_q[WriteStage].write[StoreSecondDetail]
+    |-> fits_store(
+      second_detail
+  ))
+  else $error("second detail %0d too wide for the line store", second_detail);
 
   assert_in_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(in_valid_i))

@@ -1,73 +1,78 @@
-module lmj_dwt_along_datapath (
-    input  logic                                        clk_i,
-    input  logic                                        rst_ni,
-    input  logic                                        capture_i,
-    input  logic                                        odd_position_i,
-    input  logic             [2*lmj_pkg::CoefWidth-1:0] even_word_i,
-    input  logic             [2*lmj_pkg::CoefWidth-1:0] odd_word_i,
-    input  logic             [2*lmj_pkg::CoefWidth-1:0] detail_word_i,
-    input  logic             [2*lmj_pkg::CoefWidth-1:0] smooth_word_i,
-    input  logic             [2*lmj_pkg::CoefWidth-1:0] second_detail_word_i,
-    input  logic             [2*lmj_pkg::CoefWidth-1:0] position_word_i,
-    input  logic                                        first_enable_i,
-    input  lmj_pkg::filter_e                            first_filter_i,
-    input  logic                                        first_mirror_i,
-    input  logic                                        last_line_i,
-    input  lmj_pkg::coef_t                              sample_i,
-    output lmj_pkg::coef_t                              position_o,
-    output logic                                        first_unsupported_o,
-    input  logic                                        second_enable_i,
-    input  logic                                        second_mirror_i,
-    input  logic                                        tail_i,
-    output lmj_pkg::coef_t                              detail_o,
-    output lmj_pkg::coef_t                              smooth_o,
-    output lmj_pkg::coef_t                              second_detail_o,
-    input  logic                                        scaled_i,
-    output lmj_pkg::coef_t                              low_o,
-    output lmj_pkg::coef_t                              high_o
+module lmj_dwt_along_datapath #(
+    parameter int unsigned Pack = 8,
+    parameter int unsigned StoreCoefWidth = 21,
+    parameter int unsigned PlaceWidth = 17,
+    localparam int unsigned SlotWidth = $clog2(Pack),
+    localparam int unsigned CoefWordWidth = Pack * StoreCoefWidth,
+    localparam int unsigned PlaceWordWidth = Pack * PlaceWidth
+) (
+    input  logic                                  clk_i,
+    input  logic                                  rst_ni,
+    input  logic             [     SlotWidth-1:0] slot_i,
+    input  logic             [ CoefWordWidth-1:0] even_word_i,
+    input  logic             [ CoefWordWidth-1:0] odd_word_i,
+    input  logic             [ CoefWordWidth-1:0] detail_word_i,
+    input  logic             [ CoefWordWidth-1:0] smooth_word_i,
+    input  logic             [ CoefWordWidth-1:0] second_detail_word_i,
+    input  logic             [PlaceWordWidth-1:0] position_word_i,
+    input  logic                                  first_enable_i,
+    input  lmj_pkg::filter_e                      first_filter_i,
+    input  logic                                  first_mirror_i,
+    input  logic                                  last_line_i,
+    input  lmj_pkg::coef_t                        sample_i,
+    output logic             [    PlaceWidth-1:0] position_o,
+    output logic                                  first_unsupported_o,
+    input  logic                                  second_enable_i,
+    input  logic                                  second_mirror_i,
+    input  logic                                  tail_i,
+    output lmj_pkg::coef_t                        detail_o,
+    output lmj_pkg::coef_t                        smooth_o,
+    output lmj_pkg::coef_t                        second_detail_o,
+    input  logic                                  scaled_i,
+    output lmj_pkg::coef_t                        low_o,
+    output lmj_pkg::coef_t                        high_o
 );
 
   import lmj_pkg::*;
 
-  // stage 1: old values out of the stores
-  coef_t even_upper_q;
-  coef_t odd_upper_q;
-  coef_t detail_upper_q;
-  coef_t smooth_upper_q;
-  coef_t second_detail_upper_q;
-  coef_t position_upper_q;
+  typedef logic signed [StoreCoefWidth-1:0] store_value_t;
+  typedef logic [PlaceWidth-1:0] place_t;
 
-  coef_t even_old_q;
-  coef_t odd_old_q;
-  coef_t detail_old_q;
-  coef_t smooth_old_q;
-  coef_t second_detail_old_q;
-  coef_t position_old_q;
+  // stage 1: old values out of the stores. The RAM wrapper holds the word of
+  // its last read, and no other read of a store comes before the last position
+  // of the word, so the later positions take their values from the same word.
+  coef_t  even_old;
+  coef_t  odd_old;
+  coef_t  even_old_q;
+  coef_t  first_odd_q;
+  coef_t  first_right_q;
+  coef_t  detail_old_q;
+  coef_t  smooth_old_q;
+  coef_t  second_detail_old_q;
+  place_t position_old_q;
+
+  assign even_old = coef_t'(store_value_t'(even_word_i[slot_i*StoreCoefWidth+:StoreCoefWidth]));
+  assign odd_old  = coef_t'(store_value_t'(odd_word_i[slot_i*StoreCoefWidth+:StoreCoefWidth]));
+
+  // The last line mirrors its even neighbour. The operands are swapped ahead
+  // of the register, so the line flag stays off the path into the first step.
+  always_ff @(posedge clk_i) begin
+    even_old_q <= even_old;
+    if (last_line_i) begin
+      first_odd_q   <= sample_i;
+      first_right_q <= even_old;
+    end else begin
+      first_odd_q   <= odd_old;
+      first_right_q <= sample_i;
+    end
+  end
 
   always_ff @(posedge clk_i) begin
-    if (capture_i) begin
-      even_upper_q <= coef_t'(even_word_i[2*CoefWidth-1:CoefWidth]);
-      odd_upper_q <= coef_t'(odd_word_i[2*CoefWidth-1:CoefWidth]);
-      detail_upper_q <= coef_t'(detail_word_i[2*CoefWidth-1:CoefWidth]);
-      smooth_upper_q <= coef_t'(smooth_word_i[2*CoefWidth-1:CoefWidth]);
-      second_detail_upper_q <= coef_t'(second_detail_word_i[2*CoefWidth-1:CoefWidth]);
-      position_upper_q <= coef_t'(position_word_i[2*CoefWidth-1:CoefWidth]);
-    end
-    if (odd_position_i) begin
-      even_old_q <= even_upper_q;
-      odd_old_q <= odd_upper_q;
-      detail_old_q <= detail_upper_q;
-      smooth_old_q <= smooth_upper_q;
-      second_detail_old_q <= second_detail_upper_q;
-      position_old_q <= position_upper_q;
-    end else begin
-      even_old_q <= coef_t'(even_word_i[CoefWidth-1:0]);
-      odd_old_q <= coef_t'(odd_word_i[CoefWidth-1:0]);
-      detail_old_q <= coef_t'(detail_word_i[CoefWidth-1:0]);
-      smooth_old_q <= coef_t'(smooth_word_i[CoefWidth-1:0]);
-      second_detail_old_q <= coef_t'(second_detail_word_i[CoefWidth-1:0]);
-      position_old_q <= coef_t'(position_word_i[CoefWidth-1:0]);
-    end
+    detail_old_q <= coef_t'(store_value_t'(detail_word_i[slot_i*StoreCoefWidth+:StoreCoefWidth]));
+    smooth_old_q <= coef_t'(store_value_t'(smooth_word_i[slot_i*StoreCoefWidth+:StoreCoefWidth]));
+    second_detail_old_q <= coef_t'(store_value_t'(
+        second_detail_word_i[slot_i*StoreCoefWidth+:StoreCoefWidth]));
+    position_old_q <= position_word_i[slot_i*PlaceWidth+:PlaceWidth];
   end
 
   assign position_o = position_old_q;
@@ -91,23 +96,9 @@ module lmj_dwt_along_datapath (
     second_detail_old_d3_q <= second_detail_old_d2_q;
   end
 
-  // stage 2: first step, the last line mirrors its even neighbour
-  coef_t first_left;
-  coef_t first_odd;
-  coef_t first_right;
+  // stage 2: first step
   coef_t first_low;
   coef_t first_high;
-
-  always_comb begin
-    first_left = even_old_q;
-    if (last_line_i) begin
-      first_odd   = sample_i;
-      first_right = even_old_q;
-    end else begin
-      first_odd   = odd_old_q;
-      first_right = sample_i;
-    end
-  end
 
   lmj_lift #(
       .Step(0)
@@ -116,9 +107,9 @@ module lmj_dwt_along_datapath (
       .rst_ni       (rst_ni),
       .enable_i     (first_enable_i),
       .filter_i     (first_filter_i),
-      .even_i       (first_left),
-      .odd_i        (first_odd),
-      .next_even_i  (first_right),
+      .even_i       (even_old_q),
+      .odd_i        (first_odd_q),
+      .next_even_i  (first_right_q),
       .mirror_i     (first_mirror_i),
       .high_prev_i  (detail_old_d1_q),
       .low_o        (first_low),

@@ -15,11 +15,11 @@ module lmj_dwt_cross #(
 );
 
   import lmj_pkg::*;
+  import lmj_dwt_spectral_pkg::*;
 
   // level geometry
   localparam int unsigned Lines = Cfg.stripe_lines >> (Level - 1);
   localparam int unsigned Pixels = Cfg.strip_pixels >> (Level - 1);
-  localparam int unsigned HalfPixels = Pixels / 2;
   localparam int unsigned PixelShift = $clog2(Pixels);
 
   // Every output leaves the same number of clocks after its slot is issued.
@@ -32,21 +32,6 @@ module lmj_dwt_cross #(
   localparam int unsigned OutDepth = 8;
   localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
 
-  localparam logic [PixelShift-1:0] LastPixel = PixelShift'(Pixels - 1);
-  localparam logic [PixelShift-1:0] SecondPixel = PixelShift'(1);
-  localparam logic [PixelShift-1:0] ThirdPixel = PixelShift'(2);
-  localparam logic [PixelShift-1:0] FourthPixel = PixelShift'(3);
-  localparam logic [PixelShift-1:0] FifthPixel = PixelShift'(4);
-  localparam logic [PixelShift-1:0] SixthPixel = PixelShift'(5);
-  localparam logic [PixelShift-1:0] LastLowPixel = PixelShift'(HalfPixels - 1);
-  localparam logic [PixelShift-1:0] LastPixelButOne = PixelShift'(Pixels - 2);
-  localparam logic [PixelShift-1:0] LowPixelButOne = PixelShift'(HalfPixels - 2);
-
-  // pairs by which an own output trails the input pair of its slot
-  localparam logic [PixelShift-1:0] NarrowLag = PixelShift'(1);
-  localparam logic [PixelShift-1:0] WideLag = PixelShift'(2);
-  localparam logic [PixelShift-1:0] FirstHighPixel = PixelShift'(HalfPixels);
-  localparam logic [LineWidth-1:0] LastLine = LineWidth'(Lines - 1);
   localparam logic [OutCountWidth-1:0] FullReserve = OutCountWidth'(OutDepth);
 
   if (Pixels < 8) begin : gen_width_check
@@ -59,21 +44,6 @@ module lmj_dwt_cross #(
   end
 
   typedef logic [PixelShift-1:0] pixel_t;
-
-  // role of a pixel within its band-line
-  typedef enum logic [2:0] {
-    RoleFirstEven = 3'd0,
-    RoleFirstOdd = 3'd1,
-    RoleEven = 3'd2,
-    RoleOdd = 3'd3,
-    RoleLast = 3'd4
-  } role_e;
-
-  typedef enum logic [1:0] {
-    SourceOwn = 2'd0,
-    SourceTail = 2'd1,
-    SourceMarker = 2'd2
-  } source_e;
 
   // what a 9/7 step 1 pair produces
   typedef enum logic [1:0] {
@@ -102,21 +72,24 @@ module lmj_dwt_cross #(
   } slot_t;
 
   // stripe position
-  logic active_q;
-  pixel_t pixel_q;
-  logic [BandWidth-1:0] band_q;
-  logic [BandWidth-1:0] last_band_q;
-  logic [LineWidth-1:0] line_q;
-  tag_t stripe_tag_q;
+  logic active;
+  pixel_t pixel;
+  logic [LineWidth-1:0] line;
+  logic unused_inner;
+  // band-lines arrive in the spectral stage's Mallat order, so the band is
+  // taken from the beat
+  logic [BandWidth-1:0] unused_band_line;
   logic pixel_end;
-  logic band_end;
   logic stripe_end;
-  logic [BandWidth-1:0] record_last_band;
-  filter_e stripe_filter_q;
   filter_e beat_filter;
   logic beat_wide;
   role_e role;
+  logic mirror;
+  logic second;
   logic own_next;
+  logic own_first;
+  pixel_t own_pixel;
+  pixel_t tail_pixel;
 
   // deferred tail of the last band-line
   logic tail_valid_q;
@@ -201,28 +174,42 @@ module lmj_dwt_cross #(
   logic [OutCountWidth-1:0] fifo_count;
   logic lanes_busy;
 
-  // position of the next input beat
-  assign pixel_end = (pixel_q == LastPixel);
-  assign band_end = pixel_end && (band_q == last_band_q);
-  assign stripe_end = band_end && (line_q == LastLine);
-  assign record_last_band = BandWidth'((records_i[in_i.tag].bands >> (Level - 1)) - 1'b1);
-  assign beat_filter = active_q ? stripe_filter_q : records_i[in_i.tag].filter;
-  assign beat_wide = (beat_filter == Filter97);
-  assign own_next = (pixel_q >= (beat_wide ? FifthPixel : ThirdPixel));
-
-  always_comb begin
-    if (pixel_q == '0) begin
-      role = RoleFirstEven;
-    end else if (pixel_q == SecondPixel) begin
-      role = RoleFirstOdd;
-    end else if (pixel_q == LastPixel) begin
-      role = RoleLast;
-    end else if (!pixel_q[0]) begin
-      role = RoleEven;
-    end else begin
-      role = RoleOdd;
-    end
-  end
+  // position and lifting role of the next input beat
+  lmj_dwt_position #(
+      .Cfg           (Cfg),
+      .InnerCount    (1),
+      .SequenceLength(Pixels),
+      .GroupShift    (Level - 1),
+      .GroupWidth    (BandWidth),
+      .Lines         (Lines)
+  ) u_position (
+      .clk_i         (clk_i),
+      .rst_ni        (rst_ni),
+      .records_i     (records_i),
+      .tag_i         (in_i.tag),
+      .first_i       (in_i.first),
+      .last_i        (in_i.last),
+      .advance_i     (data_fire),
+      .restart_i     (marker_accept),
+      .active_o      (active),
+      .inner_o       (unused_inner),
+      .sequence_o    (pixel),
+      .group_o       (unused_band_line),
+      .line_o        (line),
+      .sequence_end_o(pixel_end),
+      .stripe_end_o  (stripe_end),
+      .filter_o      (beat_filter),
+      .wide_o        (beat_wide),
+      .role_o        (role),
+      .mirror_o      (mirror),
+      .second_o      (second),
+      .own_next_o    (own_next),
+      .own_first_o   (own_first),
+      .own_index_o   (own_pixel),
+      .tail_wide_i   (tail_wide_q),
+      .tail_kind_i   (tail_count_q),
+      .tail_index_o  (tail_pixel)
+  );
 
   // slot arbitration
   assign pop = out_valid_o && out_ready_i;
@@ -247,38 +234,6 @@ module lmj_dwt_cross #(
     end
   end
 
-  // position counters
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      active_q <= 1'b0;
-      pixel_q <= '0;
-      band_q <= '0;
-      last_band_q <= '0;
-      line_q <= '0;
-      stripe_tag_q <= '0;
-      stripe_filter_q <= Filter53;
-    end else if (marker_accept) begin
-      active_q <= 1'b0;
-      pixel_q  <= '0;
-      band_q   <= '0;
-      line_q   <= '0;
-    end else if (data_fire) begin
-      if (!active_q) begin
-        last_band_q <= record_last_band;
-        stripe_tag_q <= in_i.tag;
-        stripe_filter_q <= beat_filter;
-      end
-      active_q <= !stripe_end;
-      pixel_q  <= pixel_q + 1'b1;
-      if (pixel_end) begin
-        band_q <= band_end ? '0 : band_q + 1'b1;
-      end
-      if (band_end) begin
-        line_q <= stripe_end ? '0 : line_q + 1'b1;
-      end
-    end
-  end
-
   // tail bookkeeping, two beats for 5/3 and four for 9/7
   assign tail_final = tail_wide_q ? 2'd3 : 2'd1;
 
@@ -297,7 +252,7 @@ module lmj_dwt_cross #(
       tail_wide_q <= beat_wide;
       tail_tag_q <= in_i.tag;
       tail_band_q <= in_i.band;
-      tail_line_q <= line_q;
+      tail_line_q <= line;
       tail_stripe_end_q <= stripe_end;
     end else if (tail_drop) begin
       tail_valid_q <= 1'b0;
@@ -325,8 +280,8 @@ module lmj_dwt_cross #(
     lane_d = '0;
     lane_d.valid = data_fire;
     lane_d.role = role;
-    lane_d.mirror = (pixel_q == ThirdPixel);
-    lane_d.second = (pixel_q == FifthPixel);
+    lane_d.mirror = mirror;
+    lane_d.second = second;
     lane_d.sample = in_i.data;
     lane_d.filter = beat_filter;
 
@@ -336,28 +291,16 @@ module lmj_dwt_cross #(
       slot_d.source = SourceOwn;
       slot_d.high = (role != RoleEven);
       slot_d.wide = beat_wide;
-      if (role == RoleEven) begin
-        slot_d.beat.pixel[PixelShift-1:0] = (pixel_q >> 1) - (beat_wide ? WideLag : NarrowLag);
-      end else begin
-        slot_d.beat.pixel[PixelShift-1:0] = FirstHighPixel
-            + ((pixel_q - (beat_wide ? SixthPixel : FourthPixel)) >> 1);
-      end
+      slot_d.beat.pixel[PixelShift-1:0] = own_pixel;
       slot_d.beat.band = in_i.band;
-      slot_d.beat.line = line_q;
+      slot_d.beat.line = line;
       slot_d.beat.tag = in_i.tag;
-      slot_d.beat.first = (line_q == '0) && (band_q == '0)
-                        && (pixel_q == (beat_wide ? FifthPixel : ThirdPixel));
+      slot_d.beat.first = own_first;
     end else if (tail_fire) begin
       slot_d.source = SourceTail;
       slot_d.index = tail_count_q;
       slot_d.wide = tail_wide_q;
-      case ({tail_wide_q, tail_count_q})
-        3'b0_00: slot_d.beat.pixel[PixelShift-1:0] = LastLowPixel;
-        3'b1_00: slot_d.beat.pixel[PixelShift-1:0] = LowPixelButOne;
-        3'b1_01: slot_d.beat.pixel[PixelShift-1:0] = LastPixelButOne;
-        3'b1_10: slot_d.beat.pixel[PixelShift-1:0] = LastLowPixel;
-        default: slot_d.beat.pixel[PixelShift-1:0] = LastPixel;
-      endcase
+      slot_d.beat.pixel[PixelShift-1:0] = tail_pixel;
       slot_d.beat.band = tail_band_q;
       slot_d.beat.line = tail_line_q;
       slot_d.beat.tag = tail_tag_q;
@@ -596,7 +539,7 @@ module lmj_dwt_cross #(
     end
   end
 
-  assign idle_o = !active_q && !tail_valid_q && !marker_valid_q && (reserved_q == '0) && !lanes_busy;
+  assign idle_o = !active && !tail_valid_q && !marker_valid_q && (reserved_q == '0) && !lanes_busy;
 
   // step 0 serves both filters and step 1 sees 9/7 pairs only
   logic unused_status;
@@ -651,30 +594,11 @@ module lmj_dwt_cross #(
 
   assert_in_position :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    data_fire |-> (in_i.pixel == PixelWidth'(pixel_q)) && (in_i.line == line_q))
+    data_fire |-> (in_i.pixel == PixelWidth'(pixel)) && (in_i.line == line))
   else
     $error(
         "input beat at pixel %0d band %0d line %0d out of order", in_i.pixel, in_i.band, in_i.line
     );
-
-  assert_in_first :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) data_fire |-> (in_i.first == !active_q))
-  else $error("first marker out of place");
-
-  assert_in_last :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) data_fire |-> (in_i.last == stripe_end))
-  else $error("last marker out of place");
-
-  assert_in_tag :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    data_fire && active_q |-> (in_i.tag == stripe_tag_q))
-  else $error("tag changed inside a stripe");
-
-  assert_band_range :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    data_fire && !active_q |-> (records_i[in_i.tag].bands >= BandCountWidth'(Cfg.segment_bands))
-                               && (records_i[in_i.tag].bands <= BandCountWidth'(Cfg.max_bands)))
-  else $error("stripe band count out of range");
 
   assert_out_position :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

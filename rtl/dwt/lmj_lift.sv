@@ -57,10 +57,13 @@ module lmj_lift #(
   short_t  update;
   coef_t   low_d;
 
-  // The centre term is scaled up and added with the product and the rounding
-  // half, so that each 9/7 step ends in a single carry-propagate addition.
+  // The centre term is scaled up and added with both products and the rounding
+  // half, so that each 9/7 step ends in a single carry-propagate addition. The
+  // neighbours are multiplied apart to keep a carry-propagate sum of the two
+  // out of the path.
   function automatic acc_t lift_sum(coef_t centre, coef_t left, coef_t right, int signed scale);
-    return (acc_t'(centre) <<< LiftFracBits) + acc_t'(scale) * (acc_t'(left) + acc_t'(right)) + Half;
+    return (acc_t'(centre) <<< LiftFracBits) + acc_t'(scale) * acc_t'(left)
+         + acc_t'(scale) * acc_t'(right) + Half;
   endfunction
 
   // predict

@@ -124,6 +124,9 @@ module lmj_ingest #(
       .out_ready_i(fifo_ready),
       .out_data_o (fifo_entry),
       .count_o    (fifo_count),
+      .out_error_o(),
+      .out_error_first_o(),
+      .error_dropped_o(),
       .ecc_single_o(fifo_ecc_single),
       .ecc_double_o(fifo_ecc_double)
   );

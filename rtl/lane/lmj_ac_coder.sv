@@ -322,34 +322,37 @@ module lmj_ac_coder #(
     s1_op = OpFlush;
     s1_shift = '0;
     s1_addend = '0;
-    unique case (s1_kind_q)
-      lmj_pkg::DecContext: begin
-        if (s1_is_mps) begin
-          range_d = range_less << less_zeros;
-          s1_op = OpMps;
-          s1_shift = less_zeros;
-        end else begin
-          range_d = s1_qe_norm_q;
-          s1_op = OpLps;
-          s1_shift = s1_qe_zeros_q;
-          s1_addend = range_less;
+    // the kind means nothing without a valid item, and is unknown before the first reset
+    if (s1_valid_q) begin
+      unique case (s1_kind_q)
+        lmj_pkg::DecContext: begin
+          if (s1_is_mps) begin
+            range_d = range_less << less_zeros;
+            s1_op = OpMps;
+            s1_shift = less_zeros;
+          end else begin
+            range_d = s1_qe_norm_q;
+            s1_op = OpLps;
+            s1_shift = s1_qe_zeros_q;
+            s1_addend = range_less;
+          end
         end
-      end
-      lmj_pkg::DecBypass: begin
-        s1_op = OpBypass;
-        s1_shift = ShiftWidth'(1);
-        s1_addend = s1_bit_q ? range_q : '0;
-      end
-      lmj_pkg::DecPassEnd: begin
-        range_d = RangeAligned;
-        s1_op = OpPassEnd;
-        s1_shift = ShiftWidth'(1);
-        s1_addend = RangeWidth'(AlignRound);
-      end
-      lmj_pkg::DecCubeEnd: begin
-        s1_op = OpFlush;
-      end
-    endcase
+        lmj_pkg::DecBypass: begin
+          s1_op = OpBypass;
+          s1_shift = ShiftWidth'(1);
+          s1_addend = s1_bit_q ? range_q : '0;
+        end
+        lmj_pkg::DecPassEnd: begin
+          range_d = RangeAligned;
+          s1_op = OpPassEnd;
+          s1_shift = ShiftWidth'(1);
+          s1_addend = RangeWidth'(AlignRound);
+        end
+        lmj_pkg::DecCubeEnd: begin
+          s1_op = OpFlush;
+        end
+      endcase
+    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin

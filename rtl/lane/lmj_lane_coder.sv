@@ -61,6 +61,8 @@ module lmj_lane_coder #(
   logic slot_overflow;
   logic recorder_busy;
   logic write_error;
+  logic recorder_double;
+  logic ecc_error_q;
 
   // the stream area follows the hull record
   assign capacity = job_i.slot_bytes - RecordAreaBytes;
@@ -73,14 +75,22 @@ module lmj_lane_coder #(
       cube_q <= '0;
       top_planes_q <= '0;
       load_error_q <= 1'b0;
+      ecc_error_q <= 1'b0;
     end else if (start_i) begin
+      ecc_error_q <= 1'b0;
       busy_q <= 1'b1;
       tag_q <= job_i.tag;
       cube_q <= job_i.cube;
       top_planes_q <= top_planes_i;
       load_error_q <= load_error_i;
-    end else if (done_valid_o && done_ready_i) begin
-      busy_q <= 1'b0;
+    end else begin
+      // every point read of a cube ends before its done report
+      if (recorder_double && busy_q) begin
+        ecc_error_q <= 1'b1;
+      end
+      if (done_valid_o && done_ready_i) begin
+        busy_q <= 1'b0;
+      end
     end
   end
 
@@ -138,8 +148,10 @@ module lmj_lane_coder #(
       .slot_overflow_o(slot_overflow),
       .busy_o         (recorder_busy),
       .ecc_single_o   (ecc_single_o),
-      .ecc_double_o   (ecc_double_o)
+      .ecc_double_o   (recorder_double)
   );
+
+  assign ecc_double_o = recorder_double;
 
   lmj_stream_writer #(
       .Cfg      (Cfg),
@@ -174,6 +186,7 @@ module lmj_lane_coder #(
     done_o.top_planes = top_planes_q;
     done_o.slot_overflow = slot_overflow;
     done_o.lpddr_error = load_error_q || write_error;
+    done_o.ecc_error = ecc_error_q;
   end
 
 `ifndef SYNTHESIS
@@ -196,6 +209,10 @@ module lmj_lane_coder #(
       done_o
   ))
   else $error("done report changed while stalled");
+
+  assert_ecc_before_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) done_valid_o |-> !recorder_double)
+  else $error("point read error after the done report was raised");
 
   assert_decision_only_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dec_ready_o |-> busy_q)

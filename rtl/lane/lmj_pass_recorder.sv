@@ -43,12 +43,14 @@ module lmj_pass_recorder #(
     RecCollect,
     RecRead,
     RecLoad,
+    RecCompare,
     RecCheck,
     RecSlope,
     RecSlopeWait,
     RecPopRead,
     RecPopLoad,
     RecPush,
+    RecVerify,
     RecHeader,
     RecPoints,
     RecDrain
@@ -70,8 +72,30 @@ module lmj_pass_recorder #(
   // verilator lint_on UNUSEDSIGNAL
   logic [DistortionWidth-1:0] increment_q;
   logic [DistortionWidth-1:0] increment_d;
-  logic [DistortionWidth-1:0] distortion_q;
-  logic [DistortionWidth-1:0] distortion_sum;
+  // The distortion is kept in 16-bit chunks, each with the carry still owed to the next
+  // one, because a 64-bit carry chain misses the clock. A new point's chunks are resolved
+  // one a clock on the way to its write.
+  localparam int unsigned Chunks = 4;
+  localparam int unsigned ChunkWidth = DistortionWidth / Chunks;
+  localparam int unsigned Stages = Chunks;
+
+  typedef struct packed {
+    logic [Chunks-1:0][ChunkWidth-1:0] chunk;
+    logic [Chunks-2:0] owed;
+    logic carry;
+    logic [RamAddrWidth-1:0] addr;
+    logic [PassCountWidth-1:0] passes;
+    logic [LengthWidth-1:0] length;
+  } pending_t;
+
+  logic [Chunks-1:0][ChunkWidth-1:0] chunk_q;
+  logic [Chunks-2:0] owed_q;
+  logic [Chunks-1:0][ChunkWidth-1:0] chunk_sum;
+  logic [Chunks-2:0] owed_sum;
+  logic [Stages-1:0] pending_valid_q;
+  pending_t pending_q[Stages];
+  pending_t pending_next[Stages];
+  logic write_busy;
   logic [PassCountWidth-1:0] passes_q;
   logic [PassCountWidth-1:0] passes_sum;
   logic [IndexWidth-1:0] count_q;
@@ -86,10 +110,22 @@ module lmj_pass_recorder #(
   point_t prev_q;
   point_t next_q;
   point_t rdata_point;
+  logic falls_q;
+  logic same_length_q;
   logic slope_start;
   logic slope_busy;
   logic slope_done;
   logic slope_remove;
+
+  // entry 0 still holds the start point, which is known and never read
+  logic origin_q;
+  logic origin_pop;
+
+  // reread of the finished hull, two reads in flight
+  logic [IndexWidth-1:0] verify_q;
+  logic verify_issue;
+  logic [1:0] verify_valid_q;
+  logic [IndexWidth-1:0] verify_addr_q[2];
 
   // point ram port
   logic ram_req;
@@ -104,6 +140,8 @@ module lmj_pass_recorder #(
   logic [IndexWidth-1:0] emit_q;
   logic emit_read_q;
   logic emit_last_q;
+  logic emit_origin_q;
+  point_t emit_point;
   logic out_push;
   beat_t out_beat;
   logic out_ready;
@@ -149,10 +187,57 @@ module lmj_pass_recorder #(
     end
   end
 
-  assign distortion_sum = distortion_q + increment_q;
+  always_comb begin
+    for (int unsigned index = 0; index < Chunks; index++) begin
+      logic [ChunkWidth:0] total;
+      total = {1'b0, chunk_q[index]} + {1'b0, increment_q[index*ChunkWidth+:ChunkWidth]} +
+          (ChunkWidth + 1)'((index == 0) ? 1'b0 : owed_q[index-1]);
+      chunk_sum[index] = total[ChunkWidth-1:0];
+      if (index < Chunks - 1) begin
+        owed_sum[index] = total[ChunkWidth];
+      end
+    end
+  end
+
   assign passes_sum = passes_q + PassCountWidth'(inc_event_q.pass_end);
   assign point_write = inc_valid_q && inc_event_q.pass_end && inc_event_q.recorded &&
       (count_q < PointLimit);
+
+  // a new point is taken as it is, then stage s settles chunk s with the carries owed to it
+  always_comb begin
+    pending_next[0] = '0;
+    pending_next[0].chunk = chunk_sum;
+    pending_next[0].owed = owed_sum;
+    pending_next[0].addr = RamAddrWidth'(count_q);
+    pending_next[0].passes = passes_sum;
+    pending_next[0].length = inc_event_q.length;
+    for (int unsigned stage = 1; stage < Stages; stage++) begin
+      pending_t item;
+      logic [ChunkWidth:0] total;
+      item = pending_q[stage-1];
+      total = {1'b0, item.chunk[stage]} + (ChunkWidth + 1)'(item.owed[stage-1]) +
+          (ChunkWidth + 1)'(item.carry);
+      item.chunk[stage] = total[ChunkWidth-1:0];
+      item.carry = total[ChunkWidth];
+      pending_next[stage] = item;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pending_valid_q <= '0;
+      pending_q <= '{default: '0};
+    end else begin
+      pending_valid_q <= {
+        pending_valid_q[Stages-2:0], point_write && (state_q == RecCollect) && !start_i
+      };
+      for (int unsigned stage = 0; stage < Stages; stage++) begin
+        pending_q[stage] <= pending_next[stage];
+      end
+    end
+  end
+
+  assign write_busy = |pending_valid_q;
 
   // state machine
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -162,7 +247,8 @@ module lmj_pass_recorder #(
       load_error_q <= 1'b0;
       tag_q <= '0;
       overflow_q <= 1'b0;
-      distortion_q <= '0;
+      chunk_q <= '0;
+      owed_q <= '0;
       passes_q <= '0;
       count_q <= '0;
       stream_bytes_q <= '0;
@@ -172,14 +258,19 @@ module lmj_pass_recorder #(
       top_q <= '0;
       prev_q <= '0;
       next_q <= '0;
+      falls_q <= 1'b0;
+      same_length_q <= 1'b0;
       emit_q <= '0;
+      verify_q <= '0;
+      origin_q <= 1'b1;
     end else if (start_i) begin
       state_q <= RecCollect;
       top_planes_q <= top_planes_i;
       load_error_q <= load_error_i;
       tag_q <= tag_i;
       overflow_q <= 1'b0;
-      distortion_q <= '0;
+      chunk_q <= '0;
+      owed_q <= '0;
       passes_q <= '0;
       count_q <= IndexWidth'(1'b1);
       stream_bytes_q <= '0;
@@ -188,7 +279,8 @@ module lmj_pass_recorder #(
       unique case (state_q)
         RecCollect: begin
           if (inc_valid_q) begin
-            distortion_q <= distortion_sum;
+            chunk_q  <= chunk_sum;
+            owed_q   <= owed_sum;
             passes_q <= passes_sum;
             if (point_write) begin
               count_q <= count_q + 1'b1;
@@ -201,22 +293,33 @@ module lmj_pass_recorder #(
               prev_q <= '0;
               stack_q <= IndexWidth'(1'b1);
               index_q <= IndexWidth'(1'b1);
+              verify_q <= IndexWidth'(1'b1);
+              origin_q <= 1'b1;
               state_q <= (count_q == IndexWidth'(1'b1)) ? RecHeader : RecRead;
             end
           end
         end
         RecRead: begin
-          state_q <= RecLoad;
+          if (!write_busy) begin
+            state_q <= RecLoad;
+          end
         end
         RecLoad: begin
           next_q  <= rdata_point;
-          state_q <= RecCheck;
+          state_q <= RecCompare;
+        end
+        // the 64-bit compare gets a clock of its own, and the hull ends before a point
+        // read with an uncorrectable error
+        RecCompare: begin
+          falls_q <= next_q.distortion <= top_q.distortion;
+          same_length_q <= next_q.length == top_q.length;
+          state_q <= ram_ecc_double ? RecVerify : RecCheck;
         end
         RecCheck: begin
-          if (next_q.distortion <= top_q.distortion) begin
+          if (falls_q) begin
             index_q <= index_q + 1'b1;
-            state_q <= (index_q + 1'b1 == count_q) ? RecHeader : RecRead;
-          end else if (next_q.length == top_q.length) begin
+            state_q <= (index_q + 1'b1 == count_q) ? RecVerify : RecRead;
+          end else if (same_length_q) begin
             top_q   <= prev_q;
             stack_q <= stack_q - 1'b1;
             state_q <= (stack_q > IndexWidth'(2'd2)) ? RecPopRead : RecSlope;
@@ -224,8 +327,19 @@ module lmj_pass_recorder #(
             state_q <= RecSlope;
           end
         end
+        // the hull also ends below a stack entry read back with an uncorrectable error
         RecSlope: begin
-          state_q <= (stack_q >= IndexWidth'(2'd2)) ? RecSlopeWait : RecPush;
+          if (ram_ecc_double) begin
+            if (stack_q == IndexWidth'(2'd2)) begin
+              stack_q  <= IndexWidth'(1'b1);
+              origin_q <= 1'b1;
+            end else begin
+              stack_q <= stack_q - IndexWidth'(2'd2);
+            end
+            state_q <= RecVerify;
+          end else begin
+            state_q <= (stack_q >= IndexWidth'(2'd2)) ? RecSlopeWait : RecPush;
+          end
         end
         RecSlopeWait: begin
           if (slope_done) begin
@@ -242,15 +356,38 @@ module lmj_pass_recorder #(
           state_q <= RecPopLoad;
         end
         RecPopLoad: begin
-          prev_q  <= rdata_point;
+          prev_q  <= origin_pop ? '0 : rdata_point;
           state_q <= RecSlope;
         end
+        // a first point of length 0 takes the start point's place
         RecPush: begin
+          if (stack_q == '0) begin
+            origin_q <= 1'b0;
+            verify_q <= '0;
+          end
           prev_q  <= top_q;
           top_q   <= next_q;
           stack_q <= stack_q + 1'b1;
           index_q <= index_q + 1'b1;
-          state_q <= (index_q + 1'b1 == count_q) ? RecHeader : RecRead;
+          state_q <= (index_q + 1'b1 == count_q) ? RecVerify : RecRead;
+        end
+        // every stored entry is read once more before the header commits to the point
+        // count, and the hull ends before the first one that fails
+        RecVerify: begin
+          if (verify_issue) begin
+            verify_q <= verify_q + 1'b1;
+          end
+          if (verify_valid_q[1] && ram_ecc_double) begin
+            if (verify_addr_q[1] == '0) begin
+              stack_q  <= IndexWidth'(1'b1);
+              origin_q <= 1'b1;
+            end else begin
+              stack_q <= verify_addr_q[1];
+            end
+            state_q <= RecHeader;
+          end else if (!verify_issue && verify_valid_q == '0) begin
+            state_q <= RecHeader;
+          end
         end
         RecHeader: begin
           if (header_go) begin
@@ -279,7 +416,19 @@ module lmj_pass_recorder #(
   end
 
   // the ram port serves collection, the hull and the record in turn
-  assign slope_start = (state_q == RecSlope) && (stack_q >= IndexWidth'(2'd2));
+  assign slope_start = (state_q == RecSlope) && (stack_q >= IndexWidth'(2'd2)) && !ram_ecc_double;
+  assign verify_issue = (state_q == RecVerify) && (verify_q < stack_q) &&
+      !(verify_valid_q[1] && ram_ecc_double);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      verify_valid_q <= '0;
+      verify_addr_q  <= '{default: '0};
+    end else begin
+      verify_valid_q <= {verify_valid_q[0], verify_issue};
+      verify_addr_q  <= '{verify_q, verify_addr_q[0]};
+    end
+  end
   // both record fifos take every beat, so the fuller one sets the pace
   assign fill_count = (hull_count > out_count) ? hull_count : out_count;
   assign header_go = out_ready && hull_ready;
@@ -291,22 +440,19 @@ module lmj_pass_recorder #(
     ram_we = 1'b0;
     ram_addr = '0;
     ram_wdata = '0;
-    if (start_i) begin
-      ram_req = 1'b1;
-      ram_we  = 1'b1;
-    end else if (point_write && state_q == RecCollect) begin
+    if (pending_valid_q[Stages-1]) begin
       ram_req = 1'b1;
       ram_we = 1'b1;
-      ram_addr = RamAddrWidth'(count_q);
+      ram_addr = pending_q[Stages-1].addr;
       ram_wdata = point_t'{
-          distortion: distortion_sum,
-          passes: passes_sum,
-          length: inc_event_q.length
+          distortion: pending_q[Stages-1].chunk,
+          passes: pending_q[Stages-1].passes,
+          length: pending_q[Stages-1].length
       };
-    end else if (state_q == RecRead) begin
+    end else if (state_q == RecRead && !write_busy) begin
       ram_req  = 1'b1;
       ram_addr = RamAddrWidth'(index_q);
-    end else if (state_q == RecPopRead) begin
+    end else if (state_q == RecPopRead && !origin_pop) begin
       ram_req  = 1'b1;
       ram_addr = RamAddrWidth'(stack_q - IndexWidth'(2'd2));
     end else if (state_q == RecPush) begin
@@ -314,7 +460,10 @@ module lmj_pass_recorder #(
       ram_we = 1'b1;
       ram_addr = RamAddrWidth'(stack_q);
       ram_wdata = next_q;
-    end else if (emit_issue) begin
+    end else if (verify_issue) begin
+      ram_req  = 1'b1;
+      ram_addr = RamAddrWidth'(verify_q);
+    end else if (emit_issue && !(origin_q && emit_q == '0)) begin
       ram_req  = 1'b1;
       ram_addr = RamAddrWidth'(emit_q);
     end
@@ -336,6 +485,9 @@ module lmj_pass_recorder #(
   );
 
   assign rdata_point = point_t'(ram_rdata);
+
+  assign origin_pop  = origin_q && (stack_q == IndexWidth'(2'd2));
+  assign emit_point  = emit_origin_q ? '0 : rdata_point;
 
   lmj_pass_slope #(
       .Cfg    (Cfg),
@@ -364,19 +516,21 @@ module lmj_pass_recorder #(
     header_beat.data[95:64] = stream_bytes_q;
     header_beat.last = 1'b0;
     point_beat = '0;
-    point_beat.data[31:0] = rdata_point.length;
-    point_beat.data[39:32] = 8'(rdata_point.passes);
-    point_beat.data[BeatWidth-1:64] = rdata_point.distortion;
+    point_beat.data[31:0] = emit_point.length;
+    point_beat.data[39:32] = 8'(emit_point.passes);
+    point_beat.data[BeatWidth-1:64] = emit_point.distortion;
     point_beat.last = emit_last_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      emit_read_q <= 1'b0;
-      emit_last_q <= 1'b0;
+      emit_read_q   <= 1'b0;
+      emit_last_q   <= 1'b0;
+      emit_origin_q <= 1'b0;
     end else begin
-      emit_read_q <= emit_issue;
-      emit_last_q <= emit_issue && (emit_q + 1'b1 == stack_q);
+      emit_read_q   <= emit_issue;
+      emit_origin_q <= emit_issue && (emit_q == '0) && origin_q;
+      emit_last_q   <= emit_issue && (emit_q + 1'b1 == stack_q);
     end
   end
 
@@ -388,8 +542,8 @@ module lmj_pass_recorder #(
     hull_beat.tag = tag_q;
     if (emit_read_q) begin
       hull_beat.last = emit_last_q;
-      hull_beat.length = rdata_point.length;
-      hull_beat.distortion = rdata_point.distortion;
+      hull_beat.length = emit_point.length;
+      hull_beat.distortion = emit_point.distortion;
     end else begin
       hull_beat.header = 1'b1;
       hull_beat.length = stream_bytes_q;
@@ -446,7 +600,7 @@ module lmj_pass_recorder #(
 
   assert_stack_bound :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    state_q inside {RecRead, RecCheck, RecPush} |-> stack_q <= index_q)
+    state_q inside {RecRead, RecCompare, RecCheck, RecPush} |-> stack_q <= index_q)
   else $error("hull stack overtook the point being read");
 
   assert_slope_idle :
@@ -456,6 +610,17 @@ module lmj_pass_recorder #(
   assert_start_idle :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> state_q == RecIdle)
   else $error("recorder started before its record was taken");
+
+  assert_write_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) write_busy |-> !start_i)
+  else $error("point write pending at a cube start");
+
+  // only points read without an uncorrectable error reach the stack
+  assert_stack_rises :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == RecPush && stack_q != '0 |->
+      next_q.length > top_q.length && next_q.distortion > top_q.distortion)
+  else $error("hull point pushed that does not rise");
 
   assert_lengths_rise :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -1,7 +1,6 @@
 module lmj_seq_queue #(
     parameter int unsigned EntryWidth = 14,
     parameter int unsigned Depth = 16384,
-    localparam int unsigned IndexWidth = (Depth > 1) ? $clog2(Depth) : 1,
     localparam int unsigned CountWidth = $clog2(Depth + 1)
 ) (
     input  logic                  clk_i,
@@ -19,11 +18,23 @@ module lmj_seq_queue #(
     output logic                  ecc_double_o
 );
 
+  // two entries a RAM word, so narrow entries fill the macro columns
+  localparam int unsigned WordWidth = 2 * EntryWidth;
+  localparam int unsigned Words = Depth / 2;
+  localparam int unsigned WordAddrWidth = (Words > 1) ? $clog2(Words) : 1;
+
+  if (Depth % 2 != 0) begin : gen_odd_depth
+    $error("lmj_seq_queue needs an even depth, got %0d", Depth);
+  end
+
   logic read_bank_q;
   logic [CountWidth-1:0] count_q;
   logic [CountWidth-1:0] next_count_q;
   logic [CountWidth-1:0] read_index_q;
-  logic [EntryWidth-1:0] bank_rdata[2];
+  logic [WordWidth-1:0] bank_rdata[2];
+  logic [WordWidth-1:0] write_word;
+  logic [EntryWidth-1:0] low_entry_q;
+  logic rdata_upper_q;
   logic [1:0] bank_ecc_single;
   logic [1:0] bank_ecc_double;
   logic rdata_bank_q;
@@ -59,28 +70,41 @@ module lmj_seq_queue #(
     end
   end
 
-  // reads from the current bank, appends to the other
+  // An append writes the whole word, with the entry before it as the lower
+  // half, because the macros have no write mask. An even append leaves the
+  // upper half for the next one to fill.
+  always_ff @(posedge clk_i) begin
+    if (wr_req_i && !next_count_q[0]) begin
+      low_entry_q <= wdata_i;
+    end
+  end
+
+  assign write_word = {wdata_i, next_count_q[0] ? low_entry_q : wdata_i};
+
+  // reads from the current bank, appends to the other. An odd read takes the
+  // upper half of the word that the even read before it left in the bank.
   for (genvar bank = 0; bank < 2; bank++) begin : gen_bank
     logic is_read_bank;
     logic bank_req;
     logic bank_we;
-    logic [IndexWidth-1:0] bank_addr;
+    logic [WordAddrWidth-1:0] bank_addr;
 
     assign is_read_bank = read_bank_q == 1'(bank);
-    assign bank_req = is_read_bank ? rd_req_i : wr_req_i;
+    assign bank_req = is_read_bank ? (rd_req_i && !read_index_q[0]) : wr_req_i;
     assign bank_we = !is_read_bank;
-    assign bank_addr = is_read_bank ? IndexWidth'(read_index_q) : IndexWidth'(next_count_q);
+    assign bank_addr = is_read_bank ? WordAddrWidth'(read_index_q >> 1)
+                                    : WordAddrWidth'(next_count_q >> 1);
 
     lmj_ram_sp #(
-        .Width(EntryWidth),
-        .Depth(Depth)
+        .Width(WordWidth),
+        .Depth(Words)
     ) u_bank (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .req_i       (bank_req),
         .we_i        (bank_we),
         .addr_i      (bank_addr),
-        .wdata_i     (wdata_i),
+        .wdata_i     (write_word),
         .rdata_o     (bank_rdata[bank]),
         .ecc_single_o(bank_ecc_single[bank]),
         .ecc_double_o(bank_ecc_double[bank])
@@ -89,13 +113,16 @@ module lmj_seq_queue #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rdata_bank_q <= 1'b0;
+      rdata_bank_q  <= 1'b0;
+      rdata_upper_q <= 1'b0;
     end else if (rd_req_i) begin
-      rdata_bank_q <= read_bank_q;
+      rdata_bank_q  <= read_bank_q;
+      rdata_upper_q <= read_index_q[0];
     end
   end
 
-  assign rdata_o = bank_rdata[rdata_bank_q];
+  assign rdata_o = rdata_upper_q ? bank_rdata[rdata_bank_q][WordWidth-1:EntryWidth]
+                                 : bank_rdata[rdata_bank_q][EntryWidth-1:0];
 
   // memory errors
   logic ecc_single_q;

@@ -29,6 +29,9 @@ module lmj_sequencer #(
   localparam int unsigned LspDepth = lmj_pkg::CubeCoefs;
   localparam int unsigned LspCountWidth = lmj_pkg::CoefAddrWidth + 1;
   localparam int unsigned OutputDepth = 2;
+  localparam int unsigned LspWords = LspDepth / 2;
+  localparam int unsigned LspEntryWidth = lmj_pkg::CoefAddrWidth;
+  localparam int unsigned LspWordWidth = 2 * LspEntryWidth;
 
   logic busy_q;
   logic flush;
@@ -58,6 +61,13 @@ module lmj_sequencer #(
   coef_addr_t lsp_rd_index;
   logic [lmj_pkg::CoefAddrWidth-1:0] lsp_rdata;
   logic [LspCountWidth-1:0] lsp_count_q;
+  logic [LspEntryWidth-1:0] lsp_low_entry_q;
+  logic lsp_rdata_upper_q;
+  logic lsp_word_write;
+  logic lsp_word_read;
+  logic [LspEntryWidth-2:0] lsp_word_addr;
+  logic [LspWordWidth-1:0] lsp_wdata;
+  logic [LspWordWidth-1:0] lsp_rdata_word;
   logic lsp_ecc_single;
   logic lsp_ecc_double;
   logic [Classes-1:0] queue_ecc_single;
@@ -239,17 +249,43 @@ module lmj_sequencer #(
     end
   end
 
+  // Two entries a RAM word. An append writes the whole word with the entry
+  // before it as the lower half, because the macros have no write mask. The
+  // refinement reads in index order, so an odd read takes the upper half of
+  // the word that the even read before it left in the RAM wrapper.
+  always_ff @(posedge clk_i) begin
+    if (walker_lsp_write && !flush && !lsp_count_q[0]) begin
+      lsp_low_entry_q <= walker_lsp_addr;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lsp_rdata_upper_q <= 1'b0;
+    end else if (lsp_rd_req) begin
+      lsp_rdata_upper_q <= lsp_rd_index[0];
+    end
+  end
+
+  assign lsp_word_write = walker_lsp_write && !flush;
+  assign lsp_word_read = lsp_rd_req && !lsp_rd_index[0];
+  assign lsp_word_addr = walker_lsp_write ? lsp_count_q[LspEntryWidth-1:1]
+                                          : lsp_rd_index[LspEntryWidth-1:1];
+  assign lsp_wdata = {walker_lsp_addr, lsp_count_q[0] ? lsp_low_entry_q : walker_lsp_addr};
+  assign lsp_rdata = lsp_rdata_upper_q ? lsp_rdata_word[LspWordWidth-1:LspEntryWidth]
+                                       : lsp_rdata_word[LspEntryWidth-1:0];
+
   lmj_ram_sp #(
-      .Width(lmj_pkg::CoefAddrWidth),
-      .Depth(LspDepth)
+      .Width(LspWordWidth),
+      .Depth(LspWords)
   ) u_lsp (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .req_i       ((walker_lsp_write && !flush) || lsp_rd_req),
+      .req_i       (lsp_word_write || lsp_word_read),
       .we_i        (walker_lsp_write),
-      .addr_i      (walker_lsp_write ? lsp_count_q[lmj_pkg::CoefAddrWidth-1:0] : lsp_rd_index),
-      .wdata_i     (walker_lsp_addr),
-      .rdata_o     (lsp_rdata),
+      .addr_i      (lsp_word_addr),
+      .wdata_i     (lsp_wdata),
+      .rdata_o     (lsp_rdata_word),
       .ecc_single_o(lsp_ecc_single),
       .ecc_double_o(lsp_ecc_double)
   );

@@ -161,41 +161,44 @@ module lmj_stream_writer #(
     beat_push_data = beat_merged;
     burst_push = 1'b0;
     burst_push_data = '0;
-    unique case (state_q)
-      WrStream: begin
-        if (byte_fire && in_slot && (position_q[LaneWidth-1:0] == '1)) begin
-          beat_push = 1'b1;
-          burst_push = (position_q[BurstByteBits-1:LaneWidth] == '1);
-          burst_push_data.addr = stream_base_q + {position_q[AddrWidth-1:BurstByteBits],
+    // nothing is pushed outside a cube, whose state is unknown before the first reset
+    if (state_q != WrIdle) begin
+      unique case (state_q)
+        WrStream: begin
+          if (byte_fire && in_slot && (position_q[LaneWidth-1:0] == '1)) begin
+            beat_push = 1'b1;
+            burst_push = (position_q[BurstByteBits-1:LaneWidth] == '1);
+            burst_push_data.addr = stream_base_q + {position_q[AddrWidth-1:BurstByteBits],
+                                                    BurstByteBits'(0)};
+            burst_push_data.beats_less_one = BurstBits'(burst_beats_q);
+            burst_push_data.last_strb = '1;
+          end
+        end
+        WrClose: begin
+          beat_push = partial_beat && beat_in_ready && burst_in_ready;
+          beat_push_data = beat_q;
+          burst_push = (partial_beat || burst_beats_q != '0) && beat_in_ready && burst_in_ready;
+          burst_push_data.addr = stream_base_q + {last_position[AddrWidth-1:BurstByteBits],
                                                   BurstByteBits'(0)};
-          burst_push_data.beats_less_one = BurstBits'(burst_beats_q);
+          burst_push_data.beats_less_one = partial_beat ? BurstBits'(burst_beats_q) :
+              BurstBits'(burst_beats_q - 1'b1);
+          burst_push_data.last_strb = partial_beat ?
+              ~(StrbWidth'('1) << position_q[LaneWidth-1:0]) : '1;
+        end
+        WrRecord: begin
+          beat_push = record_valid_i && beat_in_ready && burst_in_ready;
+          beat_push_data = record_i.data;
+          burst_push = beat_push && (record_i.last || record_index_q[BurstBits-1:0] == '1);
+          burst_push_data.addr = slot_q + AddrWidth'({record_index_q[RecordIndexWidth-1:BurstBits],
+                                                      BurstByteBits'(0)});
+          burst_push_data.beats_less_one = record_index_q[BurstBits-1:0];
           burst_push_data.last_strb = '1;
         end
-      end
-      WrClose: begin
-        beat_push = partial_beat && beat_in_ready && burst_in_ready;
-        beat_push_data = beat_q;
-        burst_push = (partial_beat || burst_beats_q != '0) && beat_in_ready && burst_in_ready;
-        burst_push_data.addr = stream_base_q + {last_position[AddrWidth-1:BurstByteBits],
-                                                BurstByteBits'(0)};
-        burst_push_data.beats_less_one = partial_beat ? BurstBits'(burst_beats_q) :
-            BurstBits'(burst_beats_q - 1'b1);
-        burst_push_data.last_strb = partial_beat ?
-            ~(StrbWidth'('1) << position_q[LaneWidth-1:0]) : '1;
-      end
-      WrRecord: begin
-        beat_push = record_valid_i && beat_in_ready && burst_in_ready;
-        beat_push_data = record_i.data;
-        burst_push = beat_push && (record_i.last || record_index_q[BurstBits-1:0] == '1);
-        burst_push_data.addr = slot_q + AddrWidth'({record_index_q[RecordIndexWidth-1:BurstBits],
-                                                    BurstByteBits'(0)});
-        burst_push_data.beats_less_one = record_index_q[BurstBits-1:0];
-        burst_push_data.last_strb = '1;
-      end
-      WrIdle, WrFinish: begin
-        beat_push = 1'b0;
-      end
-    endcase
+        WrIdle, WrFinish: begin
+          beat_push = 1'b0;
+        end
+      endcase
+    end
   end
 
   assign record_ready_o = (state_q == WrRecord) && beat_in_ready && burst_in_ready;

@@ -132,9 +132,7 @@ module lmj_engine #(
   tag_event_t buffer_release;
   tag_event_t loader_error;
   logic lpddr_read_error;
-  lpddr_client_e lpddr_read_error_client;
   logic lpddr_write_error;
-  lpddr_client_e lpddr_write_error_client;
 
   // ingest reports a drop with its reason, a tag only when the stripe had started
   assign drop_overflow = log_reason == IngestLogOverflow;
@@ -365,16 +363,14 @@ module lmj_engine #(
       .req_t(axi_req_t),
       .rsp_t(axi_rsp_t)
   ) u_lpddr_port (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_n),
-      .client_req_i        (client_req),
-      .client_rsp_o        (client_rsp),
-      .mem_req_o           (lpddr_req),
-      .mem_rsp_i           (lpddr_rsp_i),
-      .read_error_o        (lpddr_read_error),
-      .read_error_client_o (lpddr_read_error_client),
-      .write_error_o       (lpddr_write_error),
-      .write_error_client_o(lpddr_write_error_client)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_n),
+      .client_req_i (client_req),
+      .client_rsp_o (client_rsp),
+      .mem_req_o    (lpddr_req),
+      .mem_rsp_i    (lpddr_rsp_i),
+      .read_error_o (lpddr_read_error),
+      .write_error_o(lpddr_write_error)
   );
 
   // cube writer
@@ -602,12 +598,10 @@ module lmj_engine #(
     end
   end
 
-  // observed only by assertions and statistics not yet wired
+  // unit outputs that no other unit takes
   logic unused_top;
   assign unused_top = ^{
     ingest_active,
-    lpddr_read_error_client,
-    lpddr_write_error_client,
     cube_read_done,
     cube_read_tag,
     cube_read_cube,
