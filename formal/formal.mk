@@ -5,22 +5,32 @@ FORMAL_BUILD ?= $(BUILD)/formal
 FORMAL_TIMEOUT ?= 900
 FORMAL_SEED ?= 1
 
+# data widths of the SECDED codes of the RAM wrappers in the engine; formal/secded/tb.sv
+# lists the same widths
+FORMAL_SECDED_WIDTHS := 258 256 240 192 168 136 129 104 84 80 68 64 48 43 42 40 38 28 24 20 18 14 12 9 6 3
+
 # folder:task, one proof each, the longest first so that the jobs finish together
 FORMAL_PROOFS := \
+  $(addprefix secded:w,$(FORMAL_SECDED_WIDTHS)) \
   lpddr_port:w_burst stream_arbiter:w_burst \
   fifo:depth4 fifo:depth3 fifo:depth1 \
   fifo_sram:depth16 fifo_sram:depth32 \
   rr_arbiter:count4 rr_arbiter:count3 rr_arbiter:count5 \
   $(addprefix lpddr_port:,r_ready_high reads_limit writes_limit r_routed r_payload ar_order \
     aw_order b_one_client b_routed ar_hold aw_hold w_hold) \
-  $(addprefix stream_arbiter:,aw_order w_after_aw b_routed b_payload aw_hold w_burst_order2)
+  $(addprefix stream_arbiter:,aw_order w_after_aw b_routed b_payload aw_hold w_burst_order2) \
+  lift:reconstruct
 
-FORMAL_SIM_UNITS := fifo fifo_sram rr_arbiter lpddr_port stream_arbiter
+FORMAL_SIM_UNITS := fifo fifo_sram rr_arbiter lpddr_port stream_arbiter secded crc32 lift
 FORMAL_WAIVERS := rtl/common/common.vlt formal/formal.vlt
 
 formal_status = $(FORMAL_BUILD)/$(subst :,/,$(1)).result
 
-.PHONY: formal formal-proofs formal-sim formal-sim-verilator
+.PHONY: formal formal-proofs formal-sim formal-sim-verilator formal-crc32
+
+# the CRC-32 proof is undecided within FORMAL_TIMEOUT, so it runs on its own
+formal-crc32: $(call formal_status,crc32:serial)
+	@result=$$(cat $<); echo "proof crc32:serial: $$result"; case "$$result" in PASS*) ;; *) exit 1;; esac
 
 # the proofs, and the wrappers' assertions in the simulator
 formal: formal-proofs $(addprefix formal-sim-,$(FORMAL_SIM_UNITS))
@@ -36,11 +46,17 @@ formal: formal-proofs $(addprefix formal-sim-,$(FORMAL_SIM_UNITS))
 
 formal-proofs: $(foreach proof,$(FORMAL_PROOFS),$(call formal_status,$(proof)))
 
-# a proof that times out or errors has no PASS line and counts as failed
+# a proof that times out or errors has no PASS line and counts as failed. The SECDED
+# proofs run a copy of secded.sby with the task's width.
 $(FORMAL_BUILD)/%.result: $(LMJ_RTL) $(wildcard formal/*/*.sv formal/*/*.sby)
 	@mkdir -p $(@D)
 	@folder=$$(echo $* | cut -d/ -f1); task=$$(echo $* | cut -d/ -f2); start=$$(date +%s); \
-	timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(FORMAL_BUILD)/$* formal/$$folder/$$folder.sby $$task \
+	sby_file=formal/$$folder/$$folder.sby; sby_task=$$task; \
+	if [ $$folder = secded ]; then \
+	  sby_file=$(FORMAL_BUILD)/$*.sby; sby_task=; \
+	  sed "s/DataWidth=[0-9]*/DataWidth=$${task#w}/" formal/secded/secded.sby >$$sby_file; \
+	fi; \
+	timeout $(FORMAL_TIMEOUT) $(SBY) -f -d $(FORMAL_BUILD)/$* $$sby_file $$sby_task \
 	  > $(FORMAL_BUILD)/$*.log 2>&1; \
 	status=$$(cut -d' ' -f1 $(FORMAL_BUILD)/$*/status 2>/dev/null || echo TIMEOUT); \
 	echo "$$status in $$(( $$(date +%s) - start )) s" > $@; \

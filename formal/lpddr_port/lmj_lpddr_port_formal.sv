@@ -74,9 +74,7 @@ module lmj_lpddr_port_formal #(
   axi_rsp_t client_rsp[Clients];
   axi_rsp_t mem_rsp;
   logic read_error;
-  lpddr_client_e read_error_client;
   logic write_error;
-  lpddr_client_e write_error_client;
 
   lmj_lpddr_port #(
       .Cfg  (PortCfg),
@@ -90,9 +88,7 @@ module lmj_lpddr_port_formal #(
       .mem_req_o           (mem_req_o),
       .mem_rsp_i           (mem_rsp),
       .read_error_o        (read_error),
-      .read_error_client_o (read_error_client),
-      .write_error_o       (write_error),
-      .write_error_client_o(write_error_client)
+      .write_error_o       (write_error)
   );
 
   // clients keep to the port's rules by construction
@@ -692,8 +688,7 @@ module lmj_lpddr_port_formal #(
 
   // error outputs are checked by the unit testbench
   logic unused_error;
-  assign unused_error = read_error ^ write_error ^ (^read_error_client) ^ (^write_error_client)
-      ^ (^r_seen);
+  assign unused_error = read_error ^ write_error ^ (^r_seen);
 
 `ifdef FORMAL
   // reset in the first step only
