@@ -92,7 +92,7 @@ def main():
     parser.add_argument("--data", type=int, required=True)
     parser.add_argument("--seed", type=int, default=20261220)
     parser.add_argument("--add", action="store_true", help="add rows to a unit whose rows left the table")
-    parser.add_argument("files", nargs="+")
+    parser.add_argument("files", nargs="+", help="a file, or FILE:FIRST-LAST for a range of its lines")
     args = parser.parse_args()
 
     rows, notes = [], []
@@ -107,9 +107,12 @@ def main():
     taken = {(r["file"], r["old"]) for r in drawn}
 
     pool = []
-    for path in args.files:
+    for argument in args.files:
+        path, _, span = argument.partition(":")
+        first, last = (int(n) for n in span.split("-")) if span else (1, float("inf"))
         for number, text, old, new, kind in candidate_lines(path):
-            pool.append((path, number, text, old, new, kind))
+            if first <= number <= last:
+                pool.append((path, number, text, old, new, kind))
     picked = {"control": [], "data": []}
     want = {"control": args.control, "data": args.data}
     for item in shuffled(pool, args.seed + sum(map(ord, args.unit)) + len(drawn)):
