@@ -447,7 +447,8 @@ module tb #(
       if (done[lane].stream_bytes != 32'(model.stream_length) ||
           done[lane].slot_overflow != model.overflow || done[lane].top_planes != 5'(planes) ||
           done[lane].tag != 3'(number) || done[lane].cube != 8'(number * 3 + lane) ||
-          done[lane].lpddr_error != (load_error[lane] || bus_error[lane])) begin
+          done[lane].lpddr_error != (load_error[lane] || bus_error[lane]) ||
+          done[lane].ecc_error) begin
         report($sformatf(
                "lane %0d cube %0d: done %p, expected length %0d overflow %0d",
                lane,

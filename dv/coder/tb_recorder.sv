@@ -66,9 +66,7 @@ module tb_recorder #(
   // bit flips in the macro models of the point ram
   localparam int unsigned PointWidth = $bits(lmj_ac_pkg::hull_point_t);
   localparam int unsigned CodeWidth = PointWidth + lmj_secded_pkg::check_bits(PointWidth);
-  localparam int unsigned MacroIndex = lmj_ram_pkg::sp_macro_select(
-      Cfg.max_hull_points, CodeWidth
-  );
+  localparam int unsigned MacroIndex = lmj_ram_pkg::sp_macro_select(Cfg.max_hull_points, CodeWidth);
   localparam int unsigned MacroWidth = lmj_ram_pkg::SpWidth[MacroIndex];
   localparam int unsigned Columns = lmj_ram_pkg::ceil_div(CodeWidth, MacroWidth);
 
@@ -221,29 +219,28 @@ module tb_recorder #(
         event_valid <= 1'b0;
         @(negedge clk);
       end
-      // flip stored bits once every point is written, before the hull reads them
+      // flip stored bits once every point is written (several clocks after its pass end), before
+      // the hull reads them
       if (flips != 0 && index == items.size() - 1) begin
         event_valid <= 1'b0;
-        repeat (4) @(negedge clk);
+        repeat (8) @(negedge clk);
         flip_address = random.below(points + 1);
         flipped_reads = 0;
         singles_seen = 0;
         doubles_seen = 0;
         flip_armed = 1'b1;
-        // Two flips go to the check bits, so the word read is still in order. Flipped data bits
-        // can present points out of order, which the slope unit's own assertion refuses.
+        // one bit anywhere, or two data bits, which the hull must never take as a point
         if (flips == 1) begin
           flip_position = random.below(CodeWidth);
           ->flip_request;
           #0;
         end else begin
           int unsigned first;
-          first = random.below(CodeWidth - PointWidth);
-          flip_position = PointWidth + first;
+          first = random.below(PointWidth);
+          flip_position = first;
           ->flip_request;
           @(negedge clk);
-          flip_position = PointWidth + (first + 1 + random.below(CodeWidth - PointWidth - 1))
-              % (CodeWidth - PointWidth);
+          flip_position = (first + 1 + random.below(PointWidth - 1)) % PointWidth;
           ->flip_request;
           #0;
         end
@@ -301,11 +298,15 @@ module tb_recorder #(
                ));
       end
     end
-    // a two-bit error is used as read, so the record is not compared
-    if (flips == 2) begin
-      if (errors == errors_before) passed++;
-      else failed++;
-      return;
+    // the hull ends before a point read with a two-bit error, the start point is never read
+    if (flips == 2 && flip_address != 0) begin
+      if (flipped_reads == 0)
+        report($sformatf("case %0d: point %0d never read", number, flip_address));
+      while (model.point_length.size() > flip_address) begin
+        void'(model.point_length.pop_back());
+        void'(model.point_distortion.pop_back());
+        void'(model.point_passes.pop_back());
+      end
     end
     if (hull_valid) report($sformatf("case %0d: hull copy longer than the record", number));
 

@@ -49,6 +49,9 @@ module tb_fifo_check #(
         .out_ready_i(out_ready),
         .out_data_o (out_data),
         .count_o    (count),
+        .out_error_o(),
+        .out_error_first_o(),
+        .error_dropped_o(),
         .ecc_single_o(ecc_single),
         .ecc_double_o(ecc_double)
     );

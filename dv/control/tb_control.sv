@@ -173,8 +173,6 @@ module tb;
   logic [7:0] share_cap;
   logic share_busy;
   logic share_done;
-  logic [31:0] share_limit;
-  logic share_over;
   logic [31:0] share_cap_bytes;
 
   lmj_ctrl_share u_share (
@@ -186,8 +184,6 @@ module tb;
       .cap_i        (share_cap),
       .busy_o       (share_busy),
       .done_o       (share_done),
-      .limit_o      (share_limit),
-      .over_budget_o(share_over),
       .cap_bytes_o  (share_cap_bytes)
   );
 
@@ -381,13 +377,12 @@ module tb;
   end
 
   function automatic longint unsigned reference_cap(
-      input int unsigned budget, input int unsigned bands, input int unsigned cap, output bit over,
-      output int unsigned limit);
+      input int unsigned budget, input int unsigned bands, input int unsigned cap);
     int unsigned share;
+    int unsigned limit;
     longint unsigned product;
     share = (budget / bands) & ~32'd15;
-    over = share < 48;
-    limit = over ? 0 : share - 48;
+    limit = (share < 48) ? 0 : share - 48;
     product = (longint'(cap) * longint'(limit)) / 4;
     return (product > 64'hffff_ffff) ? 64'hffff_ffff : product;
   endfunction
@@ -760,10 +755,8 @@ module tb;
       lane_free = (lane_free == 0) ? 4'b1111 : 4'b0000;
     end
     begin
-      bit over;
-      int unsigned limit;
       longint unsigned want;
-      want = reference_cap(100_000, 32, 6, over, limit);
+      want = reference_cap(100_000, 32, 6);
       check(
           jobs_seen.size() == 32 && jobs_seen[0].cap_bytes == 32'(want)
             && jobs_seen[31].cap_bytes == 32'(want),
@@ -911,13 +904,39 @@ module tb;
     check(value[3] && value[1], "drop and job done interrupts");
     expect_reg(12'h058, {8'h5a, 16'd2, 8'd1}, "drop without a buffer logged");
 
+    // a last stripe dropped with a tag ends its job at the coefficient end
+    begin
+      tag_t last_tag;
+      logic [1:0] last_buffer;
+      expect_start(1'b1, "fourth job");
+      start_stripe(0, 1'b1, ModeFixedQuality, 0, 16, 8'd4, last_tag, last_buffer);
+      write_reg(12'h050, 32'h3f);
+      drop_valid  <= 1'b1;
+      drop_tagged <= 1'b1;
+      drop_tag    <= last_tag;
+      drop_last   <= 1'b1;
+      @(posedge clk_i);
+      drop_valid  <= 1'b0;
+      drop_tagged <= 1'b0;
+      drop_last   <= 1'b0;
+      @(posedge clk_i);
+      read_reg(12'h00c, value);
+      check(value[0], "job of a tagged dropped last stripe active until its coefficients end");
+      read_reg(12'h050, value);
+      check(value[3] && !value[1], "drop interrupt, job done still clear");
+      finish_coefficients(last_tag);
+      repeat (5) @(posedge clk_i);
+      read_reg(12'h00c, value);
+      check(!value[0], "job ended by a tagged dropped last stripe");
+      read_reg(12'h050, value);
+      check(value[1], "job done interrupt for a tagged dropped last stripe");
+    end
+
     // share unit against the reference
     for (int unsigned trial = 0; trial < 3000; trial++) begin
       int unsigned budget;
       int unsigned bands;
       int unsigned cap;
-      bit over;
-      int unsigned limit;
       longint unsigned want;
       case (trial % 4)
         0: budget = rng.next();
@@ -927,7 +946,7 @@ module tb;
       endcase
       bands = 16 * (1 + rng.below(16));
       cap   = (trial % 7 == 0) ? 255 : rng.below(256);
-      want  = reference_cap(budget, bands, cap, over, limit);
+      want  = reference_cap(budget, bands, cap);
       share_budget <= budget;
       share_bands <= 9'(bands);
       share_cap <= 8'(cap);
@@ -936,14 +955,12 @@ module tb;
       share_start <= 1'b0;
       @(posedge clk_i);
       while (!share_done) @(posedge clk_i);
-      check(share_limit == limit && share_over == over && share_cap_bytes == 32'(want), $sformatf(
-            "share of %0d over %0d bands, cap %0d: limit %0d cap %0d, expected %0d %0d",
+      check(share_cap_bytes == 32'(want), $sformatf(
+            "share of %0d over %0d bands, cap %0d: cap %0d, expected %0d",
             budget,
             bands,
             cap,
-            share_limit,
             share_cap_bytes,
-            limit,
             want
             ));
     end

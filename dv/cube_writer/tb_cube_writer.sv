@@ -82,9 +82,7 @@ module tb
   axi_req_t port_mem_req;
   axi_rsp_t port_mem_rsp;
   logic unused_read_error;
-  lpddr_client_e unused_read_client;
   logic unused_write_error;
-  lpddr_client_e unused_write_client;
 
   initial through_port = $test$plusargs("through_port");
 
@@ -100,9 +98,7 @@ module tb
       .mem_req_o           (port_mem_req),
       .mem_rsp_i           (port_mem_rsp),
       .read_error_o        (unused_read_error),
-      .read_error_client_o (unused_read_client),
-      .write_error_o       (unused_write_error),
-      .write_error_client_o(unused_write_client)
+      .write_error_o       (unused_write_error)
   );
 
   always_comb begin

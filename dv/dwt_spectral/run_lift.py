@@ -58,7 +58,7 @@ def build(build_dir, verilator):
     target = os.path.join(build_dir, "obj_lift")
     os.makedirs(target, exist_ok=True)
     command = [verilator, "--binary", "--assert", "--timing", "--coverage-line", "-O2", "-Wno-lint",
-               "-Wno-style", "-Wno-fatal", "--top-module", "tb_lift", "-j", "3", "-Mdir", target,
+               "-Wno-style", "-Wno-fatal", "-Werror-USERERROR", "--top-module", "tb_lift", "-j", "3", "-Mdir", target,
                "-o", "Vtb_lift", "-CFLAGS", "-O1", "-f", FILE_LIST]
     result = subprocess.run(command, cwd=ROOT, capture_output=True, text=True)
     if result.returncode != 0:
@@ -142,6 +142,7 @@ def main():
                         help="write the stimulus of one case and print its plusargs")
     parser.add_argument("--check", metavar="LOG",
                         help="judge one case run elsewhere from its log")
+    parser.add_argument("--build-only", action="store_true")
     args = parser.parse_args()
 
     reference = load_reference(os.path.abspath(args.reference))
@@ -170,6 +171,8 @@ def main():
         print("build failed")
         print("0 passed, 1 failed")
         return 1
+    if args.build_only:
+        return 0
     total_passed = total_failed = 0
     for name in args.case or sorted(CASES):
         passed, failed = run_case(name, binary, build_dir, reference, args.sequences)

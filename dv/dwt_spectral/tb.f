@@ -3,6 +3,7 @@
 rtl/dwt/lmj_lift.sv
 rtl/dwt/lmj_lift_scale.sv
 rtl/dwt/lmj_dwt_spectral_pkg.sv
+rtl/dwt/lmj_dwt_position.sv
 rtl/dwt/lmj_dwt_spectral_front.sv
 rtl/dwt/lmj_dwt_spectral_store.sv
 rtl/dwt/lmj_dwt_spectral_lift.sv

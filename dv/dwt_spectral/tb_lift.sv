@@ -74,6 +74,19 @@ module tb_lift;
   coef_t high1_keep;
   logic result2_valid;
   int unsigned result2_sequence;
+  logic step1_refused;
+
+  // step 0 unit with its own reset for the directed reset case
+  logic probe_rst_n;
+  logic probe_enable;
+  logic probe_mirror;
+  coef_t probe_even;
+  coef_t probe_odd;
+  coef_t probe_next;
+  coef_t probe_prev;
+  coef_t probe_low;
+  coef_t probe_high;
+  logic probe_unsupported;
 
   initial begin
     clk = 1'b0;
@@ -176,6 +189,23 @@ module tb_lift;
     end
   end
 
+  lmj_lift #(
+      .Step(0)
+  ) u_probe (
+      .clk_i        (clk),
+      .rst_ni       (probe_rst_n),
+      .enable_i     (probe_enable),
+      .filter_i     (Filter53),
+      .even_i       (probe_even),
+      .odd_i        (probe_odd),
+      .next_even_i  (probe_next),
+      .mirror_i     (probe_mirror),
+      .high_prev_i  (probe_prev),
+      .low_o        (probe_low),
+      .high_o       (probe_high),
+      .unsupported_o(probe_unsupported)
+  );
+
   lmj_lift_scale u_scale (
       .clk_i   (clk),
       .rst_ni  (rst_n),
@@ -214,7 +244,91 @@ module tb_lift;
       $error("step 1 flagged a 9/7 pair");
       failed++;
     end
+    if (rst_n && step0_unsupported) begin
+      $error("step 0 raised unsupported_o");
+      failed++;
+    end
+    if (rst_n && (step1_unsupported !== step1_refused)) begin
+      $error("step 1 unsupported_o is %b, the last pair since reset gives %b", step1_unsupported,
+             step1_refused);
+      failed++;
+    end
   end
+
+  // the flag follows the last pair that step 1 took since reset
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      step1_refused <= 1'b0;
+    end else if (step1_issue) begin
+      step1_refused <= (step1_filter == Filter53);
+    end
+  end
+
+  function automatic int predict53(int even, int odd, int next);
+    return odd - ((even + next) >>> 1);
+  endfunction
+
+  function automatic int update53(int even, int left, int high);
+    return even + ((left + high + 2) >>> 2);
+  endfunction
+
+  task automatic check_probe(int high, int low, string what);
+    if ((probe_high === coef_t'(high)) && (probe_low === coef_t'(low)) && (probe_unsupported === 1'b0)) begin
+      passed++;
+    end else begin
+      $error("%s: high %0d low %0d unsupported %b, expected %0d and %0d", what, probe_high, probe_low,
+             probe_unsupported, high, low);
+      failed++;
+    end
+  endtask
+
+  task automatic probe_pair(bit mirror, output int even, output int high);
+    int odd;
+    int next;
+    even = int'(issue_random.below(16384)) - 8192;
+    odd = int'(issue_random.below(16384)) - 8192;
+    next = int'(issue_random.below(16384)) - 8192;
+    probe_enable = 1'b1;
+    probe_mirror = mirror;
+    probe_even = coef_t'(even);
+    probe_odd = coef_t'(odd);
+    probe_next = coef_t'(next);
+    high = predict53(even, odd, next);
+  endtask
+
+  // a reset between two pairs, then the clock after it with and without a new pair
+  task automatic reset_case();
+    int even[3];
+    int high[3];
+    int left;
+    @(negedge clk);
+    probe_pair(1'b1, even[0], high[0]);
+    @(negedge clk);
+    #1 check_probe(high[0], update53(even[0], high[0], high[0]), "first pair");
+    probe_pair(1'b0, even[1], high[1]);
+    @(negedge clk);
+    probe_prev = coef_t'(high[0]);
+    probe_enable = 1'b0;
+    probe_even = 'x;
+    probe_odd = 'x;
+    probe_next = 'x;
+    #1 check_probe(high[1], update53(even[1], high[0], high[1]), "second pair");
+    probe_rst_n = 1'b0;
+    @(negedge clk);
+    probe_rst_n = 1'b1;
+
+    // Reset clears the mirror flag but not the operands, so the held pair is
+    // updated with the neighbour on the port, which differs from its own high.
+    left = high[1] + 1000;
+    probe_prev = coef_t'(left);
+    #1 check_probe(high[1], update53(even[1], left, high[1]), "held pair in the first clock after reset");
+    probe_pair(1'b0, even[2], high[2]);
+    @(negedge clk);
+    left = high[2] - 700;
+    probe_prev = coef_t'(left);
+    probe_enable = 1'b0;
+    #1 check_probe(high[2], update53(even[2], left, high[2]), "pair taken in the first clock after reset");
+  endtask
 
   task automatic idle_operands();
     issue = 1'b0;
@@ -284,9 +398,14 @@ module tb_lift;
     issue_random = new(seed);
     idle_operands();
     read_stimulus();
+    probe_rst_n = 1'b0;
+    probe_enable = 1'b0;
+    probe_mirror = 1'b0;
+    probe_prev = '0;
 
     repeat (3) @(posedge clk);
     #1 rst_n = 1'b1;
+    probe_rst_n = 1'b1;
 
     for (int unsigned index = 0; index < sequences; index++) begin
       int unsigned base;
@@ -325,6 +444,8 @@ module tb_lift;
       $error("step 1 did not refuse a 5/3 pair");
       failed++;
     end
+
+    reset_case();
 
     complete = 0;
     for (int unsigned index = 0; index < sequences; index++) begin

@@ -49,6 +49,30 @@ test-dwt-spectral-sim-97 test-dwt-cross-sim-97: test-dwt-%-sim-97:
 	  $(DWT_STAGE_RUN) --stage $* --build $(DWT_SIM_BUILD) --case $(DWT_SIM97_CASE) \
 	    --check $(DWT_SIM_BUILD)/$*_97.log && exit $$status ))
 
+# levels 1 and 2 in the simulator, with the two cases of level 3
+DWT_SIM_LEVELS = 1 2
+
+# dwt_sim_level: stage, level, case, target suffix
+define dwt_sim_level
+.PHONY: test-dwt-$(1)-sim$(4)-l$(2)
+test-dwt-$(1)-sim$(4)-l$(2):
+	@mkdir -p $(DWT_SIM_BUILD)/$(1)$(subst -,_,$(4))_l$(2)
+	@cp dv/dwt_$(1)/tb.f $(DWT_SIM_BUILD)/$(1)$(subst -,_,$(4))_l$(2)/files.f
+	$$(call run_check,dwt-$(1)-sim$(4)-l$(2),( arguments=$$$$($(DWT_STAGE_RUN) --stage $(1) \
+	  --build $(DWT_SIM_BUILD) --case $(3) --prepare | tail -n 1) || exit 1; \
+	  $$(call sim_command,$(DWT_SIM_BUILD)/$(1)$(subst -,_,$(4))_l$(2)/files.f,tb,13,+define+LMJ_TB_LEVEL=$(2) \
+	  $$$$arguments +dir=$(DWT_SIM_BUILD)/$(1)/$(3)) >$(DWT_SIM_BUILD)/$(1)$(subst -,_,$(4))_l$(2).log 2>&1; \
+	  status=$$$$?; $(DWT_STAGE_RUN) --stage $(1) --build $(DWT_SIM_BUILD) --case $(3) \
+	    --check $(DWT_SIM_BUILD)/$(1)$(subst -,_,$(4))_l$(2).log && exit $$$$status ))
+endef
+
+$(foreach stage,spectral cross,$(foreach level,$(DWT_SIM_LEVELS),\
+  $(eval $(call dwt_sim_level,$(stage),$(level),l$(level)_b16_full,))\
+  $(eval $(call dwt_sim_level,$(stage),$(level),l$(level)_mixed_full,-97))))
+
+UNIT_TESTS += $(foreach stage,spectral cross,$(foreach level,$(DWT_SIM_LEVELS),\
+  test-dwt-$(stage)-sim-l$(level) test-dwt-$(stage)-sim-97-l$(level)))
+
 # lifting unit: both steps and the scaling unit against the reference's one-dimensional lifts
 DWT_LIFT_RUN = $(PYTHON) dv/dwt_spectral/run_lift.py
 DWT_LIFT_BUILD = $(BUILD)/dwt_lift
@@ -57,7 +81,10 @@ DWT_LIFT_SIM_CASE = gaps
 UNIT_TESTS += test-dwt-lift test-dwt-lift-sim
 COVERAGE_DATA += $(foreach case,full_rate gaps wide,$(DWT_LIFT_BUILD)/lift/$(case)/coverage.dat)
 
-.PHONY: test-dwt-lift test-dwt-lift-sim
+.PHONY: test-dwt-lift test-dwt-lift-sim test-dwt-lift-build
+
+test-dwt-lift-build:
+	$(DWT_LIFT_RUN) --build $(DWT_LIFT_BUILD) --build-only
 
 test-dwt-lift:
 	$(call run_check,dwt-lift,$(DWT_LIFT_RUN) --build $(DWT_LIFT_BUILD))

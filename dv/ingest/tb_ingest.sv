@@ -640,6 +640,16 @@ module tb;
       finish_job("line faults");
       out_stall = 1'b0;
 
+      // the last line of a job stops mid-band and only the idle timeout can close it
+      new_job(16, 1);
+      start_job();
+      for (int line = 0; line < job_lines; line++) begin
+        if (line == job_lines - 1) push_line(line, 16, .cut_band(9), .cut_pixel(40));
+        else push_line(line, 16);
+      end
+      drive_ops();
+      finish_job("idle timeout on the last line");
+
       // ABORT inside the second stripe: a marker for it, then discards
       new_job(16, 2);
       may_drop[1] = 1'b1;

@@ -13,6 +13,7 @@ struct Case {
   CubeWords words;
   CubeResult result;
   std::vector<uint8_t> captured;
+  std::vector<uint8_t> prefix_record;
 };
 
 std::vector<Case> cases;
@@ -135,6 +136,29 @@ int lmj_tb_record_byte(int id, int index) {
   Case *c = find(id);
   if (!c || index < 0 || size_t(index) >= c->result.hull_record.size()) return -1;
   return c->result.hull_record[size_t(index)];
+}
+
+// recorded points, the start point included
+int lmj_tb_points(int id) {
+  Case *c = find(id);
+  return c ? int(c->result.points.size()) : -1;
+}
+
+// the hull record when only the first kept points reach the hull, as after an
+// uncorrectable error in a read of point number kept; returns its length
+int lmj_tb_prefix_record(int id, int kept) {
+  Case *c = find(id);
+  if (!c || kept < 1 || size_t(kept) > c->result.points.size()) return -1;
+  CubeResult r = c->result;
+  r.hull = convex_hull(std::vector<HullPoint>(r.points.begin(), r.points.begin() + kept));
+  c->prefix_record = hull_record(r);
+  return int(c->prefix_record.size());
+}
+
+int lmj_tb_prefix_byte(int id, int index) {
+  Case *c = find(id);
+  if (!c || index < 0 || size_t(index) >= c->prefix_record.size()) return -1;
+  return c->prefix_record[size_t(index)];
 }
 
 // bytes the lane wrote into the stream area, for the model decoder

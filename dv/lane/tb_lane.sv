@@ -41,6 +41,15 @@ module tb_lane;
     input int id,
     input int index
   );
+  import "DPI-C" function int lmj_tb_points(input int id);
+  import "DPI-C" function int lmj_tb_prefix_record(
+    input int id,
+    input int kept
+  );
+  import "DPI-C" function int lmj_tb_prefix_byte(
+    input int id,
+    input int index
+  );
   import "DPI-C" function void lmj_tb_capture(
     input int id,
     input int index,
@@ -88,6 +97,7 @@ module tb_lane;
     int slot_bytes;
     bit load_error;
     bit measure;
+    int point_flips;
   } case_t;
 
   typedef struct {
@@ -249,7 +259,8 @@ module tb_lane;
 
   task automatic add_case(input string name, input int kind, input int seed, input int param,
                           input mode_e mode, input logic [31:0] cap_bytes, input int quality_plane,
-                          input int slot_bytes, input bit load_error, input bit measure);
+                          input int slot_bytes, input bit load_error, input bit measure,
+                          input int point_flips = 0);
     case_t c;
     c.name = name;
     c.kind = kind;
@@ -261,6 +272,7 @@ module tb_lane;
     c.slot_bytes = slot_bytes;
     c.load_error = load_error;
     c.measure = measure;
+    c.point_flips = point_flips;
     cases.push_back(c);
   endtask
 
@@ -378,6 +390,9 @@ module tb_lane;
     void'(lmj_tb_encode(
         id, int'(c.mode), int'(c.cap_bytes), c.quality_plane, c.slot_bytes, int'(c.load_error)
     ));
+`ifndef LMJ_TB_CODER
+    if (c.point_flips != 0) plan_target(index, id, c.point_flips);
+`endif
 
     if (c.measure) begin
       while (done_count != loaded_count || busy) @(posedge clk);
@@ -572,9 +587,11 @@ module tb_lane;
 `endif
 
 `ifndef LMJ_TB_CODER
-  // Bits are flipped only in the pass recorder's point RAM. One random bit gives a corrected
-  // read, two check bits an uncorrectable one whose data is still right, so every model
-  // comparison holds.
+  // Bits are flipped only in the pass recorder's point RAM. Every few hundred clocks one
+  // random bit of a clean word is flipped, which must be corrected with the data unchanged.
+  // Cases with point flips also get one or two data bits flipped in a chosen point right
+  // after it is written, so the hull reads it before any rewrite. One bit must leave the
+  // record as the model has it, two must end the hull before that point.
   localparam int unsigned PointWidth = $bits(lmj_ac_pkg::hull_point_t);
   localparam int unsigned PointCode = PointWidth + lmj_secded_pkg::check_bits(PointWidth);
   localparam int unsigned PointWords = Cfg.max_hull_points;
@@ -582,15 +599,26 @@ module tb_lane;
   localparam int unsigned PointMacroWidth = lmj_ram_pkg::SpWidth[PointMacro];
   localparam int unsigned PointAddrBits = $clog2(lmj_ram_pkg::SpDepth[PointMacro]);
   localparam int unsigned PointIndexBits = $clog2(PointMacroWidth);
+  localparam int unsigned PointColumns = (PointCode + PointMacroWidth - 1) / PointMacroWidth;
 
   if (PointCode * PointWords <= lmj_ram_pkg::FlopLimitBits
       || lmj_ram_pkg::SpDepth[PointMacro] < PointWords) begin : gen_layout_check
     $error("the point ram is expected in one row of macros");
   end
 
+  typedef struct {
+    int   index;
+    tag_t tag;
+    int   word;
+    int   bits;
+  } target_t;
+
   int unsigned flip_word;
-  int unsigned flip_position;
+  logic [PointCode-1:0] flip_bits;
   event flip_request;
+  int unsigned target_word;
+  logic [PointCode-1:0] target_bits;
+  event target_request;
   logic [PointCode-1:0] flip_mask[PointWords];
   int unsigned flip_reads[3] = '{0, 0, 0};
   int unsigned singles_seen = 0;
@@ -598,20 +626,54 @@ module tb_lane;
   int unsigned tag_errors = 0;
   tag_t expected_tags[$];
   tag_t coding_tags[$];
+  tag_t double_tags[$];
+  target_t targets[$];
+  int target_of[int];
+  bit target_hit[int];
+  bit target_pending = 1'b0;
+  int unsigned pending_word;
+  logic [PointCode-1:0] pending_bits;
   logic [31:0] flip_random = 32'h0b17_f11b;
+  logic [31:0] target_random = 32'h7a26_e0c5;
 
   initial flip_mask = '{default: '0};
 
-  for (genvar column = 0; column < (PointCode + PointMacroWidth - 1) / PointMacroWidth;
-       column++) begin : gen_flip
+  for (genvar column = 0; column < PointColumns; column++) begin : gen_flip
     always @(flip_request) begin
-      if (flip_position / PointMacroWidth == column) begin
-        dut.u_coder.u_recorder.u_point_ram.gen_macros.gen_row[0].gen_column[column].u_macro
-            .gen_macro.u_macro.flip_bit(
-            PointAddrBits'(flip_word), PointIndexBits'(flip_position % PointMacroWidth));
+      for (int unsigned position = 0; position < PointMacroWidth; position++) begin
+        if (column * PointMacroWidth + position < PointCode
+            && flip_bits[column*PointMacroWidth+position]) begin
+          dut.u_coder.u_recorder.u_point_ram.gen_macros.gen_row[0].gen_column[column].u_macro
+              .gen_macro.u_macro.flip_bit(
+              PointAddrBits'(flip_word), PointIndexBits'(position));
+        end
+      end
+    end
+    always @(target_request) begin
+      for (int unsigned position = 0; position < PointMacroWidth; position++) begin
+        if (column * PointMacroWidth + position < PointCode
+            && target_bits[column*PointMacroWidth+position]) begin
+          dut.u_coder.u_recorder.u_point_ram.gen_macros.gen_row[0].gen_column[column].u_macro
+              .gen_macro.u_macro.flip_bit(
+              PointAddrBits'(target_word), PointIndexBits'(position));
+        end
       end
     end
   end
+
+  // one or two data bits of a point that the model records
+  task automatic plan_target(input int index, input int id, input int bits);
+    target_t t;
+    int points;
+    points = lmj_tb_points(id);
+    if (points < 2) return;
+    t.index = index;
+    t.tag   = tag_t'(index);
+    t.word  = 1 + int'(draw(target_random, points - 1));
+    t.bits  = bits;
+    targets.push_back(t);
+    target_of[index] = t.word;
+  endtask
 
   // cubes in the lane, oldest first, the one the recorder holds at the front
   always @(posedge clk) begin
@@ -629,6 +691,21 @@ module tb_lane;
         word = int'(dut.u_coder.u_recorder.u_point_ram.addr_i);
         if (dut.u_coder.u_recorder.u_point_ram.we_i) begin
           flip_mask[word] = '0;
+          if (targets.size() != 0 && targets[0].tag == dut.u_coder.u_recorder.tag_q
+              && targets[0].word == int'(word)) begin
+            int unsigned first;
+            int unsigned second;
+            first = draw(target_random, PointWidth);
+            second = (first + 1 + draw(target_random, PointWidth - 1)) % PointWidth;
+            pending_bits = '0;
+            pending_bits[first] = 1'b1;
+            if (targets[0].bits == 2) pending_bits[second] = 1'b1;
+            pending_word = word;
+            target_pending = 1'b1;
+            flip_mask[word] = pending_bits;
+            target_hit[targets[0].index] = 1'b1;
+            void'(targets.pop_front());
+          end
         end else begin
           flip_reads[$countones(flip_mask[word])]++;
           if ($countones(flip_mask[word]) == 2) begin
@@ -643,40 +720,34 @@ module tb_lane;
             || ecc_event.tag != expected_tags.pop_front()) begin
           tag_errors++;
         end
+        double_tags.push_back(ecc_event.tag);
       end
     end
   end
 
-  // a flip every few hundred clocks into a clean word, one bit or two check bits in turn
+  // the planned flip lands before the next clock edge, so no read sees half of it
+  always @(negedge clk) begin
+    if (target_pending) begin
+      target_word = pending_word;
+      target_bits = pending_bits;
+      ->target_request;
+      target_pending = 1'b0;
+    end
+  end
+
+  // a flip every few hundred clocks into a clean word
   initial begin
-    int unsigned flips;
-    flips = 0;
     forever begin
       int unsigned word;
       repeat (200 + draw(flip_random, 300)) @(negedge clk);
       if (!rst_n) continue;
       word = draw(flip_random, PointWords);
       if (flip_mask[word] != '0) continue;
-      if (flips % 2 == 0) begin
-        flip_word = word;
-        flip_position = draw(flip_random, PointCode);
-        ->flip_request;
-        flip_mask[word][flip_position] = 1'b1;
-      end else begin
-        int unsigned first;
-        first = draw(flip_random, PointCode - PointWidth);
-        flip_word = word;
-        flip_position = PointWidth + first;
-        ->flip_request;
-        flip_mask[word][flip_position] = 1'b1;
-        @(negedge clk);
-        flip_word = word;
-        flip_position = PointWidth + (first + 1 + draw(flip_random, PointCode - PointWidth - 1))
-            % (PointCode - PointWidth);
-        ->flip_request;
-        flip_mask[word][flip_position] = 1'b1;
-      end
-      flips++;
+      flip_word = word;
+      flip_bits = '0;
+      flip_bits[draw(flip_random, PointCode)] = 1'b1;
+      ->flip_request;
+      flip_mask[word] = flip_bits;
     end
   end
 `endif
@@ -689,9 +760,39 @@ module tb_lane;
     int record_bytes;
     int wrong;
     int missing;
+    bit ecc_expected;
+    int kept;
     c = cases[a.index];
     stream_bytes = lmj_tb_result(a.id, FieldStream);
     record_bytes = lmj_tb_result(a.id, FieldRecord);
+    ecc_expected = 1'b0;
+    kept = 0;
+`ifndef LMJ_TB_CODER
+    if (c.point_flips != 0) begin
+      check(target_of.exists(a.index) && target_hit.exists(a.index), $sformatf(
+            "%s: point %0d flipped after its write",
+            c.name,
+            target_of.exists(
+                a.index
+            ) ? target_of[a.index] : -1
+            ));
+      if (targets.size() != 0 && targets[0].index == a.index) void'(targets.pop_front());
+      if (c.point_flips == 2 && target_of.exists(a.index)) begin
+        kept = target_of[a.index];
+        ecc_expected = 1'b1;
+        record_bytes = lmj_tb_prefix_record(a.id, kept);
+      end
+    end
+    check(ecc_expected == (double_tags.size() != 0), $sformatf(
+          "%s: %0d uncorrectable point reads, expected %0s",
+          c.name,
+          double_tags.size(),
+          ecc_expected ? "some" : "none"
+          ));
+    double_tags.delete();
+`endif
+    check(seen.ecc_error == ecc_expected, $sformatf(
+          "%s: memory error flag %0b in the done report", c.name, seen.ecc_error));
 
     check(protocol_errors == 0, $sformatf(
           "%s: bus and handshake rules (%0d violations)", c.name, protocol_errors));
@@ -745,31 +846,39 @@ module tb_lane;
           wrong
           ));
 
-    // hull record
+    // hull record, ended before the point read with an uncorrectable error
     wrong   = 0;
     missing = 0;
     for (int i = 0; i < record_bytes; i++) begin
       longint address;
+      int want;
       address = longint'(a.slot_addr) + longint'(i);
+      want = (kept != 0) ? lmj_tb_prefix_byte(a.id, i) : lmj_tb_record_byte(a.id, i);
       if (!memory.exists(address)) missing++;
-      else if (memory[address] != 8'(lmj_tb_record_byte(a.id, i))) begin
+      else if (memory[address] != 8'(want)) begin
         if (wrong == 0)
           $display(
               "  %s: first record difference at byte %0d: %h, model %h",
               c.name,
               i,
               memory[address],
-              8'(lmj_tb_record_byte(
-                  a.id, i
-              ))
+              8'(want)
           );
         wrong++;
       end
     end
-    check(
-        missing == 0 && wrong == 0, $sformatf(
-        "%s: hull record (%0d bytes, %0d missing, %0d differ)", c.name, record_bytes, missing, wrong
-        ));
+    // nothing of the record written past its end
+    for (int i = record_bytes; i < HullBytes; i++) begin
+      if (memory.exists(longint'(a.slot_addr) + longint'(i))) wrong++;
+    end
+    check(missing == 0 && wrong == 0, $sformatf(
+          "%s: hull record (%0d bytes, %0d kept points, %0d missing, %0d differ)",
+          c.name,
+          record_bytes,
+          kept,
+          missing,
+          wrong
+          ));
 
     // the written stream through the model decoder, with the lane's own header fields
     wrong = lmj_tb_decode_captured(
@@ -860,6 +969,15 @@ module tb_lane;
     add_case("deep", KindRandom, 71, 18, ModeLossless, NoCap, 0, LosslessSlot, 0, 0);
     add_case("scene_b", KindScene, 10, 14, ModeFixedRate, 32'd3000, 0, 65536, 0, 0);
 
+    // data bits flipped in a stored point, one bit corrected, two ending the hull
+    add_case("point_two_bits", KindScene, 12, 6, ModeLossless, NoCap, 0, LosslessSlot, 0, 0, 2);
+    add_case("point_one_bit", KindScene, 13, 3, ModeLossless, NoCap, 0, LosslessSlot, 0, 0, 1);
+    add_case("point_two_bits_rate", KindRandom, 81, 12, ModeFixedRate, 32'd6000, 0, 65536, 0, 0, 2);
+    add_case("point_two_bits_deep", KindRandom, 91, 18, ModeLossless, NoCap, 0, LosslessSlot, 0, 0,
+             2);
+    add_case("point_one_bit_quality", KindRandom, 93, 10, ModeFixedQuality, NoCap, 4, 65536, 0, 0,
+             1);
+
     // seeded mix of cube kinds, modes, caps and slot sizes
     if (!$value$plusargs("random=%d", random_cases)) random_cases = 16;
     for (int i = 0; i < random_cases; i++) begin
@@ -945,9 +1063,10 @@ module tb_lane;
     check(!busy && outstanding == 0, "idle at the end");
     check(done_count == cases.size(), $sformatf("%0d of %0d cubes done", done_count, cases.size()));
 `ifndef LMJ_TB_CODER
-    check(flip_reads[1] != 0 && flip_reads[2] != 0, $sformatf(
-          "flipped point words read, %0d with one bit and %0d with two", flip_reads[1],
-          flip_reads[2]));
+    check(
+        flip_reads[1] != 0 && flip_reads[2] != 0, $sformatf(
+        "flipped point words read, %0d with one bit and %0d with two", flip_reads[1], flip_reads[2]
+        ));
     check(singles_seen == flip_reads[1], $sformatf(
           "%0d corrected events for %0d reads of one-bit errors", singles_seen, flip_reads[1]));
     check(doubles_seen == flip_reads[2], $sformatf(

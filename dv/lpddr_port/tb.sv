@@ -14,9 +14,7 @@ module tb;
   axi_req_t mem_req;
   axi_rsp_t mem_rsp;
   logic read_error;
-  lpddr_client_e read_error_client;
   logic write_error;
-  lpddr_client_e write_error_client;
 
   logic [Clients-1:0] idle;
   int unsigned reads_done[Clients];
@@ -27,8 +25,8 @@ module tb;
   int unsigned client_failed[Clients];
   int unsigned slave_passed;
   int unsigned slave_failed;
-  int unsigned read_pulses[Clients];
-  int unsigned write_pulses[Clients];
+  int unsigned read_pulses;
+  int unsigned write_pulses;
   int unsigned passed;
   int unsigned failed;
   bit reads_full_seen;
@@ -52,9 +50,7 @@ module tb;
       .mem_req_o           (mem_req),
       .mem_rsp_i           (mem_rsp),
       .read_error_o        (read_error),
-      .read_error_client_o (read_error_client),
-      .write_error_o       (write_error),
-      .write_error_client_o(write_error_client)
+      .write_error_o       (write_error)
   );
 
   tb_lpddr_slave #(
@@ -101,13 +97,11 @@ module tb;
   // error pulses, counted since the last reset
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
-      for (int unsigned client = 0; client < Clients; client++) begin
-        read_pulses[client]  = 0;
-        write_pulses[client] = 0;
-      end
+      read_pulses  = 0;
+      write_pulses = 0;
     end else begin
-      if (read_error) read_pulses[read_error_client]++;
-      if (write_error) write_pulses[write_error_client]++;
+      if (read_error) read_pulses++;
+      if (write_error) write_pulses++;
       if (u_dut.reads_q == 5'(DefaultCfg.lpddr_max_reads)) reads_full_seen = 1'b1;
       if (u_dut.writes_q == 5'(DefaultCfg.lpddr_max_writes)) writes_full_seen = 1'b1;
     end
@@ -157,19 +151,11 @@ module tb;
     check(&idle, "clients still waiting after drain");
     repeat (10) @(posedge clk);
 
+    check(read_pulses == read_errors.sum(), $sformatf(
+          "read error pulses %0d, responses %0d", read_pulses, read_errors.sum()));
+    check(write_pulses == write_errors.sum(), $sformatf(
+          "write error pulses %0d, responses %0d", write_pulses, write_errors.sum()));
     for (int unsigned client = 0; client < Clients; client++) begin
-      check(read_pulses[client] == read_errors[client], $sformatf(
-            "client %0d read error pulses %0d, responses %0d",
-            client,
-            read_pulses[client],
-            read_errors[client]
-            ));
-      check(write_pulses[client] == write_errors[client], $sformatf(
-            "client %0d write error pulses %0d, responses %0d",
-            client,
-            write_pulses[client],
-            write_errors[client]
-            ));
       check(read_errors[client] != 0 && write_errors[client] != 0, $sformatf(
             "client %0d saw no error response", client));
       check(reads_done[client] > 200 && writes_done[client] > 200, $sformatf(

@@ -152,6 +152,13 @@ int lmj_extract_cube(const int32_t *mallat, uint32_t bands, uint32_t cube, int32
   return 0;
 }
 
+int lmj_insert_cube(const int32_t *coefs, uint32_t bands, uint32_t cube, int32_t *mallat) {
+  if (!mallat || !coefs || bands % 16 || bands < 16 || bands > 256 || cube >= bands) return -1;
+  const std::vector<size_t> positions = cube_positions(int(bands), int(cube));
+  for (int i = 0; i < kCubeCoefs; i++) mallat[positions[i]] = coefs[i];
+  return 0;
+}
+
 int lmj_scene(uint32_t seed, uint32_t bands, uint32_t lines, uint16_t *samples) {
   if (!samples || !bands) return -1;
   const std::vector<uint16_t> s = scene(seed, bands, lines);

@@ -83,6 +83,14 @@ void insert_cube(Volume &stripe, int cube, const std::vector<int32_t> &coefs) {
   for_each_coef(cube, [&](int index, int line, int band, int pixel) { stripe.at(line, band, pixel) = coefs[index]; });
 }
 
+std::vector<size_t> cube_positions(int bands, int cube) {
+  std::vector<size_t> positions(kCubeCoefs);
+  for_each_coef(cube, [&](int index, int line, int band, int pixel) {
+    positions[index] = (size_t(line) * bands + band) * kStripPixels + pixel;
+  });
+  return positions;
+}
+
 std::vector<uint8_t> cube_to_layout(const std::vector<int32_t> &coefs, bool &saturated) {
   std::vector<uint8_t> bytes(kCubeBytes, 0);
   for (int i = 0; i < kCubeCoefs; i++) {

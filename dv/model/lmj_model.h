@@ -100,6 +100,9 @@ int lmj_inverse_stripe(const int32_t *mallat, uint32_t bands, uint32_t filter, i
 int lmj_extract_cube(const int32_t *mallat, uint32_t bands, uint32_t cube, int32_t *coefs,
                      uint32_t *saturated);
 
+/* The reverse: a cube's coefficients, in cube order, written into cube c of a Mallat array. */
+int lmj_insert_cube(const int32_t *coefs, uint32_t bands, uint32_t cube, int32_t *mallat);
+
 /* Synthetic scene, [lines][bands][512] 14-bit samples. */
 int lmj_scene(uint32_t seed, uint32_t bands, uint32_t lines, uint16_t *samples);
 

@@ -98,6 +98,8 @@ uint32_t to_store(int64_t value, bool &saturated);
 int64_t from_store(uint32_t word);
 std::vector<int32_t> extract_cube(const Volume &stripe, int cube, bool &saturated);
 void insert_cube(Volume &stripe, int cube, const std::vector<int32_t> &coefs);
+// index in a [line][band][pixel] stripe array of every coefficient of a cube, in cube order
+std::vector<size_t> cube_positions(int bands, int cube);
 std::vector<uint8_t> cube_to_layout(const std::vector<int32_t> &coefs, bool &saturated);
 std::vector<int32_t> layout_to_cube(const uint8_t *bytes);
 CubeWords cube_words(const std::vector<int32_t> &coefs);

@@ -235,6 +235,56 @@ void test_inverse() {
   }
 }
 
+// a random stripe through the C interface as the top-level testbench uses it: transform, cubes
+// out and back in, inverse; then one coefficient off by one in each of several cubes
+void test_stripe_round_trip() {
+  const uint32_t bands = 48;
+  const size_t count = size_t(kStripeLines) * bands * kStripPixels;
+  Rng rng(53);
+  std::vector<int32_t> shifted(count);
+  for (auto &v : shifted) v = int32_t(rng.range(0, 16383)) - kSampleOffset;
+  shifted[0] = -kSampleOffset;
+  shifted[count - 1] = 16383 - kSampleOffset;
+
+  std::vector<int32_t> mallat(count), rebuilt(count, INT32_MIN), restored(count);
+  std::vector<std::vector<int32_t>> cubes(bands, std::vector<int32_t>(kCubeCoefs));
+  check(lmj_transform_stripe(shifted.data(), bands, mallat.data()) == 0, "round_trip_transform");
+  bool placed = true;
+  for (uint32_t c = 0; c < bands; c++) {
+    uint32_t clipped = 0;
+    placed = placed && lmj_extract_cube(mallat.data(), bands, c, cubes[c].data(), &clipped) == 0 && !clipped;
+    placed = placed && lmj_insert_cube(cubes[c].data(), bands, c, rebuilt.data()) == 0;
+  }
+  check(placed && rebuilt == mallat, "round_trip_cubes_cover_stripe");
+  check(lmj_inverse_stripe(rebuilt.data(), bands, LMJ_FILTER_53, restored.data()) == 0 && restored == shifted,
+        "round_trip_samples");
+  check(lmj_insert_cube(cubes[0].data(), bands, bands, rebuilt.data()) == -1, "round_trip_insert_refused");
+
+  // level-3 LLL, a level-2 subband and the last level-1 subband, in cubes of every segment
+  const int places[][2] = {{0, 0}, {17, 300}, {30, 2048 + 6 * 2048 + 100}, {47, kCubeCoefs - 1}, {33, 5000}};
+  for (const auto &place : places) {
+    std::vector<int32_t> corrupted = cubes[place[0]];
+    corrupted[place[1]] += rng.next() & 1 ? 1 : -1;
+    std::vector<int32_t> damaged = rebuilt;
+    lmj_insert_cube(corrupted.data(), bands, uint32_t(place[0]), damaged.data());
+    lmj_inverse_stripe(damaged.data(), bands, LMJ_FILTER_53, restored.data());
+    size_t first = count;
+    size_t differing = 0;
+    for (size_t i = 0; i < count; i++) {
+      if (restored[i] == shifted[i]) continue;
+      if (first == count) first = i;
+      differing++;
+    }
+    const std::string name = "round_trip_corruption_cube" + std::to_string(place[0]) + "_coef" +
+                             std::to_string(place[1]);
+    check(differing != 0, name);
+    if (differing != 0)
+      std::printf("  cube %d coefficient %d off by one: %zu samples differ, first at line %zu band %zu pixel %zu\n",
+                  place[0], place[1], differing, first / (size_t(bands) * kStripPixels),
+                  first / kStripPixels % bands, first % kStripPixels);
+  }
+}
+
 void test_transform() {
   for (int level = 1; level <= 3; level++) {
     const int bands = 32;
@@ -1064,6 +1114,7 @@ int main() {
   test_transform();
   test_transform97();
   test_inverse();
+  test_stripe_round_trip();
   test_hull_rule();
   test_crc();
   test_coder();

@@ -152,7 +152,12 @@ module tb;
     end
   endfunction
 
+  // Each process draws from its own generator, so the sequences do not depend on the order in
+  // which a simulator runs the processes of one clock edge.
   generator rng;
+  generator lpddr_rng;
+  generator mass_rng;
+  generator alloc_rng;
   int unsigned seed;
 
   // expected packets in ring order
@@ -182,16 +187,16 @@ module tb;
       if (lpddr_req.ar_valid && lpddr_rsp.ar_ready) begin
         read_t request;
         longint unsigned due;
-        due = cycle + 40 + longint'(rng.below(261));
+        due = cycle + 40 + longint'(lpddr_rng.below(261));
         if (due < read_free_at) due = read_free_at;
         request.ax  = lpddr_req.ar;
         request.due = due;
         reads.push_back(request);
         read_free_at = due + longint'(lpddr_req.ar.len) + 1;
       end
-      lpddr_rsp.ar_ready <= rng.chance(75);
+      lpddr_rsp.ar_ready <= lpddr_rng.chance(75);
       lpddr_rsp.r_valid  <= 1'b0;
-      if (reads.size() != 0 && reads[0].due <= cycle && rng.chance(90)) begin
+      if (reads.size() != 0 && reads[0].due <= cycle && lpddr_rng.chance(90)) begin
         int unsigned word;
         word = (reads[0].ax.addr >> 4) + read_beat;
         if (!lpddr_mem.exists(word)) unknown_reads++;
@@ -277,7 +282,7 @@ module tb;
       mass_mem[(ax.addr>>4)+beat] = write_beats.pop_front();
     end
     rsp.resp = resp;
-    rsp.due  = cycle + 1 + longint'(rng.below(20));
+    rsp.due  = cycle + 1 + longint'(mass_rng.below(20));
     if (write_rsps.size() != 0 && rsp.due < write_rsps[$].due) rsp.due = write_rsps[$].due;
     write_rsps.push_back(rsp);
   endfunction
@@ -289,7 +294,7 @@ module tb;
     end else begin
       if (mass_req.aw_valid && mass_rsp.aw_ready) begin
         write_addresses.push_back(mass_req.aw);
-        aw_count++;
+        aw_count <= aw_count + 1;
       end
       if (mass_req.w_valid && mass_rsp.w_ready) begin
         write_beats.push_back(mass_req.w.data);
@@ -301,8 +306,8 @@ module tb;
       end
       while (write_addresses.size() != 0 && write_bursts.size() != 0) finish_burst();
       if (mass_rsp.b_valid) void'(write_rsps.pop_front());
-      mass_rsp.aw_ready <= rng.chance(mass_ready_percent);
-      mass_rsp.w_ready  <= rng.chance(mass_ready_percent);
+      mass_rsp.aw_ready <= mass_rng.chance(mass_ready_percent);
+      mass_rsp.w_ready  <= mass_rng.chance(mass_ready_percent);
       mass_rsp.b_valid  <= 1'b0;
       if (write_rsps.size() != 0) begin
         write_rsp_t head;
@@ -349,11 +354,12 @@ module tb;
   int unsigned consume_delay = 0;
   int unsigned consumed = 0;
   int unsigned stripes_ended = 0;
+  int unsigned stripes_offset = 0;
   int unsigned next_start = 0;
   bit consumer_enable = 1'b1;
 
   always @(posedge clk_i) begin
-    if (publish && publish_stripe_end) stripes_ended++;
+    if (publish && publish_stripe_end) stripes_ended <= stripes_ended + 1;
   end
 
   // truncated and overlong indications of each publish, in descriptor order
@@ -415,16 +421,78 @@ module tb;
     end
   end
 
+  // Packets that own each stored word, by its contents: read buffer entries are the slot words
+  // read from LPDDR, packet buffer entries the packet words ahead of the trailer. A word that
+  // two packets share is marked -1.
+  int read_owner[string];
+  int word_owner[string];
+  bit ecc_flagged[int unsigned];
+  bit ecc_unsure[string];
+  logic [127:0] corrupted_word[string];
+  int unsigned unknown_owners = 0;
+  int unsigned ecc_flags_seen = 0;
+  int unsigned corrupted_seen = 0;
+  logic [ReadWidth-1:0] stored_pair[2][FifoWords];
+
+  function automatic void note_owner(input int unsigned buffer, input logic [127:0] value,
+                                     input int unsigned key);
+    string name;
+    name = $sformatf("%032h", value);
+    if (buffer == 0) begin
+      read_owner[name] = (read_owner.exists(name) && read_owner[name] != int'(key)) ? -1 : int'(key);
+    end else begin
+      word_owner[name] = (word_owner.exists(name) && word_owner[name] != int'(key)) ? -1 : int'(key);
+    end
+  endfunction
+
+  // both entries of a ram word read with an uncorrectable error flag their packets
+  function automatic void flag_owners(input int unsigned buffer, input int unsigned word);
+    for (int unsigned half = 0; half < 2; half++) begin
+      logic [127:0] value;
+      string name;
+      int owner;
+      if (buffer == 0) begin
+        value = stored_pair[0][word][half*ReadWidth/2+1+:128];
+      end else begin
+        value = stored_pair[1][word][half*PacketWidth/2+:128];
+      end
+      name = $sformatf("%032h", value);
+      // a packet buffer word goes out as read, flipped data bits included
+      if (buffer == 1 && flip_mask[1][word][half*PacketWidth/2+:128] != '0) begin
+        corrupted_word[name] = value ^ flip_mask[1][word][half*PacketWidth/2+:128];
+      end
+      if (buffer == 0) owner = read_owner.exists(name) ? read_owner[name] : -2;
+      else owner = word_owner.exists(name) ? word_owner[name] : -2;
+      if (owner >= 0) ecc_flagged[owner] = 1'b1;
+      else if (owner == -1) ecc_unsure[$sformatf("%032h", value)] = 1'b1;
+      else unknown_owners++;
+    end
+  endfunction
+
   // reads of flipped words by the number of bits flipped, until the word is written again
   always @(posedge clk_i) begin
     if (rst_ni) begin
       if (dut.u_read_buffer.u_ram.req_i) begin
-        if (dut.u_read_buffer.u_ram.we_i) flip_mask[0][dut.u_read_buffer.u_ram.addr_i] = '0;
-        else flip_reads[0][$countones(flip_mask[0][dut.u_read_buffer.u_ram.addr_i])]++;
+        if (dut.u_read_buffer.u_ram.we_i) begin
+          flip_mask[0][dut.u_read_buffer.u_ram.addr_i] = '0;
+          stored_pair[0][dut.u_read_buffer.u_ram.addr_i] = ReadWidth'(dut.u_read_buffer.u_ram.wdata_i);
+        end else begin
+          flip_reads[0][$countones(flip_mask[0][dut.u_read_buffer.u_ram.addr_i])]++;
+          if ($countones(flip_mask[0][dut.u_read_buffer.u_ram.addr_i]) == 2) begin
+            flag_owners(0, 32'(dut.u_read_buffer.u_ram.addr_i));
+          end
+        end
       end
       if (dut.u_word_buffer.u_ram.req_i) begin
-        if (dut.u_word_buffer.u_ram.we_i) flip_mask[1][dut.u_word_buffer.u_ram.addr_i] = '0;
-        else flip_reads[1][$countones(flip_mask[1][dut.u_word_buffer.u_ram.addr_i])]++;
+        if (dut.u_word_buffer.u_ram.we_i) begin
+          flip_mask[1][dut.u_word_buffer.u_ram.addr_i] = '0;
+          stored_pair[1][dut.u_word_buffer.u_ram.addr_i] = ReadWidth'(dut.u_word_buffer.u_ram.wdata_i);
+        end else begin
+          flip_reads[1][$countones(flip_mask[1][dut.u_word_buffer.u_ram.addr_i])]++;
+          if ($countones(flip_mask[1][dut.u_word_buffer.u_ram.addr_i]) == 2) begin
+            flag_owners(1, 32'(dut.u_word_buffer.u_ram.addr_i));
+          end
+        end
       end
     end
   end
@@ -440,9 +508,10 @@ module tb;
     flip_mask[buffer][word][position] = ~flip_mask[buffer][word][position];
   endtask
 
-  // One bit, or two check bits so the data read stays correct, in clean words of one buffer.
+  // One bit, or two bits in clean words of one buffer. Two check bits leave the data read
+  // correct, two data bits corrupt it.
   task automatic flip_buffer_words(input int unsigned buffer, input int unsigned bits,
-                                   input int unsigned clocks);
+                                   input int unsigned clocks, input bit data_bits = 1'b0);
     int unsigned data_width;
     int unsigned code_width;
     data_width = (buffer == 0) ? ReadWidth : PacketWidth;
@@ -457,6 +526,10 @@ module tb;
       end
       if (bits == 1) begin
         flip_one(buffer, word, rng.below(code_width));
+      end else if (data_bits) begin
+        first = rng.below(data_width);
+        flip_one(buffer, word, first);
+        flip_one(buffer, word, (first + 1 + rng.below(data_width - 1)) % data_width);
       end else begin
         first = rng.below(code_width - data_width);
         flip_one(buffer, word, data_width + first);
@@ -510,10 +583,52 @@ module tb;
         int unsigned slot;
         bytes_t got;
         int unsigned crc;
+        bit truncated;
         repeat (consume_delay) @(posedge clk_i);
         slot = consumed & (desc_count - 1);
         descriptor = mass_mem[(desc_base>>4)+slot];
         want = expected.pop_front();
+        // from the model's header, ahead of any word corrupted in the packet buffer
+        truncated = {want.bytes[23], want.bytes[22], want.bytes[21], want.bytes[20]}
+            < {want.bytes[27], want.bytes[26], want.bytes[25], want.bytes[24]};
+        got = ring_bytes(descriptor[31:0], descriptor[63:32]);
+        begin
+          int unsigned key;
+          int unsigned trailer;
+          bit unsure;
+          key = packet_key(want.job, want.stripe, want.cube);
+          trailer = want.bytes.size() - 16;
+          unsure = 1'b0;
+          for (int unsigned index = 0; index + 16 <= got.size() - 16; index += 16) begin
+            logic [127:0] value;
+            for (int unsigned lane = 0; lane < 16; lane++) value[8*lane+:8] = got[index+lane];
+            if (ecc_unsure.exists($sformatf("%032h", value))) unsure = 1'b1;
+          end
+          // a word stored in two packets may have gone to either, so its flag is taken as seen
+          if (ecc_flagged.exists(key) || (unsure && got.size() == want.bytes.size()
+                                            && got[trailer][1])) begin
+            for (int unsigned index = 0; index < trailer; index += 16) begin
+              logic [127:0] value;
+              string name;
+              for (int unsigned lane = 0; lane < 16; lane++) begin
+                value[8*lane+:8] = want.bytes[index+lane];
+              end
+              name = $sformatf("%032h", value);
+              if (corrupted_word.exists(name)) begin
+                put_bytes(want.bytes, index, corrupted_word[name][31:0], 4);
+                put_bytes(want.bytes, index + 4, corrupted_word[name][63:32], 4);
+                put_bytes(want.bytes, index + 8, corrupted_word[name][95:64], 4);
+                put_bytes(want.bytes, index + 12, corrupted_word[name][127:96], 4);
+                corrupted_seen++;
+              end
+            end
+            want.bytes[trailer] |= 8'h02;
+            put_bytes(want.bytes, trailer + 12, crc_of(want.bytes, trailer + 12), 4);
+            want.error = 1'b1;
+            ecc_flagged.delete(key);
+          end
+          if (got.size() == want.bytes.size() && got[trailer][1]) ecc_flags_seen++;
+        end
         check(descriptor[31:0] == next_start, $sformatf(
               "descriptor %0d start %0d, expected %0d", consumed, descriptor[31:0], next_start));
         check(descriptor[63:32] == want.length, $sformatf(
@@ -543,11 +658,8 @@ module tb;
         check(publish_flags.size() != 0, $sformatf("descriptor %0d seen at its publish", consumed));
         if (publish_flags.size() != 0) begin
           bit [1:0] flags_seen;
-          bit truncated;
           bit overlong;
           flags_seen = publish_flags.pop_front();
-          truncated = {want.bytes[23], want.bytes[22], want.bytes[21], want.bytes[20]}
-              < {want.bytes[27], want.bytes[26], want.bytes[25], want.bytes[24]};
           overlong = want.overlong;
           check(flags_seen == {truncated, overlong}, $sformatf(
                 "packet %0d published as truncated %0d overlong %0d, expected %0d %0d",
@@ -558,7 +670,6 @@ module tb;
                 overlong
                 ));
         end
-        got = ring_bytes(descriptor[31:0], descriptor[63:32]);
         check(got == want.bytes, $sformatf("packet %0d bytes differ from the model", consumed));
         crc = crc_of(got, got.size() - 4);
         check({got[got.size()-1], got[got.size()-2], got[got.size()-3], got[got.size()-4]} == crc,
@@ -573,7 +684,7 @@ module tb;
         end
         desc_owned.delete(slot);
         next_start += want.length;
-        consumed++;
+        consumed <= consumed + 1;
         dring_rd  <= dring_rd + want.length;
         desc_cons <= desc_cons + 1'b1;
       end
@@ -587,8 +698,8 @@ module tb;
   logic aw_valid_last = 1'b0;
 
   always @(posedge clk_i) begin
-    if (lpddr_req.ar_valid && (!ar_valid_last || lpddr_rsp.ar_ready)) ar_rises++;
-    if (mass_req.aw_valid && (!aw_valid_last || mass_rsp.aw_ready)) aw_rises++;
+    if (lpddr_req.ar_valid && (!ar_valid_last || lpddr_rsp.ar_ready)) ar_rises <= ar_rises + 1;
+    if (mass_req.aw_valid && (!aw_valid_last || mass_rsp.aw_ready)) aw_rises <= aw_rises + 1;
     ar_valid_last <= lpddr_req.ar_valid && !lpddr_rsp.ar_ready;
     aw_valid_last <= mass_req.aw_valid && !mass_rsp.aw_ready;
   end
@@ -661,9 +772,6 @@ module tb;
         end
       end
     end
-  end
-
-  always @(posedge clk_i) begin
     if (!rst_ni || abort) begin
       alloc_valid <= '0;
       alloc <= '0;
@@ -676,7 +784,7 @@ module tb;
           alloc_valid[parity] <= 1'b0;
           releases++;
         end else if (alloc_pending[parity] && alloc_due[parity] == 0 && !alloc_valid[parity]
-                     && !alloc_hold && rng.chance(30)) begin
+                     && !alloc_hold && alloc_rng.chance(30)) begin
           alloc_valid[parity] <= 1'b1;
           alloc[parity] <= alloc_next[parity];
           alloc_pending[parity] = 1'b0;
@@ -687,6 +795,7 @@ module tb;
 
   // stripe generation
   int unsigned stripe_count = 0;
+  int unsigned min_stream = 0;
 
   function automatic void put_bytes(ref bytes_t data, input int unsigned at,
                                     input logic [31:0] value, input int unsigned count);
@@ -706,10 +815,12 @@ module tb;
     longint unsigned leftover;
     int unsigned serial;
 
+    // shared testbench state is written between clock edges
+    @(negedge clk_i);
     serial = stripe_count++;
     tag = tag_t'(serial % Slots);
     area = stripe % 2;
-    while (stripes_ended + 1 < serial) @(posedge clk_i);
+    while (stripes_ended + stripes_offset + 1 < serial) @(negedge clk_i);
 
     record = '0;
     record.valid = 1'b1;
@@ -740,7 +851,7 @@ module tb;
       leftover  = 0;
     end
     if (mode == ModeFixedRate) begin
-      while (alloc_pending[area]) @(posedge clk_i);
+      while (alloc_pending[area]) @(negedge clk_i);
       alloc_next[area] = '{
           threshold: BinWidth'(threshold),
           leftover: LengthWidth'(leftover),
@@ -783,6 +894,9 @@ module tb;
         2: stream_length = rng.below(64);
         default: stream_length = rng.below(MaxStream + 1);
       endcase
+      if (stream_length < min_stream) begin
+        stream_length = min_stream + rng.below(MaxStream - min_stream + 1);
+      end
       top = rng.below(20);
       passes = rng.below(40);
       hull_flags = rng.chance(10) ? 8'(rng.below(8)) : 8'h00;
@@ -802,6 +916,7 @@ module tb;
       end
       hull = {32'h0, stream_length, hull_flags, 8'(passes), 8'(top), 8'(points), HullMagic};
       lpddr_mem[slot>>4] = hull;
+      note_owner(0, hull, packet_key(job, stripe, cube));
       for (int unsigned point = 0; point < points; point++) begin
         lpddr_mem[(slot>>4)+1+point] = {
           distortions[point], 24'h0, 8'(rng.below(40)), lengths[point]
@@ -810,6 +925,7 @@ module tb;
       words = (stream_length + 15) / 16;
       for (int unsigned word = 0; word < words; word++) begin
         lpddr_mem[(slot+1024)/16+word] = {rng.next(), rng.next(), rng.next(), rng.next()};
+        note_owner(0, lpddr_mem[(slot+1024)/16+word], packet_key(job, stripe, cube));
       end
       payload = (mode == ModeFixedRate) ?
           cut_payload(lengths, distortions, stream_length, threshold, leftover) : stream_length;
@@ -868,6 +984,11 @@ module tb;
       put_bytes(packet.bytes, 32 + padded, 32'(trailer_flags), 1);
       put_bytes(packet.bytes, 32 + padded + 4, payload, 4);
       put_bytes(packet.bytes, 32 + padded + 12, crc_of(packet.bytes, 32 + padded + 12), 4);
+      for (int unsigned index = 0; index < 32 + padded; index += 16) begin
+        logic [127:0] value;
+        for (int unsigned lane = 0; lane < 16; lane++) value[8*lane+:8] = packet.bytes[index+lane];
+        note_owner(1, value, key);
+      end
       packet.job = job;
       packet.stripe = stripe;
       packet.cube = cube;
@@ -895,7 +1016,7 @@ module tb;
   task automatic wait_drained(input string what);
     longint unsigned start;
     start = cycle;
-    while ((expected.size() != 0 || !idle) && cycle - start < Timeout) @(posedge clk_i);
+    while ((expected.size() != 0 || !idle) && cycle - start < Timeout) @(negedge clk_i);
     check(expected.size() == 0 && idle, $sformatf("%s: every packet published and consumed", what));
     check(alloc_valid == '0 && !alloc_pending[0] && !alloc_pending[1], $sformatf(
           "%s: every allocator result taken and released", what));
@@ -915,7 +1036,7 @@ module tb;
     int unsigned ar_at_abort;
     int unsigned aw_at_abort;
     longint unsigned start;
-    lanes_abort = 1'b1;
+    lanes_abort <= 1'b1;
     abort <= 1'b1;
     @(posedge clk_i);
     abort <= 1'b0;
@@ -925,7 +1046,7 @@ module tb;
     @(posedge clk_i);
     ar_at_abort = ar_rises;
     aw_at_abort = aw_rises;
-    @(posedge clk_i);
+    @(negedge clk_i);
     lanes_abort = 1'b0;
     for (int unsigned lane = 0; lane < Lanes; lane++) lane_queue[lane].delete();
     start = cycle;
@@ -947,7 +1068,7 @@ module tb;
     packet_error_inject.delete();
     dring_rd <= dring_wr;
     next_start = dring_wr;
-    stripes_ended = stripe_count - 1;
+    stripes_offset = stripe_count - 1 - stripes_ended;
     @(posedge clk_i);
   endtask
 
@@ -958,6 +1079,9 @@ module tb;
     rst_ni = 1'b0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng = new(seed);
+    lpddr_rng = new(seed ^ 32'h5bd1_e995);
+    mass_rng = new(seed ^ 32'h1b87_3593);
+    alloc_rng = new(seed ^ 32'hcc9e_2d51);
     abort = 1'b0;
     records = '0;
     order_valid = 1'b0;
@@ -977,7 +1101,7 @@ module tb;
 
     // every mode, ring wrap across a 4 KB line, read and write errors
     set_rings(32'h2000_0010, 32'd16384, 8);
-    consume_delay = 0;
+    consume_delay <= 0;
     make_stripe(1, 0, 16, ModeLossless, 0, 1'b0, '0, 1, 0, 0, 300);
     make_stripe(1, 1, 16, ModeFixedRate, 16 * 2048, 1'b0, '{fill: 1'b1, default: 1'b0}, 0, 2, 0,
                 300);
@@ -991,7 +1115,7 @@ module tb;
 
     // slow consumer against a small data ring
     set_rings(32'h2000_0ff0, 32'd4096, 64);
-    consume_delay = 400;
+    consume_delay <= 400;
     make_stripe(2, 0, 16, ModeLossless, 0, 1'b0, '0, 0, 0, 0, 50);
     make_stripe(2, 1, 16, ModeLossless, 0, 1'b1, '0, 0, 0, 0, 50);
     wait_drained("data ring full");
@@ -1000,7 +1124,7 @@ module tb;
     // slow consumer against a two entry descriptor ring
     set_rings(32'h2000_0000, 32'h10_0000, 2);
     desc_wait = 0;
-    consume_delay = 1500;
+    consume_delay <= 1500;
     make_stripe(3, 0, 16, ModeFixedRate, 16 * 200, 1'b1, '0, 0, 0, 0, 50);
     wait_drained("descriptor ring full");
     check(desc_wait != 0, "the reader waited for a free descriptor");
@@ -1011,7 +1135,7 @@ module tb;
 
     // abort in the middle of a stripe, with reads and writes in flight
     set_rings(32'h2000_0000, 32'h10_0000, 64);
-    consume_delay = 0;
+    consume_delay <= 0;
     begin
       int unsigned published_before;
       published_before = consumed;
@@ -1026,7 +1150,7 @@ module tb;
 
     // descriptor error ends the job and stops all writes
     set_rings(32'h2000_0000, 32'h10_0000, 16);
-    consume_delay = 0;
+    consume_delay <= 0;
     make_stripe(4, 0, 16, ModeLossless, 0, 1'b1, '0, 0, 0, 8, 20);
     begin
       longint unsigned start;
@@ -1051,7 +1175,7 @@ module tb;
 
     // bits flipped in stored reports while the stripe waits for its allocator result
     set_rings(32'h2000_0000, 32'h10_0000, 64);
-    consume_delay = 0;
+    consume_delay <= 0;
     check(lmj_ram_pkg::rf_macro_select(2 * 256, $bits(dut.u_reader.u_reports.write_data_q)
           + lmj_secded_pkg::check_bits($bits(dut.u_reader.u_reports.write_data_q))) == 0,
           "report store built from 128-word regfiles");
@@ -1064,7 +1188,7 @@ module tb;
       singles_before = ecc_singles;
       doubles_before = ecc_doubles;
       check(ecc_singles == 0 && ecc_doubles == 0, "no memory error before any bit is flipped");
-      alloc_hold = 1'b1;
+      alloc_hold <= 1'b1;
       stripe_tag = tag_t'(stripe_count % Slots);
       make_stripe(8, 0, 16, ModeFixedRate, 16 * 600, 1'b1, '0, 0, 0, 0, 50);
       start = cycle;
@@ -1072,6 +1196,7 @@ module tb;
         @(posedge clk_i);
       end
       check(dut.u_reader.u_reports.stored_q[15:0] == 16'hffff, "every report stored");
+      @(negedge clk_i);
       // code bits 2 to 6 hold the top plane count of a stored report
       dut.u_reader.u_reports.u_store.gen_regfiles.gen_row[0].gen_column[0].u_macro.gen_macro
           .u_macro.flip_bit(7'd3, 6'd2);
@@ -1091,6 +1216,7 @@ module tb;
           expected[index].error = 1'b1;
         end
       end
+      @(negedge clk_i);
       alloc_hold = 1'b0;
       wait_drained("flipped report bits");
       check(ecc_singles == singles_before + 1, $sformatf(
@@ -1101,25 +1227,45 @@ module tb;
             "uncorrectable report names its stripe");
     end
 
-    // Words of one buffer flipped while a slow mass memory keeps both buffers full.
+    // Words of one buffer flipped while a slow mass memory keeps both buffers full: one bit in
+    // each buffer, two check bits in each, then two data bits in the packet buffer, whose
+    // packets must go out with the corrupted words under a matching CRC.
     flip_mask = '{default: '0};
-    for (int unsigned phase = 0; phase < 4; phase++) begin
+    for (int unsigned phase = 0; phase < 5; phase++) begin
       int unsigned buffer;
       int unsigned bits;
+      bit data_bits;
+      int unsigned corrupted_before;
       int unsigned singles_before;
       int unsigned doubles_before;
       int unsigned published_before;
-      buffer = phase % 2;
-      bits = 1 + phase / 2;
+      int unsigned flags_before;
+      tag_t stripe_tag;
+      buffer = (phase == 4) ? 1 : phase % 2;
+      bits = (phase < 2) ? 1 : 2;
+      data_bits = (phase == 4);
+      corrupted_word.delete();
+      corrupted_before = corrupted_seen;
       flip_reads = '{default: 0};
       singles_before = ecc_singles;
       doubles_before = ecc_doubles;
       ecc_tags.delete();
+      read_owner.delete();
+      word_owner.delete();
+      ecc_flagged.delete();
+      ecc_unsure.delete();
+      unknown_owners = 0;
+      flags_before = ecc_flags_seen;
       published_before = consumed;
-      make_stripe(9, phase, 16, ModeLossless, 0, phase == 3, '0, 0, 0, 0, 20);
+      stripe_tag = tag_t'(stripe_count % Slots);
+      // long streams keep both buffers busy while their words are flipped
+      min_stream = 1024;
+      make_stripe(9, phase, 16, ModeLossless, 0, phase == 4, '0, 0, 0, 0, 20);
+      min_stream = 0;
       while (consumed < published_before + 1) @(posedge clk_i);
+      @(negedge clk_i);
       mass_ready_percent = 10;
-      flip_buffer_words(buffer, bits, 600);
+      flip_buffer_words(buffer, bits, 600, data_bits);
       mass_ready_percent = 75;
       wait_drained($sformatf("%0d bits flipped in buffer %0d", bits, buffer));
       check(flip_reads[buffer][bits] != 0, $sformatf(
@@ -1136,7 +1282,35 @@ module tb;
             ecc_doubles - doubles_before,
             flip_reads[buffer][2]
             ));
-      check(ecc_tags.size() == 0, $sformatf("buffer %0d: events carry no tag", buffer));
+      check(ecc_tags.size() == ecc_doubles - doubles_before, $sformatf(
+            "buffer %0d: %0d of %0d uncorrectable events tagged",
+            buffer,
+            ecc_tags.size(),
+            ecc_doubles - doubles_before
+            ));
+      foreach (ecc_tags[index]) begin
+        check(ecc_tags[index] == stripe_tag, $sformatf(
+              "buffer %0d: event names tag %0d, the stripe has %0d",
+              buffer,
+              ecc_tags[index],
+              stripe_tag
+              ));
+      end
+      check(unknown_owners == 0, $sformatf(
+            "buffer %0d: every word read with two flipped bits belongs to a packet", buffer));
+      check(ecc_flagged.size() == 0, $sformatf(
+            "buffer %0d: every packet that took a flipped word was checked", buffer));
+      if (bits == 1) begin
+        check(ecc_flags_seen == flags_before, $sformatf(
+              "buffer %0d: no packet flagged for corrected words", buffer));
+      end else begin
+        check(ecc_flags_seen > flags_before, $sformatf(
+              "buffer %0d: packets flagged for uncorrectable words", buffer));
+      end
+      if (data_bits) begin
+        check(corrupted_seen > corrupted_before, $sformatf(
+              "buffer %0d: corrupted words written and covered by the packet crc", buffer));
+      end
       // words flipped but never read again are cleared for the next phase
       for (int unsigned word = 0; word < FifoWords; word++) begin
         for (int unsigned position = 0; position < ReadCode; position++) begin

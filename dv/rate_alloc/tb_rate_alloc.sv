@@ -476,6 +476,17 @@ module tb;
     checked   = 0;
   endtask
 
+  // idle stays low while a result is held
+  int unsigned held_clocks = 0;
+  int unsigned idle_held_clocks = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && result_valid != '0) begin
+      held_clocks++;
+      if (idle) idle_held_clocks++;
+    end
+  end
+
   // stimulus
   initial begin
     rst_ni = 1'b0;
@@ -543,6 +554,8 @@ module tb;
     check_clear("reset in traffic");
     run_stripes(6, 1'b0);
     wait_idle("after reset");
+    check(held_clocks > 0 && idle_held_clocks == 0, $sformatf(
+          "idle in %0d of %0d clocks with a result held", idle_held_clocks, held_clocks));
 
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("rate allocator test failed");

@@ -277,6 +277,9 @@ module tb;
     end
   endtask
 
+  // the sample check must fail when the testbench alters one decoded coefficient
+  initial if ($test$plusargs("corrupt_coefficient")) tb_corrupt_coefficient(1);
+
   initial begin
     forever begin
       wait (consumer_on);
@@ -312,6 +315,21 @@ module tb;
         + 200000;
   endfunction
 
+  // every sample of a lossless job's whole stripes rebuilt and equal to the sensor's
+  task automatic check_samples(input job_t job, input int whole_stripes);
+    int compared;
+    int stripe_samples;
+    stripe_samples = StripeLines * job.bands * Pixels;
+    compared = tb_samples_report(job.job_id, whole_stripes);
+    tb_check(compared == whole_stripes * stripe_samples, $sformatf(
+             "job %0d: %0d samples compared, expected %0d stripes of %0d",
+             job.job_id,
+             compared,
+             whole_stripes,
+             stripe_samples
+             ));
+  endtask
+
   // every packet of the job published and equal to the model's, then the status
   task automatic finish_job(input job_t job, input int unsigned packets_before,
                             input bit alone = 1'b1);
@@ -327,6 +345,7 @@ module tb;
              ));
     void'(tb_missing(job.job_id, 1));
     if (job.mode == JobFixedRate) tb_budget_report(job.job_id, int'(check_budget_fill));
+    if (job.mode == JobLossless) check_samples(job, job.stripes);
     if (!alone) return;
     wait_idle(100000, idle);
     tb_check(idle, $sformatf("job %0d: engine not idle after the last packet", job.job_id));
@@ -552,6 +571,49 @@ module tb;
     run_job(job, 1000);
   endtask
 
+  // IRQ_STATUS bit 1 from a job whose only stripe is dropped. The earlier jobs set it as well when
+  // their last packet is published, so it is cleared at each of those and judged between them.
+  task automatic watch_dropped_job_done(input int unsigned first_end, input int unsigned second_end,
+                                        input longint unsigned timeout);
+    logic [31:0] irq_status;
+    logic [31:0] status;
+    logic [31:0] produced;
+    logic [31:0] baseline;
+    longint unsigned deadline;
+    bit seen;
+    bit idle;
+    deadline = cycle + timeout;
+    reg_read(RegDescProd, baseline);
+    reg_write(RegIrqStatus, 32'h1 << IrqJobDone);
+    seen = 1'b0;
+    idle = 1'b0;
+    while (!seen && !idle && cycle < deadline) begin
+      wait_cycles(100);
+      reg_read(RegIrqStatus, irq_status);
+      reg_read(RegDescProd, produced);
+      if ((baseline < first_end && first_end <= produced) ||
+          (baseline < second_end && second_end <= produced)) begin
+        baseline = produced;
+        reg_write(RegIrqStatus, 32'h1 << IrqJobDone);
+      end else if (irq_status[IrqJobDone]) begin
+        seen = 1'b1;
+        $display("job done of the dropped job at clock %0d, IRQ_STATUS %08x", cycle, irq_status);
+        tb_check(irq_status[IrqDropped], $sformatf("IRQ_STATUS %08x without the drop bit",
+                                                   irq_status));
+      end else if (produced >= second_end) begin
+        reg_read(RegStatus, status);
+        idle = status[StatusEngineIdle] && !status[StatusActive];
+        // both earlier jobs are done, so the bit can only come from the third
+        if (idle) begin
+          reg_read(RegIrqStatus, irq_status);
+          seen = irq_status[IrqJobDone];
+        end
+      end
+    end
+    tb_check(seen, $sformatf("IRQ_STATUS bit 1 not set by the job whose only stripe was dropped%s",
+                             idle ? ", engine idle" : ""));
+  endtask
+
   // Two overlapping jobs sent at one sample per clock hold all three coefficient buffers when
   // the third job's only stripe starts, so that stripe is dropped with reason 1 and ends its
   // job. A fourth job with the third one's band count and mode then runs on the idle engine.
@@ -600,7 +662,12 @@ module tb;
     expect_reg(RegIrqStatus, 32'h1 << IrqDropped, 0, "drop interrupt before the third job");
     program_job(dropped_job);
     start_when_accepted(dropped_job, 200000);
-    u_sensor.send_lines(dropped_job.slot, 0, dropped_job.stripes * StripeLines, dropped_job.bands);
+    fork
+      u_sensor.send_lines(dropped_job.slot, 0, dropped_job.stripes * StripeLines,
+                          dropped_job.bands);
+      watch_dropped_job_done(earlier.packets, earlier.packets + later.packets,
+                             job_timeout(earlier));
+    join
 
     // no free buffer at the third job's stripe start
     expect_reg(RegErrorLog, '1, {8'(dropped_job.job_id), 16'd0, 8'(ReasonNoBuffer)},
@@ -728,6 +795,7 @@ module tb;
         reset_engine(5);
       end
     join
+    check_samples(earlier, 0);
     tb_forget_jobs();
     consumed = 0;
     expect_error_desc = -1;
@@ -798,6 +866,7 @@ module tb;
     $display("abort in %s: %0d of %0d packets published", phase_name(phase), consumed,
              aborted.packets);
     tb_check(consumed < aborted.packets, "every packet published although the job was aborted");
+    check_samples(aborted, 0);
 
     // an engine that did not drain would refuse the next START and hang the test to its watchdog
     if (!idle) return;
@@ -1071,6 +1140,7 @@ module tb;
     tb_check(tb_stripe_published(job.job_id, 0) == 0, "packets published from the dropped stripe");
     tb_drop_stripe(job.job_id, 0);
     void'(tb_missing(job.job_id, 1));
+    check_samples(job, job.stripes - 1);
   endtask
 
   // counters of a long job, printed while it runs, to show which unit holds the rate back
@@ -1136,6 +1206,7 @@ module tb;
              "%0d stripes dropped at %0d samples per 1,000 clocks", dropped, permille));
     void'(tb_missing(job.job_id, 1));
     if (mode == JobFixedRate) tb_budget_report(job.job_id, 1);
+    if (mode == JobLossless) check_samples(job, job.stripes);
     report_rate(mode == JobLossless ? "lossless" : "fixed rate", job, start_cycle, target);
   endtask
 
@@ -1159,6 +1230,15 @@ module tb;
     @(negedge clk);
     rst_n = 1'b1;
     wait_cycles(4);
+
+    // a name ending in _decerr runs its test with DECERR answers in place of SLVERR
+    if (test_name.len() > 7 &&
+        test_name.substr(test_name.len() - 7, test_name.len() - 1) == "_decerr") begin
+      u_lpddr.decode_errors = 1'b1;
+      u_mass.decode_errors = 1'b1;
+      test_name = test_name.substr(0, test_name.len() - 8);
+      $display("errors answered with DECERR, test %s", test_name);
+    end
 
     // one call site per task, because the simulator build copies a task into every caller
     case (test_name)
@@ -1187,7 +1267,10 @@ module tb;
       "ring_drop": test_ring_drop();
       "ecc_single", "ecc_double_line_store", "ecc_double_cube_store", "ecc_double_pixel_list",
       "lpddr_error_cube_writer", "lpddr_error_stream_writer", "lpddr_error_cube_loader",
-      "lpddr_error_packetizer":
+      "lpddr_error_packetizer", "ecc_ingest_fifo", "ecc_column_store", "ecc_tail_store",
+      "ecc_line_store_level2", "ecc_line_store_level3", "ecc_row_buffer", "ecc_staging_buffer",
+      "ecc_octree_store", "ecc_set_queue", "ecc_point_ram", "ecc_read_buffer", "ecc_packet_buffer",
+      "ecc_report_store":
       test_errors(test_name);
       "short_line", "long_line", "missing_bands": begin
         test_line_fault(
@@ -1211,12 +1294,16 @@ module tb;
         if (test_name.substr(0, 4) == "reset") test_reset(phase);
         else test_abort(phase);
       end
-      "rate_fixed_half", "rate_fixed_one", "rate_fixed_two", "rate_lossless": begin
+      "rate_fixed_half", "rate_fixed_one", "rate_fixed_two", "rate_lossless",
+      "rate192_fixed_half", "rate192_fixed_one", "rate192_fixed_two", "rate192_lossless": begin
         int budget_per_band;
-        budget_per_band = test_name == "rate_fixed_half" ? 1024 :
-            test_name == "rate_fixed_two" ? 4096 : 2048;
-        test_rate(16, test_name == "rate_lossless" ? JobLossless : JobFixedRate, 16,
-                  budget_per_band, test_name == "rate_lossless" ? 50 : 100);
+        string rate;
+        bit lossless;
+        rate = test_name.substr(test_name.len() - 4, test_name.len() - 1);
+        lossless = rate == "less";
+        budget_per_band = rate == "half" ? 1024 : rate == "_two" ? 4096 : 2048;
+        test_rate(test_name.substr(0, 6) == "rate192" ? 192 : 16,
+                  lossless ? JobLossless : JobFixedRate, 16, budget_per_band, lossless ? 50 : 100);
       end
       "main16_97_rate", "main16_97_quality", "main192_97_rate", "quality192_97": begin
         test_main_97(test_name.substr(0, 5) == "main16" ? 16 : 192,
@@ -1234,6 +1321,7 @@ module tb;
     int unsigned failures;
     consumer_on = 1'b0;
     check_bus_counters(test_name);
+    tb_samples_summary();
     failures = tb_failed() + u_lpddr.assert_failures + u_mass.assert_failures +
         u_sensor.assert_failures + u_apb.assert_failures;
     $display("lpddr: %0d reads, %0d writes, peak %0d and %0d outstanding; mass: %0d writes",

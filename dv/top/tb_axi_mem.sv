@@ -14,6 +14,7 @@ module tb_axi_mem
 );
 
   localparam int unsigned MessageLimit = 10;
+  localparam logic [1:0] AxiRespDecErr = 2'b11;
 
   typedef struct {
     logic [AxiIdWidth-1:0] id;
@@ -45,6 +46,8 @@ module tb_axi_mem
   int unsigned write_error_lo = 0;
   int unsigned write_error_hi = 0;
   bit write_error_once = 1'b1;
+  // errors are answered with DECERR instead of SLVERR
+  bit decode_errors = 1'b0;
   int unsigned read_error_lo = 0;
   int unsigned read_error_hi = 0;
   int unsigned slow_lo = 0;
@@ -89,6 +92,10 @@ module tb_axi_mem
 
   function automatic int unsigned draw(input int unsigned low, input int unsigned high);
     return low + tb_random(high - low + 1);
+  endfunction
+
+  function automatic logic [1:0] error_response();
+    return decode_errors ? AxiRespDecErr : AxiRespSlvErr;
   endfunction
 
   // the oldest burst of an ID goes first
@@ -199,7 +206,7 @@ module tb_axi_mem
             b_index = candidate;
             next.b_valid = 1'b1;
             next.b.id = writes[candidate].id;
-            next.b.resp = writes[candidate].error ? AxiRespSlvErr : AxiRespOkay;
+            next.b.resp = writes[candidate].error ? error_response() : AxiRespOkay;
             break;
           end
         end
@@ -264,7 +271,7 @@ module tb_axi_mem
         next.r_valid = 1'b1;
         next.r.id = reads[read_index].id;
         next.r.data = data;
-        next.r.resp = reads[read_index].error ? AxiRespSlvErr : AxiRespOkay;
+        next.r.resp = reads[read_index].error ? error_response() : AxiRespOkay;
         next.r.last = read_beat + 1 == reads[read_index].beats;
         if (reads[read_index].error) read_errors_sent++;
       end

@@ -29,13 +29,14 @@
   localparam int ClientCubeLoader = 2;
   localparam int ClientPacketizer = 3;
 
-  // level-1 along-track stores: six of 32 rows of 2,048 words
+  // level-1 along-track stores: six of 8 rows of 2,048 words
   localparam int unsigned AlongStores = 6;
-  localparam int unsigned AlongRows = 32;
+  localparam int unsigned AlongRows = 8;
   localparam int unsigned MacroWords = 2048;
 
   // leaf words 0 to 255 hold the coefficients of levels 2 and 3, which are read in every pass,
-  // and list entries 0 to 255 are refined in every pass after the one that added them
+  // and list words 0 to 255 (entries 0 to 511) are refined in every pass after the one that
+  // added them
   localparam int unsigned LeafWordsFlipped = 256;
   localparam int unsigned ListWordsFlipped = 256;
 
@@ -43,6 +44,27 @@
   event flip_cube_store;
   event flip_pixel_list;
   bit flip_double = 1'b0;
+
+  // the other memories, one test each
+  localparam int FlipIngestFifo = 4;
+  localparam int FlipColumnStore = 5;
+  localparam int FlipTailStore = 6;
+  localparam int FlipLineStore2 = 7;
+  localparam int FlipLineStore3 = 8;
+  localparam int FlipRowBuffer = 9;
+  localparam int FlipStaging = 10;
+  localparam int FlipOctree = 11;
+  localparam int FlipSetQueue = 12;
+  localparam int FlipPoints = 13;
+  localparam int FlipReadBuffer = 14;
+  localparam int FlipPacketBuffer = 15;
+  localparam int FlipReportStore = 16;
+
+  event flip_request;
+  int flip_target = -1;
+  // report store rows 0 and 1 hold stripe area 0, rows 2 and 3 area 1
+  int flip_first_row = 0;
+  int flip_last_row = 0;
 
   // One or two stored bits of every word. Stored bits 0 and 1 are data bits 0 and 1 of the word
   // in the macro of column 0, so both fall in one SECDED word.
@@ -87,6 +109,134 @@
     end
   end
 
+  // One stored bit of every word, or two of its Hamming bits so that the data read stays correct.
+  // The single flip is data bit 0, stored bit 0 in the tile of column 0. The double flip takes
+  // Hamming bits 0 and 1, stored bits Width and Width + 1, given as tile column and bit.
+`define TB_FLIP_TILES(NAME, TARGET, TILES, ROWS, WORDS, AW, IW, COLUMN0, INDEX0, COLUMN1, INDEX1) \
+  for (genvar row = 0; row < ROWS; row++) begin : NAME \
+    always @(flip_request) begin \
+      if (flip_target == TARGET && row >= flip_first_row && row <= flip_last_row) begin \
+        for (int address = 0; address < WORDS; address++) begin \
+          if (flip_double) begin \
+            TILES.gen_row[row].gen_column[COLUMN0].u_macro.gen_macro.u_macro.flip_bit( \
+                AW'(address), IW'(INDEX0)); \
+            TILES.gen_row[row].gen_column[COLUMN1].u_macro.gen_macro.u_macro.flip_bit( \
+                AW'(address), IW'(INDEX1)); \
+          end else begin \
+            TILES.gen_row[row].gen_column[0].u_macro.gen_macro.u_macro.flip_bit(AW'(address), \
+                                                                              IW'(0)); \
+          end \
+        end \
+      end \
+    end \
+  end
+
+`define TB_FLIP_FLOPS(NAME, TARGET, RAM, WORDS, CODE, WIDTH) \
+  always @(flip_request) begin : NAME \
+    if (flip_target == TARGET) begin \
+      for (int word = 0; word < WORDS; word++) begin \
+        RAM.gen_flops.storage_q[word] <= RAM.gen_flops.storage_q[word] ^ \
+            (flip_double ? CODE'(3) << WIDTH : CODE'(1)); \
+      end \
+    end \
+  end
+
+  // ingest FIFO, 38 data bits in two columns of 39
+  `TB_FLIP_TILES(g_flip_fifo, FlipIngestFifo, u_dut.u_ingest.u_fifo.u_ram.gen_macros, 4, 2048, 11, 6,
+                 0, 38, 1, 0)
+
+  // spectral column stores of 240 bits and tail stores of 192 bits, each level
+  `TB_FLIP_TILES(g_flip_column0, FlipColumnStore,
+                 u_dut.g_level[0].u_spectral.u_column_store.u_ram.gen_macros, 1, 256, 8, 8, 0, 240,
+                 0, 241)
+  `TB_FLIP_TILES(g_flip_column1, FlipColumnStore,
+                 u_dut.g_level[1].u_spectral.u_column_store.u_ram.gen_macros, 1, 128, 7, 6, 3, 48,
+                 3, 49)
+  `TB_FLIP_TILES(g_flip_column2, FlipColumnStore,
+                 u_dut.g_level[2].u_spectral.u_column_store.u_ram.gen_macros, 1, 64, 6, 5, 8, 16,
+                 8, 17)
+  `TB_FLIP_TILES(g_flip_tail0, FlipTailStore,
+                 u_dut.g_level[0].u_spectral.u_tail_store.u_ram.gen_macros, 1, 256, 8, 8, 0, 192, 0,
+                 193)
+  `TB_FLIP_TILES(g_flip_tail1, FlipTailStore,
+                 u_dut.g_level[1].u_spectral.u_tail_store.u_ram.gen_macros, 1, 128, 7, 6, 3, 0, 3,
+                 1)
+  `TB_FLIP_TILES(g_flip_tail2, FlipTailStore,
+                 u_dut.g_level[2].u_spectral.u_tail_store.u_ram.gen_macros, 1, 64, 6, 5, 9, 3, 9, 4)
+
+  // along-track coefficient stores, 168 data bits in five columns of 39 at level 2 and 84 in
+  // three at level 3; the position store, 136 and 68 data bits in four and two columns
+  for (genvar store = 0; store < AlongStores - 1; store++) begin : g_flip_along_upper
+    `TB_FLIP_TILES(g_level2, FlipLineStore2,
+                   u_dut.g_level[1].u_along.gen_store[store].u_store.gen_macros, 2, 2048, 11, 6, 4,
+                   12, 4, 13)
+    `TB_FLIP_TILES(g_level3, FlipLineStore3,
+                   u_dut.g_level[2].u_along.gen_store[store].u_store.gen_macros, 1, 2048, 11, 6, 2,
+                   6, 2, 7)
+  end
+  `TB_FLIP_TILES(g_flip_position2, FlipLineStore2,
+                 u_dut.g_level[1].u_along.gen_store[AlongStores-1].u_store.gen_macros, 2, 2048, 11, 6,
+                 3, 19, 3, 20)
+  `TB_FLIP_TILES(g_flip_position3, FlipLineStore3,
+                 u_dut.g_level[2].u_along.gen_store[AlongStores-1].u_store.gen_macros, 1, 2048, 11, 6,
+                 1, 29, 1, 30)
+
+  // cube writer row buffers of 20 bits, regfiles on levels 1 and 2, flops on level 3
+  for (genvar line = 0; line < 2; line++) begin : g_flip_writer
+    for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+      `TB_FLIP_TILES(g_level1, FlipRowBuffer,
+                     u_dut.u_cube_writer.gen_level[0].u_gather.gen_row[line].u_row.gen_bank[bank].u_row_ram.gen_regfiles, 4, 128, 7, 6, 0, 20, 0, 21)
+      `TB_FLIP_TILES(g_level2, FlipRowBuffer,
+                     u_dut.u_cube_writer.gen_level[1].u_gather.gen_row[line].u_row.gen_bank[bank].u_row_ram.gen_regfiles, 2, 128, 7, 6, 0, 20, 0, 21)
+      `TB_FLIP_FLOPS(g_level3, FlipRowBuffer,
+                     u_dut.u_cube_writer.gen_level[2].u_gather.gen_row[line].u_row.gen_bank[bank].u_row_ram, 128, 26, 20)
+    end
+  end
+
+  // cube loader staging buffer, 129 data bits in three regfile columns
+  `TB_FLIP_TILES(g_flip_staging, FlipStaging, u_dut.u_cube_loader.u_staging.gen_regfiles, 2, 128, 7,
+                 6, 2, 1, 2, 2)
+
+  for (genvar lane = 0; lane < 4; lane++) begin : g_flip_lane_stores
+    // octree stores of both buffers, 40 bits
+    for (genvar buffer = 0; buffer < 2; buffer++) begin : g_buffer
+      `TB_FLIP_TILES(g_octree, FlipOctree,
+                     u_dut.g_lane[lane].u_lane.u_store.gen_buffer[buffer].u_octree.gen_macros, 5, 128,
+                     7, 6, 0, 40, 0, 41)
+    end
+
+    // set queues, both banks of each
+    for (genvar bank = 0; bank < 2; bank++) begin : g_bank
+      `TB_FLIP_TILES(g_queue0, FlipSetQueue,
+                     u_dut.g_lane[lane].u_lane.u_sequencer.gen_queue[0].u_queue.gen_bank[bank].u_bank.gen_macros, 4, 2048, 11, 6, 0, 28, 0, 29)
+      `TB_FLIP_TILES(g_queue1, FlipSetQueue,
+                     u_dut.g_lane[lane].u_lane.u_sequencer.gen_queue[1].u_queue.gen_bank[bank].u_bank.gen_macros, 1, 2048, 11, 6, 0, 24, 0, 25)
+      `TB_FLIP_TILES(g_queue2, FlipSetQueue,
+                     u_dut.g_lane[lane].u_lane.u_sequencer.gen_queue[2].u_queue.gen_bank[bank].u_bank.gen_macros, 1, 256, 8, 5, 0, 18, 0, 19)
+      `TB_FLIP_FLOPS(g_queue3, FlipSetQueue,
+                     u_dut.g_lane[lane].u_lane.u_sequencer.gen_queue[3].u_queue.gen_bank[bank].u_bank,
+                     32, 18, 12)
+      `TB_FLIP_FLOPS(g_queue4, FlipSetQueue,
+                     u_dut.g_lane[lane].u_lane.u_sequencer.gen_queue[4].u_queue.gen_bank[bank].u_bank,
+                     4, 11, 6)
+    end
+
+    // pass recorder points, 104 bits in four columns of 28
+    `TB_FLIP_TILES(g_points, FlipPoints, u_dut.g_lane[lane].u_lane.u_coder.u_recorder.u_point_ram.gen_macros, 1, 64, 6, 5, 3, 20, 3, 21)
+  end
+
+  // packetizer read buffer (258 bits), packet buffer (256 bits) and report store (43 bits)
+  `TB_FLIP_TILES(g_flip_read_buffer, FlipReadBuffer, u_dut.u_packetizer.u_read_buffer.u_ram.gen_macros,
+                 1, 64, 6, 5, 9, 6, 9, 7)
+  `TB_FLIP_TILES(g_flip_packet_buffer, FlipPacketBuffer,
+                 u_dut.u_packetizer.u_word_buffer.u_ram.gen_macros, 1, 64, 6, 5, 9, 4, 9, 5)
+  `TB_FLIP_TILES(g_flip_reports, FlipReportStore,
+                 u_dut.u_packetizer.u_reader.u_reports.u_store.gen_regfiles, 4, 128, 7, 6, 0, 43, 0,
+                 44)
+
+`undef TB_FLIP_TILES
+`undef TB_FLIP_FLOPS
+
   // LPDDR traffic seen at the port
   int unsigned coef_reads = 0;
   int unsigned error_lo = 0;
@@ -121,6 +271,17 @@
   always @(posedge clk) begin
     if (rst_n && mass_req.aw_valid && mass_rsp.aw_ready && mass_req.aw.addr >= DescBase) begin
       descriptor_clocks.push_back(cycle);
+    end
+  end
+
+  // coefficient bytes written to stripe buffer 0, which takes stripe 0
+  localparam int unsigned CoefBufferBytes = 32'h00A0_0000;
+  int unsigned buffer0_bytes = 0;
+
+  always @(posedge clk) begin
+    if (rst_n && lpddr_req.aw_valid && lpddr_rsp.aw_ready && lpddr_req.aw.addr >= CoefBase &&
+        lpddr_req.aw.addr < CoefBase + CoefBufferBytes) begin
+      buffer0_bytes <= buffer0_bytes + (int'(lpddr_req.aw.len) + 1) * 16;
     end
   end
 
@@ -273,6 +434,188 @@
     tb_check(tb_stripe_published(job.job_id, 1) == job.bands, "stripe 1 not whole");
   endtask
 
+  // wait until the memory holds words of the given stripe: the transform and the cube writer by
+  // the sensor beats, stripe 1 only once the writer has filled stripe 0's buffer; the loader and
+  // lanes by the loader reads, stripe 1 from its cube 8; the packetizer by descriptors written
+  task automatic wait_memory_stripe(input int memory, input int stripe, input job_t job,
+                                    input longint unsigned first_beat,
+                                    input longint unsigned deadline);
+    longint unsigned stripe_beats;
+    int unsigned cubes;
+    stripe_beats = longint'(StripeLines) * job.bands * Pixels;
+    cubes = job.packets / job.stripes;
+    case (memory)
+      FlipIngestFifo, FlipColumnStore, FlipTailStore, FlipLineStore2, FlipLineStore3,
+      FlipRowBuffer: begin
+        while (u_sensor.beats < first_beat + stripe_beats * (4 * stripe + 1) / 4 &&
+               cycle < deadline) begin
+          wait_cycles(50);
+        end
+        while (stripe == 1 && memory != FlipIngestFifo && buffer0_bytes < cubes * CubeBytes &&
+               cycle < deadline && consumed < job.packets) begin
+          wait_cycles(50);
+        end
+        tb_check(stripe == 0 || memory == FlipIngestFifo || buffer0_bytes >= cubes * CubeBytes,
+                 $sformatf("%0d of %0d bytes of stripe 0 written by the job's end", buffer0_bytes,
+                           cubes * CubeBytes));
+      end
+      FlipReadBuffer, FlipPacketBuffer: begin
+        while (descriptor_clocks.size() < stripe * cubes + 2 && cycle < deadline) wait_cycles(50);
+        tb_check(descriptor_clocks.size() >= stripe * cubes + 2, $sformatf(
+                 "%0d descriptors by the deadline", descriptor_clocks.size()));
+      end
+      default: begin
+        wait_coef_reads((stripe * (cubes + 6) + 2) * LoaderBursts + 1, deadline, $sformatf(
+                        "stripe %0d loaded", stripe));
+      end
+    endcase
+    $display("stripe %0d: flips start at clock %0d, beat %0d, %0d loader bursts, %0d descriptors",
+             stripe, cycle, u_sensor.beats - first_beat, coef_reads, descriptor_clocks.size());
+  endtask
+
+  // flip again and again until the memory's error counter rises, because a flip counts only when
+  // the word is read before it is written again; the job's last packet ends the attempt
+  task automatic flip_until_counted(input int memory, input bit double_error, input job_t job,
+                                    input longint unsigned deadline);
+    logic [11:0] counter;
+    logic [31:0] previous;
+    logic [31:0] current;
+    int unsigned flips;
+    counter = double_error ? RegStatEccUncorrected : RegStatEccCorrected;
+    reg_read(counter, previous);
+    flip_double = double_error;
+    flip_target = memory;
+    flips = 0;
+    do begin
+      @(negedge clk);
+      ->flip_request;
+      flips++;
+      wait_cycles(97);
+      reg_read(counter, current);
+    end while (current == previous && cycle < deadline && consumed < job.packets);
+    flip_target = -1;
+    $display("%s flips: counter %03x from %0d to %0d after %0d rounds, clock %0d",
+             double_error ? "double" : "single", counter, previous, current, flips, cycle);
+    tb_check(current > previous, $sformatf("%s flips: counter %03x still %0d at the job's end",
+                                           double_error ? "double" : "single", counter, previous));
+  endtask
+
+  // Single flips while stripe 0 is in the memory, then double flips of Hamming bits while stripe 1
+  // is. Stripe 0 must be exact and unflagged. Stripe 1 must be exact apart from trailer bit 1,
+  // which a tagged memory sets from some cube to the stripe's end and an untagged one never sets.
+  // The read and packet buffers flag the packets that take the words, and a recorder error ends
+  // the cube's hull early, so the data of its flagged packets is not compared.
+  task automatic test_ecc_memory(input int memory);
+    job_t job;
+    logic [31:0] data;
+    logic [31:0] corrected;
+    logic [31:0] uncorrected;
+    logic [31:0] expected_log;
+    longint unsigned first_beat;
+    longint unsigned deadline;
+    bit stripe_tagged;
+    bit either_log;
+    bit any_cube;
+    int first_flagged[2];
+    int flagged[2];
+    bit gap[2];
+    program_rings(32'h0100_0000, 1024);
+    job = make_job(0, PatternScene, 16, 2,
+                   memory == FlipPoints || memory == FlipReportStore ? JobFixedRate : JobLossless,
+                   120 + memory);
+    prepare(job);
+    stripe_tagged = memory != FlipIngestFifo;
+    // the loading buffer's stores and the staging buffer between cubes report without a tag
+    either_log = memory == FlipOctree || memory == FlipStaging;
+    any_cube = memory == FlipReadBuffer || memory == FlipPacketBuffer;
+    if (stripe_tagged) tb_expect_flags(job.job_id, 1, -1, TrailerEcc, memory == FlipPoints ? 2 : 1);
+
+    // the read buffer drains at once unless the mass memory holds the writer back
+    if (memory == FlipReadBuffer) u_mass.ready_percent = 10;
+
+    program_job(job);
+    start_when_accepted(job, 100000);
+    consumer_on = 1'b1;
+    u_sensor.rate_permille = 1000;
+    first_beat = u_sensor.beats;
+    deadline = cycle + job_timeout(job);
+    fork
+      u_sensor.send_lines(job.slot, 0, job.stripes * StripeLines, job.bands);
+      begin
+        flip_first_row = 0;
+        flip_last_row = memory == FlipReportStore ? 1 : 255;
+        wait_memory_stripe(memory, 0, job, first_beat, deadline);
+        flip_until_counted(memory, 1'b0, job, deadline);
+        expect_reg(RegStatEccUncorrected, '1, 0, "STAT_ECC_UNCORRECTED after single flips");
+        reg_read(RegIrqStatus, data);
+        tb_check(!data[IrqEcc], $sformatf("IRQ_STATUS %08x with the ECC bit after single flips",
+                                          data));
+        reg_read(RegErrorLog, data);
+        tb_check(32'(data[7:0]) != ReasonEcc, $sformatf("ERROR_LOG %08x after single flips", data));
+
+        flip_first_row = memory == FlipReportStore ? 2 : 0;
+        flip_last_row = 255;
+        wait_memory_stripe(memory, 1, job, first_beat, deadline);
+        flip_until_counted(memory, 1'b1, job, deadline);
+      end
+    join
+    finish_error_job(job);
+
+    reg_read(RegStatEccCorrected, corrected);
+    reg_read(RegStatEccUncorrected, uncorrected);
+    $display("STAT_ECC_CORRECTED %0d, STAT_ECC_UNCORRECTED %0d", corrected, uncorrected);
+    tb_check(corrected != 0, "STAT_ECC_CORRECTED zero");
+    tb_check(uncorrected != 0, "STAT_ECC_UNCORRECTED zero");
+    expect_reg(RegStatBusErrors, '1, 0, "STAT_BUS_ERRORS");
+    reg_read(RegIrqStatus, data);
+    tb_check(data[IrqEcc], $sformatf("IRQ_STATUS %08x without the ECC bit", data));
+    tb_check(irq, "irq_o low with the ECC interrupt pending and enabled");
+    expected_log = stripe_tagged ? (job.job_id << 24) | (1 << 8) | ReasonEcc : ReasonEcc;
+    reg_read(RegErrorLog, data);
+    $display("ERROR_LOG %08x", data);
+    tb_check(data == expected_log || (either_log && data == ReasonEcc), $sformatf(
+             "ERROR_LOG %08x, expected %08x", data, expected_log));
+
+    // error bits of the descriptors, in publication order
+    for (int stripe = 0; stripe < 2; stripe++) begin
+      first_flagged[stripe] = -1;
+      flagged[stripe] = 0;
+      gap[stripe] = 1'b0;
+    end
+    for (int index = 0; index < job.packets; index++) begin
+      bit [127:0] descriptor;
+      int stripe;
+      tb_mem_read(MemMass, DescBase + 16 * index, descriptor);
+      stripe = int'(descriptor[72+:16]);
+      if (descriptor[64+:8] != 8'(job.job_id) || stripe > 1) begin
+        tb_check(0, $sformatf("descriptor %0d names job %0d stripe %0d", index, descriptor[64+:8],
+                              stripe));
+        continue;
+      end
+      if (descriptor[96]) begin
+        if (first_flagged[stripe] < 0) first_flagged[stripe] = int'(descriptor[88+:8]);
+        flagged[stripe]++;
+      end else if (first_flagged[stripe] >= 0) begin
+        gap[stripe] = 1'b1;
+      end
+    end
+    $display("flagged packets: %0d in stripe 0, %0d in stripe 1 from cube %0d", flagged[0],
+             flagged[1], first_flagged[1]);
+    tb_check(flagged[0] == 0, $sformatf("%0d packets of stripe 0 flagged", flagged[0]));
+    if (!stripe_tagged) begin
+      tb_check(flagged[1] == 0, $sformatf("%0d packets of stripe 1 flagged by an untagged error",
+                                          flagged[1]));
+    end else begin
+      // an untagged last event (loading buffer, staging between cubes) leaves the flag optional
+      tb_check(flagged[1] != 0 || (either_log && data == ReasonEcc),
+               "no packet of stripe 1 flagged");
+      tb_check(any_cube || !gap[1], $sformatf(
+               "stripe 1 has an unflagged packet after cube %0d was flagged", first_flagged[1]));
+    end
+    tb_check(tb_stripe_published(job.job_id, 0) == job.bands, "stripe 0 not whole");
+    tb_check(tb_stripe_published(job.job_id, 1) == job.bands, "stripe 1 not whole");
+  endtask
+
   // An error response to one LPDDR burst of cube 5 of stripe 0, on the client's own traffic.
   // The cube must carry its trailer flag. A cube writer or loader error may also flag the rest
   // of the stripe, whose packets must otherwise be exact, and stripe 1 must be exact.
@@ -355,6 +698,24 @@
     u_sensor.send_lines(job.slot, 0, job.stripes * StripeLines, job.bands);
   endtask
 
+  function automatic int ecc_memory(input string name);
+    case (name)
+      "ecc_ingest_fifo": return FlipIngestFifo;
+      "ecc_column_store": return FlipColumnStore;
+      "ecc_tail_store": return FlipTailStore;
+      "ecc_line_store_level2": return FlipLineStore2;
+      "ecc_line_store_level3": return FlipLineStore3;
+      "ecc_row_buffer": return FlipRowBuffer;
+      "ecc_staging_buffer": return FlipStaging;
+      "ecc_octree_store": return FlipOctree;
+      "ecc_set_queue": return FlipSetQueue;
+      "ecc_point_ram": return FlipPoints;
+      "ecc_read_buffer": return FlipReadBuffer;
+      "ecc_packet_buffer": return FlipPacketBuffer;
+      default: return FlipReportStore;
+    endcase
+  endfunction
+
   task automatic test_errors(input string name);
     case (name)
       "ecc_single": test_ecc(FlipAll, 1'b0);
@@ -369,6 +730,10 @@
                              name == "lpddr_error_cube_loader" ? ClientCubeLoader :
                              ClientPacketizer);
       end
+      "ecc_ingest_fifo", "ecc_column_store", "ecc_tail_store", "ecc_line_store_level2",
+      "ecc_line_store_level3", "ecc_row_buffer", "ecc_staging_buffer", "ecc_octree_store",
+      "ecc_set_queue", "ecc_point_ram", "ecc_read_buffer", "ecc_packet_buffer", "ecc_report_store":
+      test_ecc_memory(ecc_memory(name));
       default: tb_check(0, {"unknown test ", name});
     endcase
   endtask

@@ -92,6 +92,7 @@ struct JobData {
   std::vector<uint16_t> samples;  // [line][band][pixel], as the engine should code them
   std::vector<uint16_t> sent;     // as the sensor sends them
   std::vector<std::vector<int32_t>> mallat;  // per stripe, filled on demand
+  lmj_line_fault_t fault{};                  // the sensor's line fault, when kind is not 0
   // decoded lossy cubes against the model transform
   uint64_t truth_energy = 0;
   uint64_t decoded_error = 0;
@@ -115,6 +116,28 @@ int64_t last_order_key = -1;
 std::map<uint64_t, uint32_t> stripe_bytes;  // (job, stripe) -> bytes in the data ring
 std::map<uint64_t, uint32_t> stripe_packets;
 std::map<uint64_t, uint32_t> stripe_flags;
+
+// Lossless stripes rebuilt from the engine's packets. The inverse runs once the stripe's last
+// cube is decoded, and a stripe with an error flag is left out, because its data is undefined.
+struct StripeSamples {
+  uint32_t slot = 0;
+  uint32_t bands = 0;
+  std::vector<int32_t> mallat;
+  std::vector<bool> decoded;
+  uint32_t cubes = 0;
+  std::string flagged;  // why the stripe has no sample check
+  bool checked = false;
+  uint64_t compared = 0;
+};
+std::map<uint64_t, StripeSamples> stripe_samples;  // (job, stripe)
+uint64_t samples_compared = 0;
+uint32_t stripes_compared = 0;
+
+// header flags that leave a lossless stripe short of exact: saturation, slot overflow, over budget
+constexpr uint32_t kInexactFlags = 0x1C;
+
+// cubes whose decoded copy the testbench alters, to show that the sample check fails
+int corrupt_cubes = 0;
 
 // line fault of the next prepared job, as the sensor model sends it
 int fault_kind = 0, fault_line = -1, fault_band = 0, fault_length = 0;
@@ -192,6 +215,102 @@ const FlagRule *find_rule(uint32_t job, uint32_t stripe, uint32_t cube) {
   return it == flag_rules.end() ? nullptr : &it->second;
 }
 
+StripeSamples &stripe_state(const Expected &e) {
+  StripeSamples &s = stripe_samples[key_of(e.job_id, e.stripe, 0)];
+  if (s.bands == 0) {
+    s.slot = e.pattern_slot;
+    s.bands = e.bands;
+    s.decoded.assign(e.bands, false);
+  }
+  return s;
+}
+
+void flag_stripe(const Expected &e, const std::string &why) {
+  if (e.mode != LMJ_MODE_LOSSLESS) return;
+  StripeSamples &s = stripe_state(e);
+  if (!s.flagged.empty() || s.checked) return;
+  s.flagged = why;
+  s.mallat.clear();
+  s.mallat.shrink_to_fit();
+  std::printf("samples: job %u stripe %u flagged (%s), no sample check\n", e.job_id, e.stripe, why.c_str());
+}
+
+// what ingest must store at a position: the sensor's 14 bits, or 8192 where a line is filled
+int32_t stored_sample(const JobData &job, size_t line, uint32_t band, uint32_t pixel) {
+  const lmj_line_fault_t &f = job.fault;
+  if (f.kind != 0 && line == f.line) {
+    if (f.kind == LMJ_FAULT_SHORT && band == f.band && pixel >= f.length) return 8192;
+    if (f.kind == LMJ_FAULT_MISSING_BANDS && band >= f.band) return 8192;
+  }
+  return job.sent[(line * job.bands + band) * kPixels + pixel] & 0x3FFF;
+}
+
+// the whole stripe back from its decoded cubes, every sample against the sensor's after the
+// level shift
+void check_stripe_samples(uint32_t job_id, uint32_t stripe, StripeSamples &s) {
+  JobData &job = jobs[s.slot];
+  const size_t plane = size_t(s.bands) * kPixels;
+  const size_t count = kLines * plane;
+  std::vector<int32_t> restored(count);
+  const std::string name = "job " + std::to_string(job_id) + " stripe " + std::to_string(stripe);
+  const bool inverted = lmj_inverse_stripe(s.mallat.data(), s.bands, LMJ_FILTER_53, restored.data()) == 0;
+  check(inverted && job.sent.size() >= (size_t(stripe) + 1) * count, name + ": no inverse or no sensor samples");
+  if (!inverted || job.sent.size() < (size_t(stripe) + 1) * count) return;
+
+  const size_t first_line = size_t(stripe) * kLines;
+  size_t differing = 0, first = count;
+  for (size_t i = 0; i < count; i++) {
+    const int32_t want = stored_sample(job, first_line + i / plane, uint32_t(i / kPixels % s.bands), uint32_t(i % kPixels));
+    if (restored[i] == want - 8192) continue;
+    if (first == count) first = i;
+    differing++;
+  }
+  s.checked = true;
+  s.compared = count;
+  samples_compared += count;
+  stripes_compared++;
+  std::printf("samples: %s, %zu samples compared with the sensor's, %zu differ\n", name.c_str(), count, differing);
+  if (differing == 0) {
+    passed_count++;
+  } else {
+    const size_t line = first / plane;
+    const uint32_t band = uint32_t(first / kPixels % s.bands), pixel = uint32_t(first % kPixels);
+    const int32_t want = stored_sample(job, first_line + line, band, pixel);
+    const int32_t sent = job.sent[((first_line + line) * job.bands + band) * kPixels + pixel] & 0x3FFF;
+    check(false, name + ": " + std::to_string(differing) + " samples differ, first at line " +
+                     std::to_string(first_line + line) + " (stripe line " + std::to_string(line) + ") band " +
+                     std::to_string(band) + " pixel " + std::to_string(pixel) + ": reconstructed " +
+                     std::to_string(restored[first] + 8192) + ", expected " + std::to_string(want) +
+                     (want != sent ? " (filled, sent " + std::to_string(sent) + ")" : ""));
+  }
+  s.mallat.clear();
+  s.mallat.shrink_to_fit();
+  if (stripe < job.mallat.size()) {
+    job.mallat[stripe].clear();
+    job.mallat[stripe].shrink_to_fit();
+  }
+}
+
+// a decoded lossless cube joins its stripe
+void collect_cube(const Expected &e, const std::vector<int32_t> &decoded, uint32_t header_flags) {
+  if (header_flags & kInexactFlags) {
+    flag_stripe(e, "header flags " + hex(header_flags));
+    return;
+  }
+  StripeSamples &s = stripe_state(e);
+  if (!s.flagged.empty() || s.checked || s.decoded[e.cube]) return;
+  if (s.mallat.empty()) s.mallat.assign(size_t(kLines) * s.bands * kPixels, 0);
+  std::vector<int32_t> coefs = decoded;
+  if (corrupt_cubes > 0) {
+    corrupt_cubes--;
+    coefs[5000] += 1;
+    std::printf("samples: %s: coefficient 5000 of the decoded copy altered by the testbench\n", where(e).c_str());
+  }
+  lmj_insert_cube(coefs.data(), s.bands, e.cube, s.mallat.data());
+  s.decoded[e.cube] = true;
+  if (++s.cubes == s.bands) check_stripe_samples(e.job_id, e.stripe, s);
+}
+
 // decode the payload and check the prefix invariants
 void check_decoding(const Expected &e, const std::vector<uint8_t> &packet) {
   JobData &job = jobs[e.pattern_slot];
@@ -211,6 +330,7 @@ void check_decoding(const Expected &e, const std::vector<uint8_t> &packet) {
     check(decoded == truth, where(e) + ": lossless reconstruction differs from the transform");
     check(passes_done == passes, where(e) + ": decoder finished " + std::to_string(passes_done) +
                                      " of " + std::to_string(passes) + " passes");
+    collect_cube(e, decoded, packet[28]);
   } else if (e.packet.size() >= 48) {
     // a lossy cube must decode to what the model's own packet decodes to
     std::vector<int32_t> want(LMJ_CUBE_COEFS);
@@ -269,9 +389,11 @@ void check_flagged(const Expected &e, const std::vector<uint8_t> &d, const std::
     check(content, id + ": packet differs from the model" + (flags ? std::string(" with trailer flags added") : ""));
     check(seen_desc == want_desc, id + ": descriptor differs from the model");
     if (flags == 0 && content) check_decoding(e, packet);
+    if (flags != 0) flag_stripe(e, "trailer flags " + hex(flags));
     return;
   }
 
+  flag_stripe(e, "trailer flags " + hex(flags));
   check(flags == rule.flags, id + ": trailer flags " + hex(flags) + ", expected " + hex(rule.flags));
   check((d[12] & 1) != 0, id + ": descriptor error bit clear with trailer flags " + hex(flags));
   for (int i = 4; i < 8; i++) seen_desc[i] = want_desc[i] = 0;
@@ -455,6 +577,9 @@ int tb_job_prepare(int slot, int seed, int pattern, int bands, int stripes, int 
     expected.push_back(std::move(e));
   }
   job.sent.swap(sent);
+  if (faults) job.fault = fault;
+  for (auto it = stripe_samples.begin(); it != stripe_samples.end();)
+    it = (it->first >> 32) == job.job_id ? stripe_samples.erase(it) : std::next(it);
   fault_kind = 0;
   fault_line = -1;
   return int(descriptors);
@@ -531,6 +656,7 @@ int tb_consume(unsigned desc_base, unsigned desc_count, unsigned desc_index, uns
 
   // a packet write answered with an error leaves its bytes undefined
   if (expect_error) {
+    flag_stripe(e, "error response to a packet write");
     std::vector<uint8_t> want = e.descriptor;
     std::vector<uint8_t> seen_desc = d;
     want[0] = want[1] = want[2] = want[3] = seen_desc[0] = seen_desc[1] = seen_desc[2] = seen_desc[3] = 0;
@@ -671,7 +797,77 @@ void tb_forget_jobs() {
   stripe_flags.clear();
   flag_rules.clear();
   jobs.clear();
+  stripe_samples.clear();
 }
+
+// Samples of a lossless job compared with the sensor's, with every stripe left out and why. A
+// stripe whose packets were all published, none with an error flag, must have been compared,
+// and whole_stripes, when not negative, is how many such stripes the test expects.
+int tb_samples_report(int job_id, int whole_stripes) {
+  const uint32_t id = uint32_t(job_id) & 0xFF;
+  struct Published {
+    uint32_t packets = 0;
+    uint32_t seen = 0;
+    bool dropped = false;
+  };
+  std::map<uint32_t, Published> stripes;
+  uint32_t bands = 0;
+  bool lossless = false;
+  for (const Expected &e : expected) {
+    if (e.job_id != id || e.retired) continue;
+    Published &p = stripes[e.stripe];
+    p.packets++;
+    p.seen += e.seen ? 1 : 0;
+    p.dropped = p.dropped || e.dropped;
+    bands = e.bands;
+    lossless = e.mode == LMJ_MODE_LOSSLESS;
+  }
+  const std::string job = "job " + std::to_string(id);
+  check(lossless, job + ": sample check asked for a job that is not lossless");
+  if (!lossless) return 0;
+
+  uint64_t compared = 0;
+  uint32_t whole = 0;
+  for (const auto &entry : stripes) {
+    const uint32_t stripe = entry.first;
+    const Published &p = entry.second;
+    auto found = stripe_samples.find(key_of(id, stripe, 0));
+    const StripeSamples *s = found == stripe_samples.end() ? nullptr : &found->second;
+    if (s && s->checked) compared += s->compared;
+    if (p.dropped) {
+      std::printf("samples: %s stripe %u dropped, no sample check\n", job.c_str(), stripe);
+      continue;
+    }
+    if (s && !s->flagged.empty()) {
+      std::printf("samples: %s stripe %u flagged (%s), no sample check\n", job.c_str(), stripe, s->flagged.c_str());
+      continue;
+    }
+    if (p.seen < p.packets) {
+      std::printf("samples: %s stripe %u incomplete, %u of %u packets published, no sample check\n", job.c_str(),
+                  stripe, p.seen, p.packets);
+      continue;
+    }
+    whole++;
+  }
+  const uint64_t stripe_samples_count = uint64_t(kLines) * bands * kPixels;
+  std::printf("samples: %s, %llu samples compared in %u of %zu stripes\n", job.c_str(), (unsigned long long)compared,
+              uint32_t(compared / stripe_samples_count), stripes.size());
+  check(compared == whole * stripe_samples_count, job + ": " + std::to_string(compared) +
+                                                     " samples compared, expected " + std::to_string(whole) +
+                                                     " stripes of " + std::to_string(stripe_samples_count));
+  if (whole_stripes >= 0)
+    check(whole == uint32_t(whole_stripes), job + ": " + std::to_string(whole) +
+                                                " stripes published whole and unflagged, expected " +
+                                                std::to_string(whole_stripes));
+  return int(compared);
+}
+
+void tb_samples_summary() {
+  std::printf("samples: %llu compared in %u lossless stripes\n", (unsigned long long)samples_compared,
+              stripes_compared);
+}
+
+void tb_corrupt_coefficient(int cubes) { corrupt_cubes = cubes; }
 
 void tb_check(svBit condition, const char *what) { check(condition != 0, what); }
 unsigned tb_passed() { return passed_count; }

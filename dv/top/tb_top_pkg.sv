@@ -179,6 +179,12 @@ package tb_top_pkg;
     input int stripe
   );
   import "DPI-C" function int tb_job_top_plane(input int job_id);
+  import "DPI-C" function int tb_samples_report(
+    input int job_id,
+    input int whole_stripes
+  );
+  import "DPI-C" function void tb_samples_summary();
+  import "DPI-C" function void tb_corrupt_coefficient(input int cubes);
   import "DPI-C" function int tb_packet_offset(
       input int job_id,
       input int stripe,

@@ -22,6 +22,12 @@ TOP_VERILATOR_FLAGS := --binary --timing --assert -j $(TOP_BUILD_JOBS) --top-mod
   --coverage-line --coverage-user --x-assign unique --x-initial unique \
   --output-split-cfuncs 1000 -CFLAGS -std=c++17 -o tb
 
+# the long runs have a build of their own, without coverage and on several threads
+TOP_LONG_THREADS ?= 4
+TOP_LONG_FLAGS := --binary --timing --assert --threads $(TOP_LONG_THREADS) -j $(TOP_BUILD_JOBS) \
+  --top-module tb --x-assign unique --x-initial unique --output-split-cfuncs 1000 \
+  -CFLAGS -std=c++17 -o tb
+
 TOP_CI_TESTS := registers main16_lossless main16_rate main64_lossless zero_region hot_pixel \
   tiny_budget back_to_back random_start slow_response payload_error descriptor_error ring_full \
   ring_drop short_line long_line missing_bands quality_top quality_middle quality_zero \
@@ -29,17 +35,28 @@ TOP_CI_TESTS := registers main16_lossless main16_rate main64_lossless zero_regio
   abort_ingest abort_transform abort_coding abort_packetizing \
   ecc_single ecc_double_line_store ecc_double_cube_store ecc_double_pixel_list \
   lpddr_error_cube_writer lpddr_error_stream_writer lpddr_error_cube_loader lpddr_error_packetizer \
+  ecc_ingest_fifo ecc_column_store ecc_tail_store ecc_line_store_level2 ecc_line_store_level3 \
+  ecc_row_buffer ecc_staging_buffer ecc_octree_store ecc_set_queue ecc_point_ram ecc_read_buffer \
+  ecc_packet_buffer ecc_report_store \
+  lpddr_error_cube_writer_decerr lpddr_error_stream_writer_decerr lpddr_error_cube_loader_decerr \
+  lpddr_error_packetizer_decerr payload_error_decerr descriptor_error_decerr \
   main16_97_rate main16_97_quality filter_switch flush_cut
 TOP_LONG_TESTS := main192_lossless main192_rate quality192_middle missing96_192 missing191_192 \
   main192_97_rate quality192_97
 TOP_RATE_TESTS := rate_fixed_half rate_fixed_one rate_fixed_two rate_lossless
+TOP_RATE192_TESTS := rate192_fixed_one rate192_lossless rate192_fixed_half rate192_fixed_two
 TOP_SIM_TESTS := registers
 
-.PHONY: test-top test-top-verilator test-top-sim test-top-long test-top-rate test-top-random-sim
+.PHONY: test-top test-top-verilator test-top-sim test-top-long test-top-rate test-top-rate192 test-top-random-sim
 
 $(TOP_BUILD)/engine/tb: $(TOP_TB_FILES) $(TOP_TB_INCLUDES) $(TOP_CXX_SOURCES) $(TOP_WAIVERS) $(TOP_FILELIST) $(TOP_RTL)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(TOP_VERILATOR_FLAGS) $(TOP_WAIVERS) \
+	  -f $(TOP_FILELIST) -f $(TOP_MACROS) -f dv/top/tb.f $(TOP_CXX_SOURCES) -Mdir $(@D)
+
+$(TOP_BUILD)/long-engine/tb: $(TOP_TB_FILES) $(TOP_TB_INCLUDES) $(TOP_CXX_SOURCES) $(TOP_WAIVERS) $(TOP_FILELIST) $(TOP_RTL)
+	@mkdir -p $(@D)
+	$(VERILATOR) $(TOP_LONG_FLAGS) $(TOP_WAIVERS) \
 	  -f $(TOP_FILELIST) -f $(TOP_MACROS) -f dv/top/tb.f $(TOP_CXX_SOURCES) -Mdir $(@D)
 
 $(TOP_BUILD)/files.f: $(TOP_FILELIST) $(TOP_MACROS) dv/top/tb.f
@@ -66,14 +83,19 @@ test-top-sim: $(TOP_BUILD)/files.f
 	$(foreach test,$(TOP_SIM_TESTS),\
 	  $(call sim_run,$(TOP_BUILD)/files.f,tb,$(TOP_SEED),$(TOP_CXX_SOURCES) +test=$(test)) &&) true
 
-test-top-long: $(TOP_BUILD)/engine/tb
-	dv/top/run_tests.sh $(TOP_BUILD)/engine/tb $(TOP_BUILD)/long $(TOP_SEED) $(TOP_JOBS) \
+test-top-long: $(TOP_BUILD)/long-engine/tb
+	dv/top/run_tests.sh $(TOP_BUILD)/long-engine/tb $(TOP_BUILD)/long $(TOP_SEED) $(TOP_JOBS) \
 	  "$(TOP_LONG_TESTS)" +max_cycles=400000000
 
 # 16 stripes of 16 bands at the target input rates, budget use checked
-test-top-rate: $(TOP_BUILD)/engine/tb
-	dv/top/run_tests.sh $(TOP_BUILD)/engine/tb $(TOP_BUILD)/rate $(TOP_SEED) $(TOP_JOBS) \
+test-top-rate: $(TOP_BUILD)/long-engine/tb
+	dv/top/run_tests.sh $(TOP_BUILD)/long-engine/tb $(TOP_BUILD)/rate $(TOP_SEED) $(TOP_JOBS) \
 	  "$(TOP_RATE_TESTS)" +max_cycles=400000000
+
+# 16 stripes of the flight configuration, 192 bands
+test-top-rate192: $(TOP_BUILD)/long-engine/tb
+	dv/top/run_tests.sh $(TOP_BUILD)/long-engine/tb $(TOP_BUILD)/rate192 $(TOP_SEED) $(TOP_JOBS) \
+	  "$(TOP_RATE192_TESTS)" +max_cycles=2000000000
 
 # the engine from a random start state in the simulator
 test-top-random-sim: $(TOP_BUILD)/files.f
