@@ -64,7 +64,7 @@ elab:
 
 # units whose own tests pass; their rows of dv/mutants/mutants.tsv run in CI
 MUTANT_UNITS ?= common lpddr-port ingest dwt-spectral dwt-cross dwt-along cube-writer cube-loader \
-  lane coder control packetizer rate-alloc
+  lane coder control packetizer rate-alloc dwt-lift
 MUTANT_TESTS = $(sort $(shell awk -F'\t' '!/^#/ && $$1 != "id" && index(" $(MUTANT_UNITS) ", " " $$2 " ") { print $$8 }' \
   dv/mutants/mutants.tsv))
 
@@ -78,3 +78,4 @@ tools-check:
 
 clean:
 	rm -rf $(BUILD)
+include pnr/pnr.mk

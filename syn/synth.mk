@@ -37,7 +37,8 @@ END { \
   for (unit in units) printf "%-56s %8d %7d %10d\n", unit, flops[unit], macros[unit], bits[unit]; \
 }
 
-# one block: name, file lists, top, constraints, loop registers, unit depth
+# one block: name, file lists, top, constraints, loop registers, unit depth,
+# and the macro budget by group, if any
 define synth_block
 	@$(if $(value synth_summary),true,echo "synthesis hook synth_summary is not defined"; exit 1)
 	@$(if $(value synth_paths),true,echo "synthesis hook synth_paths is not defined"; exit 1)
@@ -63,7 +64,10 @@ define synth_block
 	  >$(SYNTH_BUILD)/$(1)/timing.rpt
 	@awk -v depth=$(6) '$(synth_units_awk)' $(SYNTH_BUILD)/$(1)/$(3).v \
 	  | { IFS= read -r header; echo "$$header"; sort; } >$(SYNTH_BUILD)/$(1)/units.txt
+	@$(if $(7),awk -v budget='$(7)' '$(synth_budget_awk)' $(SYNTH_BUILD)/$(1)/units.txt \
+	  >$(SYNTH_BUILD)/$(1)/budget.txt,true)
 	@cat $(SYNTH_BUILD)/$(1)/summary.txt $(SYNTH_BUILD)/$(1)/run_time.txt $(SYNTH_BUILD)/$(1)/endpoints.txt
+	@$(if $(7),cat $(SYNTH_BUILD)/$(1)/units.txt $(SYNTH_BUILD)/$(1)/budget.txt,true)
 	@echo "netlist $(SYNTH_BUILD)/$(1)/$(3).v, timing report $(SYNTH_BUILD)/$(1)/timing.rpt"
 	@$(foreach loop,$(5),grep -F 'path $(loop) ' $(SYNTH_BUILD)/$(1)/endpoints.txt | grep -q ' slack [0-9]' \
 	  || { echo "$(loop) does not close in one clock"; exit 1; };) true
@@ -80,5 +84,19 @@ synth-lift:
 	$(call synth_block,lift_step1,$(SYNTH_LIFT_LISTS) syn/lift_step1.f,lmj_lift,$(SYNTH_LIFT_SDC),,1)
 	$(call synth_block,lift_scale,$(SYNTH_LIFT_LISTS),lmj_lift_scale,$(SYNTH_LIFT_SDC),,1)
 
+# the specification's SRAM budget in Mbit, check bits included
+SYNTH_ENGINE_BUDGET := along=28.4 lane=7.7 other=0.5 total=37
+
+# Macro bits of the engine's units against the budget, by group: the
+# along-track line stores, the four lanes and every other unit.
+synth_budget_awk = \
+  BEGIN { split(budget, item, " "); for (i in item) { split(item[i], pair, "="); limit[pair[1]] = pair[2]; } } \
+  NR > 1 { group = $$1 ~ /u_along$$/ ? "along" : $$1 ~ /^g_lane/ ? "lane" : "other"; \
+    macros[group] += $$3; bits[group] += $$4; macros["total"] += $$3; bits["total"] += $$4; } \
+  END { printf "%-8s %7s %10s %10s\n", "group", "macros", "Mbit", "budget"; \
+    split("along lane other total", order, " "); \
+    for (i = 1; i <= 4; i++) printf "%-8s %7d %10.1f %10.1f\n", order[i], macros[order[i]], \
+      bits[order[i]] / 1e6, limit[order[i]]; }
+
 synth:
-	$(call synth_block,engine,$(SYNTH_ENGINE_LISTS),lmj_engine,$(SYNTH_ENGINE_SDC),$(SYNTH_ENGINE_LOOPS),1)
+	$(call synth_block,engine,$(SYNTH_ENGINE_LISTS),lmj_engine,$(SYNTH_ENGINE_SDC),$(SYNTH_ENGINE_LOOPS),1,$(SYNTH_ENGINE_BUDGET))

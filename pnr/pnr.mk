@@ -1,0 +1,140 @@
+# layout, equivalence and gate-level checks of engine units, run from the repository root
+
+PNR_BUILD := $(BUILD)/pnr
+PNR_CONFIG := pnr/config.mk
+PNR_SDC := pnr/constraints.sdc
+PNR_HOOKS := pnr/time_reset.tcl pnr/signoff_report.tcl pnr/macro_place.tcl
+PNR_CORES ?= 3
+EQUIV_WALL_S ?= 1800
+
+PNR_UNITS ?= ingest cube_loader cube_writer lpddr_port rate_alloc
+
+# top, file lists and core utilization of each unit
+PNR_TOP_ingest := lmj_ingest
+PNR_LISTS_ingest := rtl/common/common.f rtl/ingest/ingest.f
+PNR_UTILIZATION_ingest := 40
+PNR_TOP_cube_loader := lmj_cube_loader
+PNR_LISTS_cube_loader := rtl/common/common.f rtl/cube/cube.f
+PNR_UTILIZATION_cube_loader := 40
+PNR_TOP_cube_writer := lmj_cube_writer
+PNR_LISTS_cube_writer := rtl/common/common.f rtl/cube/cube.f
+PNR_UTILIZATION_cube_writer := 40
+PNR_TOP_lpddr_port := lmj_lpddr_port
+PNR_LISTS_lpddr_port := rtl/common/common.f rtl/cube/cube.f
+# few cells and 2,098 ports, which need a longer edge than 40% would give
+PNR_UTILIZATION_lpddr_port := 15
+PNR_TOP_rate_alloc := lmj_rate_alloc
+PNR_LISTS_rate_alloc := rtl/common/common.f rtl/ctrl/ctrl.f
+PNR_UTILIZATION_rate_alloc := 40
+
+# units whose register-file macros are placed in rows by pnr/macro_place.tcl
+PNR_MACRO_ROWS := cube_loader cube_writer rate_alloc
+
+# the three stages of the third transform level, each alone
+PNR_LEVEL_UNITS := dwt_spectral3 dwt_cross3 dwt_along3
+PNR_TOP_dwt_spectral3 := lmj_dwt_spectral
+PNR_TOP_dwt_cross3 := lmj_dwt_cross
+PNR_TOP_dwt_along3 := lmj_dwt_along
+$(foreach unit,$(PNR_LEVEL_UNITS),$(eval PNR_LISTS_$(unit) := rtl/common/common.f rtl/dwt/dwt.f))
+$(foreach unit,$(PNR_LEVEL_UNITS),$(eval PNR_PARAMS_$(unit) := Level=3))
+$(foreach unit,$(PNR_LEVEL_UNITS),$(eval PNR_UTILIZATION_$(unit) := 40))
+
+.PHONY: pnr equiv $(foreach unit,$(PNR_UNITS) $(PNR_LEVEL_UNITS),pnr-$(unit) equiv-$(unit))
+
+# one unit: name
+define pnr_unit
+$(PNR_BUILD)/$(1)/synth/$(PNR_TOP_$(1)).v: $(LMJ_RTL) $(PNR_SDC)
+	@rm -rf $(PNR_BUILD)/$(1)/synth
+	@mkdir -p $(PNR_BUILD)/$(1)/synth
+	@printf -- '-f %s\n' $(PNR_LISTS_$(1)) >$(PNR_BUILD)/$(1)/synth/files.f
+	@$(if $(PNR_PARAMS_$(1)),printf -- '-G %s\n' $(PNR_PARAMS_$(1)) >>$(PNR_BUILD)/$(1)/synth/files.f)
+	@echo "synthesis of $(PNR_TOP_$(1)) into $(PNR_BUILD)/$(1)/synth"
+	@$$(call synth_stages_run,$(PNR_BUILD)/$(1)/synth/files.f,$(PNR_TOP_$(1)),$(PNR_SDC),$$@.tmp,$(PNR_BUILD)/$(1)/synth/stages) \
+	  >$(PNR_BUILD)/$(1)/synth/synth.log 2>&1 || { tail -n 20 $(PNR_BUILD)/$(1)/synth/synth.log; exit 1; }
+	@mv $$@.tmp $$@
+
+# the flow's steps must run one at a time, hence -j1 under a parallel make
+$(PNR_BUILD)/$(1)/flow.done: $(PNR_BUILD)/$(1)/synth/$(PNR_TOP_$(1)).v $(PNR_CONFIG) $(PNR_HOOKS) pnr/pnr.mk syn/asap7_macros.mk
+	@rm -rf $(PNR_BUILD)/$(1)/flow $$@
+	@mkdir -p $(PNR_BUILD)/$(1)/flow
+	@echo "layout of $(PNR_TOP_$(1)) in $(PNR_BUILD)/$(1)/flow"
+	@start=$$$$(date +%s); \
+	  $$(call pnr_run,$(PNR_CONFIG),$$<,$(PNR_SDC),WORK_HOME=$(abspath $(PNR_BUILD)/$(1)/flow) \
+	    PNR_TOP=$(PNR_TOP_$(1)) CORE_UTILIZATION=$(PNR_UTILIZATION_$(1)) NUM_CORES=$(PNR_CORES) -j1 \
+	    $(if $(filter $(1),$(PNR_MACRO_ROWS)),MACRO_PLACEMENT_TCL=$(abspath pnr/macro_place.tcl)) finish) \
+	    >$(PNR_BUILD)/$(1)/flow.log 2>&1; status=$$$$?; \
+	  echo "run time $$$$(( $$$$(date +%s) - start )) s" >$(PNR_BUILD)/$(1)/run_time.txt; \
+	  test $$$$status -eq 0 || { tail -n 30 $(PNR_BUILD)/$(1)/flow.log; echo "layout exit status $$$$status"; exit 1; }
+	@touch $$@
+
+pnr-$(1): $(PNR_BUILD)/$(1)/flow.done
+	@cat $(PNR_BUILD)/$(1)/run_time.txt
+	@pnr/check_reports.sh $(PNR_BUILD)/$(1)/flow/reports/asap7/$(PNR_TOP_$(1))/base
+
+equiv-$(1): $(PNR_BUILD)/$(1)/flow.done
+	@rm -rf $(PNR_BUILD)/$(1)/equiv
+	@mkdir -p $(PNR_BUILD)/$(1)/equiv/in
+	@cp $(PNR_BUILD)/$(1)/synth/files.f $(PNR_BUILD)/$(1)/equiv/files.f
+	@$$(call equiv_ref,$(PNR_BUILD)/$(1)/equiv/files.f,$(PNR_TOP_$(1)),$(PNR_BUILD)/$(1)/equiv/in/ref.v) \
+	  >$(PNR_BUILD)/$(1)/equiv/ref.log 2>&1 || { tail -n 20 $(PNR_BUILD)/$(1)/equiv/ref.log; exit 1; }
+	@cp $(PNR_BUILD)/$(1)/flow/results/asap7/$(PNR_TOP_$(1))/base/6_final.v $(PNR_BUILD)/$(1)/equiv/in/net.v
+	@cp -r $(PNR_BUILD)/$(1)/synth/stages $(PNR_BUILD)/$(1)/equiv/in/stages
+	@$$(call equiv_job,$(PNR_BUILD)/$(1)/equiv/job.yaml,$(PNR_TOP_$(1)),clk_i,$(EQUIV_WALL_S))
+	@echo "equivalence of the routed $(PNR_TOP_$(1)) with its RTL"
+	@( $$(call equiv_run,$(PNR_BUILD)/$(1)/equiv/job.yaml) ) >$(PNR_BUILD)/$(1)/equiv/run.log 2>&1; status=$$$$?; \
+	  tail -n 3 $(PNR_BUILD)/$(1)/equiv/run.log; echo "$(1): equivalence exit status $$$$status"; test $$$$status -eq 0
+endef
+
+$(foreach unit,$(PNR_UNITS) $(PNR_LEVEL_UNITS),$(eval $(call pnr_unit,$(unit))))
+
+pnr: $(foreach unit,$(PNR_UNITS),pnr-$(unit))
+
+equiv: $(foreach unit,$(PNR_UNITS),equiv-$(unit))
+
+# gate level: the engine netlist of make synth, with the kit's cell models
+GATES_BUILD := $(BUILD)/gates
+GATES_NETLIST ?= $(BUILD)/synth/engine/lmj_engine.v
+GATES_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
+  $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
+GATES_TOP_TEST ?= main16_lossless
+GATES_PROGRESS ?= 1000
+
+.PHONY: gates gates-top gates-netlist
+
+gates-netlist:
+	@test -f $(GATES_NETLIST) || { echo "no engine netlist $(GATES_NETLIST): run make synth with the same BUILD"; exit 1; }
+
+gates: gates-netlist
+	@mkdir -p $(GATES_BUILD)/reset
+	@{ echo rtl/lmj_pkg.sv; cat rtl/macros/macros.f; printf '%s\n' $(GATES_CELL_MODELS) $(abspath $(GATES_NETLIST)); \
+	  echo dv/gates/tb_gates_reset.sv; } >$(GATES_BUILD)/reset/files.f
+	@echo "engine netlist from unknown values through reset"
+	@( $(call gate_sim_run,$(GATES_BUILD)/reset/files.f,tb_gates_reset,1) ) >$(GATES_BUILD)/reset/sim.log 2>&1; status=$$?; \
+	  grep -E 'FAIL|passed, [0-9]+ failed|simulator exit|no clean' $(GATES_BUILD)/reset/sim.log; exit $$status
+
+# The top-level testbench on the netlist. Its memory error tests flip bits
+# through the RTL's hierarchy, which the netlist lacks, so a copy of the
+# testbench in the build folder leaves those flips out. The copy also prints
+# the clock count every GATES_PROGRESS clocks, and each line of the log starts
+# with the wall time in seconds, because the netlist runs slowly. Only tests
+# without memory errors can be run this way.
+gates-top: gates-netlist
+	@rm -rf $(GATES_BUILD)/top/src
+	@mkdir -p $(GATES_BUILD)/top/src
+	@cp dv/top/*.sv dv/top/*.svh $(GATES_BUILD)/top/src/
+	@sed -i '/^  \/\/ One or two stored bits/,/^  \/\/ LPDDR traffic seen at the port/{/LPDDR traffic/!d}' \
+	  $(GATES_BUILD)/top/src/tb_tests_errors.svh
+	@! grep -q 'u_dut\.' $(GATES_BUILD)/top/src/*.sv* || { echo "the testbench still reaches into the engine"; exit 1; }
+	@sed -i -e 's#`include "dv/top/#`include "$(abspath $(GATES_BUILD))/top/src/#' \
+	  -e 's/^endmodule/  initial forever begin\n    wait_cycles($(GATES_PROGRESS));\n    $$display("gate level: clock %0d, %0d beats", cycle, u_sensor.beats);\n  end\n\nendmodule/' \
+	  $(GATES_BUILD)/top/src/tb.sv
+	@{ echo rtl/lmj_pkg.sv; cat rtl/macros/macros.f; printf '%s\n' $(GATES_CELL_MODELS) $(abspath $(GATES_NETLIST)); \
+	  for file in $(notdir $(TOP_TB_FILES)); do echo $(abspath $(GATES_BUILD))/top/src/$$file; done; } >$(GATES_BUILD)/top/files.f
+	@echo "top-level test $(GATES_TOP_TEST) on the engine netlist, log $(GATES_BUILD)/top/$(GATES_TOP_TEST).log"
+	@rm -f $(GATES_BUILD)/top/status
+	@{ $(call gate_sim_command,$(GATES_BUILD)/top/files.f,tb,$(TOP_SEED),$(TOP_CXX_SOURCES) +test=$(GATES_TOP_TEST)) 2>&1; \
+	  echo $$? >$(GATES_BUILD)/top/status; } | while IFS= read -r line; do echo "$$(date +%s) $$line"; done \
+	  >$(GATES_BUILD)/top/$(GATES_TOP_TEST).log
+	@tail -n 3 $(GATES_BUILD)/top/$(GATES_TOP_TEST).log; status=$$(cat $(GATES_BUILD)/top/status); \
+	  test "$$status" = 0 || { echo "simulator exit status $$status"; exit 1; }; \
+	  grep -Eq '^[0-9]+ [0-9]+ passed, 0 failed' $(GATES_BUILD)/top/$(GATES_TOP_TEST).log || { echo "no clean closing line"; exit 1; }

@@ -1,0 +1,61 @@
+# Runs at the end of the flow's final report, with the extracted parasitics
+# read and the clocks propagated, and writes the figures that the report
+# reader checks, one per line.
+set report_file [file join $::env(REPORTS_DIR) signoff.rpt]
+set drc_file [file join $::env(REPORTS_DIR) signoff_drc.rpt]
+set block [ord::get_db_block]
+
+# cells and macros
+set cell_count 0
+set macro_count 0
+foreach inst [$block getInsts] {
+  set master [$inst getMaster]
+  if { [$master isBlock] } {
+    incr macro_count
+  } elseif { [$master isCore] && ![$master isFiller] && [$master getType] ne "CORE_WELLTAP" } {
+    incr cell_count
+  }
+}
+
+# signal nets with two or more pins, and those of them with wires
+set net_count 0
+set routed_count 0
+foreach net [$block getNets] {
+  if { [$net isSpecial] || [$net getSigType] in {POWER GROUND} } {
+    continue
+  }
+  if { [llength [$net getITerms]] + [llength [$net getBTerms]] < 2 } {
+    continue
+  }
+  incr net_count
+  if { [$net getWire] ne "NULL" } {
+    incr routed_count
+  }
+}
+
+# the router's own rule check of the finished layout
+file delete -force $drc_file
+drt::check_drc -output_file $drc_file
+
+set out [open $report_file w]
+puts $out "design $::env(DESIGN_NAME)"
+puts $out "cells $cell_count"
+puts $out "macros $macro_count"
+puts $out "nets $net_count"
+puts $out "routed nets $routed_count"
+puts $out "drc report $drc_file"
+foreach corner $::env(CORNERS) {
+  set scene [sta::find_scene $corner]
+  foreach {check min_max} {setup max hold min} {
+    set wns [sta::time_sta_ui [sta::worst_slack_scene $scene $min_max]]
+    set tns [sta::time_sta_ui [sta::total_negative_slack_scene_cmd $scene $min_max]]
+    puts $out [format "%s %s wns %.1f tns %.1f" $check $corner $wns $tns]
+  }
+}
+close $out
+
+# the worst path of each kind and corner, for the reader of the log
+foreach corner $::env(CORNERS) {
+  report_checks -path_delay max -scenes $corner -format full_clock_expanded
+  report_checks -path_delay min -scenes $corner -format full_clock_expanded
+}
