@@ -137,13 +137,25 @@ Pass recorder
 Every item that the coder completes carries its distortion fields. The
 recorder adds w(t) x 2 x 4^n for a new significant pixel and for a refinement
 one, and at each recorded pass end it writes the point (length, passes
-complete, distortion) into a 48 x 104-bit point RAM, behind the start point
-at address 0. After the flush it reduces the points to their upper convex
+complete, distortion) into a 48 x 104-bit point RAM from address 1. Address
+0 belongs to the start point (0, 0, 0), which is known and not written.
+After the flush it reduces the points to their upper convex
 hull in place. The stack occupies the bottom of the same RAM, with its top
-two entries in registers. Each slope test takes 19 clocks in
-``lmj_pass_slope``, which multiplies two 64 x 32-bit products two bits a
-clock and compares them. A cube has at most 39 points, so the hull takes at
-most about 80 tests.
+two entries in registers. Each slope test takes 14 clocks in
+``lmj_pass_slope``. The unit copies the three points into registers of its
+own in every idle clock, so no arithmetic follows the recorder's registers
+in the clock they change. It then forms the difference of the two 64 x
+32-bit cross products in carry-save form, four bits of each length
+difference a clock, and resolves its sign over three clocks. The distortion
+differences are subtracted in two 32-bit halves, and the borrow between the
+halves starts the sum at minus the matching length difference, which the
+eight digit steps scale by 2^32, so no carry chain in the unit is longer
+than 33 bits. A cube has at most 39 points, so the hull takes at most about
+80 tests. The recorder compares a candidate point with the stack top in a
+clock of its own. It keeps the distortion sum as four 16-bit chunks, each
+with the carry it still owes the next, and settles a new point's chunks one
+a clock, so a point reaches the RAM four clocks after the sum that forms it.
+The first hull read waits for the last such write.
 
 The record is then read out as 16-byte beats. Beat 0 is the header and beat
 h + 1 is hull point h, exactly as the interface chapter lays them out. The
@@ -154,6 +166,36 @@ The point RAM reports its corrected and uncorrectable reads on
 ``ecc_single_o`` and ``ecc_double_o``, which the lane adds to its own event
 with the tag of the cube being coded. The lane stays busy until the record
 is out, so the tag is still that cube's.
+
+A corrected read is used as corrected. A point read with an uncorrectable
+error never enters the hull, because its fields cannot be trusted. The hull
+then ends at the last good point before it, as follows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Read
+     - Hull kept
+   * - point i, read as the next candidate
+     - the stack as built from points 0 to i - 1
+   * - stack entry k, read back after a pop
+     - stack entries 0 to k - 1
+   * - stack entry k, read again before the header
+     - stack entries 0 to k - 1
+
+The start point is never read while it holds entry 0. A first point of
+length 0 replaces it there, and an uncorrectable error in a read of that
+entry puts the start point back, so a hull always keeps at least one point.
+Every stored stack entry is read once more after the hull is built and
+before the header goes out, so the header's point count already reflects an
+error in those reads. The reads that send the points follow the header, so a
+word that is corrupted between its second read and the read that sends it
+is sent as read and only flagged. The header's stream length and pass count
+come from registers and are not affected.
+
+The lane coder sets ``ecc_error`` in its completion report when a point read
+of the cube had an uncorrectable error. Every point read of a cube ends
+before the cube's done report is raised.
 
 Each beat also goes to the rate allocator as a ``hull_beat_t`` on
 hull_valid_o, with the stream length on the header beat and the point's
@@ -207,10 +249,20 @@ hook of the tools folder.
    * - recorder
      - the pass recorder alone against the reference hull, with collinear
        points, equal lengths, points without new distortion and a full point
-       RAM, then 40 cases with one or two bits flipped in a stored point
-       through the macro model's ``flip_bit`` (one corrected event per read
-       of the word and a record equal to the reference for one bit, one
-       uncorrectable event per read for two)
+       RAM, then 40 cases with one bit or two data bits flipped in a stored
+       point after the last point is written, through the macro model's
+       ``flip_bit``. One bit must give one corrected event per read of the
+       word and the reference record. Two bits must give one uncorrectable
+       event per read and the reference record of the points before the
+       flipped one.
+
+The lane testbench (``make test-lane``) flips one random bit of a clean
+point word every few hundred clocks, and in five named cases one or two data
+bits of a chosen stored point right after its write. It expects the model's
+record for one bit, the model's record of the points before the flipped one
+for two, ``ecc_error`` set in the completion report exactly for the two-bit
+cases, and one event per read of a flipped word, tagged with the cube being
+coded.
 
 Each cube passes when every written stream byte equals the reference, every
 byte up to the stream length is written, the hull record matches byte for

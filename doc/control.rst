@@ -70,7 +70,9 @@ taken as an abort and a refused START.
 
 STATUS bit 0 is high while a job is in flight. A job ends when its last
 packet is published, when its last stripe is dropped, or with a descriptor
-error. Bit 2 is high when ingest, the transform, the cube path (loader,
+error. The first two set IRQ_STATUS bit 1. A last stripe dropped without a
+tag ends its job at the drop, and one dropped with a tag at its
+``coef_done_i``. Bit 2 is high when ingest, the transform, the cube path (loader,
 lanes, cube writer) and the packetizer report idle, no record slot is in use
 and no cube is being dispatched.
 
@@ -128,8 +130,7 @@ The share unit (``lmj_ctrl_share``) divides the budget by B with a
 restoring divider, one quotient bit a clock. Because B is a multiple of 16,
 it divides budget/16 by B/16, which is 1 to 16, so the quotient is exactly
 floor(budget / B). The share is this quotient rounded down to a multiple of
-16. The limit is the share less 48, or 0 with the over-budget flag when the
-share is under 48. The cap in bytes is floor(cube_cap x limit / 4), formed
+16. The limit is the share less 48, or 0 when the share is under 48. The cap in bytes is floor(cube_cap x limit / 4), formed
 by shift and add over the eight cap bits and saturated to 32 bits. A result
 takes 38 clocks. Only dispatch uses the share unit, for the cap. Payload
 lengths come from the rate allocator.
@@ -255,21 +256,38 @@ beats in flight, so read data is always accepted.
 
 The assembler builds the two header words from the report, the record and
 the hull record header, copies the payload and clears the bytes past the
-payload length, and appends the trailer. Every word goes through the CRC
-unit (``lmj_crc32``) on its way to the packet buffer, and the trailer waits
-for the CRC of its first 12 bytes. A read error response on the hull record
-or payload sets trailer bit 0. Header bit 2 is the stripe record's
-saturation flag alone, and bit 3 adds the hull record's slot overflow flag.
-Trailer bit 2 adds the hull record's loading error and the report's
-lpddr_error.
+payload length. With the packet's last word it hands the writer the trailer
+fields, the payload length and the trailer flags. A read error response on
+the hull record or payload sets trailer bit 0. Header bit 2 is the stripe
+record's saturation flag alone, and bit 3 adds the hull record's slot
+overflow flag. Trailer bit 2 adds the hull record's loading error and the
+report's lpddr_error.
+
+The writer cuts each packet into bursts of up to 16 beats that never cross a
+4 KB line or the ring end, and issues a burst only when all its words are in
+the packet buffer, not counting the trailer. Every word goes through the CRC
+unit (``lmj_crc32``) as it leaves the packet buffer for the bus, so the CRC
+covers the bytes written. When the last burst reaches its last beat, the
+writer forms the trailer, runs its first 12 bytes through the CRC unit and
+writes it two clocks later. The write data channel is idle in between.
 
 The CRC unit takes 16 bytes a clock in two stages. The first computes the
 contribution of the data word alone, the second combines it with the
 running remainder. The last word of a packet is 12 bytes long.
+Reset sets the remainder to 0xFFFFFFFF, so ``crc_o`` reads zero and
+``crc_valid_o`` is low from the end of reset until the first word has passed
+both stages.
 
-The writer cuts each packet into bursts of up to 16 beats that never cross a
-4 KB line or the ring end, and issues a burst only when all its words are in
-the packet buffer. All writes use ID 0, so responses return in order. After
+Both buffers are ``lmj_fifo_sram``, which keeps two bus words in each RAM
+word. When a RAM word is read with an uncorrectable error, the FIFO marks
+both of its entries and lets the older one carry the event. The assembler
+sets trailer bit 1 for a marked entry of the read buffer, and the writer
+for a marked entry of the packet buffer. The event goes to control with the
+tag of the packet that takes the older entry. Corrected errors are counted
+at the RAM read, as in the other units. An abort that clears a marked entry
+before it left reports the error without a tag.
+
+All writes use ID 0, so responses return in order. After
 the last response of a packet, DRING_WR advances by the packet length and
 the descriptor is queued. One descriptor is in flight at a time, and
 DESC_PROD advances after its OKAY response. The descriptor error bit is set
@@ -335,7 +353,8 @@ published, and the next packet starts at DRING_WR.
    * - ecc_o
      - out
      - memory errors of the read buffer, the packet buffer and the report
-       store, registered, tagged only for the report store
+       store, registered. An uncorrectable error carries the tag of the
+       report store's stripe, or of the packet that takes the buffer word
 
 Verification
 ------------
@@ -346,7 +365,9 @@ simulator. The control testbench checks every register's reset value, stored
 bits, byte strobes, read-only refusal and the undefined addresses, START for
 each refusal reason, ABORT and its drain, grants and buffer counting,
 dispatch order, lane choice, the area rule, counters, the log and the
-interrupt, and 3,000 share results against a reference. The packetizer
+interrupt (job done for a last stripe dropped without a tag and for one
+dropped with a tag), and 3,000 cap results of the share unit against a
+reference. The packetizer
 testbench runs four lane models that report out of order, an LPDDR model
 with 40 to 300 clocks of read latency, and a mass memory that is not ready
 in a quarter of the clocks. A software model consumes both rings and checks
@@ -371,11 +392,23 @@ two, through the regfile model's ``flip_bit``. The testbench then expects
 one corrected and one uncorrectable event, the stripe's tag on the second,
 and trailer bit 1 (with the flipped top plane bits) in that cube's packet.
 While a mass memory that is ready in a tenth of the clocks keeps both
-buffers full, words of the read buffer and then of the packet buffer get one
-flipped bit, and in a second pass two flipped check bits, so the data read
-stays correct. The testbench counts the reads of flipped words at the
-buffer's RAM port and expects one untagged event for each, and every packet
-still equal to the expected one.
+buffers full of long streams, words of the read buffer and then of the
+packet buffer get one flipped bit, and in a second pass two flipped check
+bits, so the data read stays correct. A last pass flips two data bits in
+the packet buffer. The testbench counts the reads of flipped words at the
+buffer's RAM port and expects one event for each. It records the two bus
+words of every RAM word written and finds their packets by content (slot
+words for the read buffer, packet words for the packet buffer). After a
+one-bit flip every packet must equal the expected one. After a two-bit flip
+every event must carry the stripe's tag, and every packet that took a word
+of a flipped RAM word must have trailer bit 1, the descriptor error bit and
+a CRC over the bytes written, which after data-bit flips hold the corrupted
+words. A word whose contents two packets share lets
+either packet carry the flag.
+
+Each process of the testbench draws from its own generator, and state that
+the stimulus shares with the bus and lane models is written between clock
+edges, so both simulators run the same checks for a seed.
 
 The control testbench also checks the packetizer as the tenth memory error
 source (its tag flags the record, and a lane's error in the same clock is

@@ -327,3 +327,146 @@ that covers it. "Not yet covered" means no test exercises the case yet.
        source.
      - ``test-coder``, ``test-lane``, ``test-packetizer``,
        ``test-control``
+
+.. list-table:: Third review
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - CR-pktbuf
+     - An uncorrectable error in the packetizer's read buffer was counted
+       and logged without a stripe, and its packet left unflagged with a
+       good CRC over the corrupted word. One in the packet buffer gave an
+       unflagged packet that failed its own CRC.
+     - serious
+     - The SRAM FIFO marks both bus words of a RAM word read with an
+       uncorrectable error. Every packet that takes a marked word gets
+       trailer bit 1 and the descriptor error bit, the event names the
+       stripe of the packet that takes the first word, and the CRC and
+       trailer are formed behind the packet buffer.
+     - ``test-packetizer``: two flipped check bits in each buffer
+   * - CR-client
+     - The LPDDR port reported which client saw an error response, and the
+       engine dropped it, since no register holds it.
+     - minor
+     - The client outputs are removed. The error counts and the log by
+       burst are unchanged.
+     - ``test-lpddr-port``, top-level ``lpddr_error_*``
+   * - CR-irqdrop
+     - The interface chapter did not say whether IRQ_STATUS bit 1 is set
+       when a job ends with a dropped last stripe.
+     - minor
+     - Bit 1 is set when a job ends, whether its last stripe was published
+       or dropped, and bit 3 is set for the drop as well.
+     - ``test-control``, both kinds of drop
+   * - CR-race
+     - The packetizer testbench ran a different number of checks for one
+       seed in the two simulators, because its processes shared one
+       random generator and read each other's state at the same clock
+       edge.
+     - minor
+     - One generator per process, and shared state written between clock
+       edges or by non-blocking assignment.
+     - ``test-packetizer``, equal counts in both simulators
+   * - CR-share
+     - The share unit still computed a limit and an over-budget flag that
+       nothing read once the rate allocator cut the cubes.
+     - minor
+     - Both outputs and the flag register are removed. The limit stays
+       inside the unit for the cap.
+     - ``test-control``: 3,000 cap results
+   * - CR-slope
+     - The pass recorder's slope test subtracted 64-bit distortions straight
+       from the recorder's point registers, and its cross products were
+       summed and compared by 66-bit and 96-bit carry chains. Timed as
+       written, the lane's latest path, from the point registers into the
+       slope comparison, missed 3.0 ns by 224 ps, and the 64-bit distortion
+       sum took its place once that path was split.
+     - moderate
+     - The slope unit copies the three points in every idle clock, splits
+       each distortion difference into 32-bit halves, sums the difference of
+       the cross products in carry-save form four bits a clock and resolves
+       its sign over three clocks (14 clocks a test). The recorder keeps the
+       distortion sum in 16-bit chunks with owed carries, settles a new
+       point over four clocks before its write and registers the candidate
+       compare.
+     - ``synth-lane`` (paths report), ``test-coder`` recorder bench,
+       ``test-lane`` decisions per clock
+   * - CR-points
+     - Two flipped data bits in a stored pass recorder point entered the
+       hull as read and fired the slope unit's ordering assertion, so the
+       hardware's behaviour was unknown.
+     - moderate
+     - A point read with an uncorrectable error ends the hull at the last
+       good point before it, every stored entry is read again before the
+       header, and the lane report carries the ECC flag into trailer bit 1.
+     - ``test-lane`` cases ``point_two_bits``, ``point_two_bits_rate``,
+       ``point_two_bits_deep``, ``point_one_bit`` and
+       ``point_one_bit_quality``; ``test-coder`` recorder bench
+   * - CR-unique
+     - The simulator reported "unique case: no item matches" for the lane
+       coder's and the stream writer's decodes at the start of every
+       top-level run.
+     - minor
+     - The selects were unknown only before the testbench's first reset.
+       Both decodes are qualified by the valid or open-cube condition their
+       results are used under.
+     - top-level ``registers`` test in the simulator, with no such report
+   * - CR-eccall
+     - Top-level injection reached only three kinds of memory, so an
+       uncorrectable error in the ingest FIFO, the spectral stores, the
+       level-2 and level-3 line stores, the cube writer rows, the loader
+       staging, the octree, the set queues, the pass recorder points or the
+       packetizer's buffers was never seen at the ports.
+     - moderate
+     - One top-level test per memory flips one bit while the memory holds
+       the first stripe and two bits while it holds the second, and checks
+       the counters, the interrupt, the error log and the packet flags of
+       the memory-error table.
+     - top-level ``ecc_*`` tests
+   * - CR-decerr
+     - The LPDDR and mass-memory models answered errors with SLVERR only,
+       so the DECERR half of each error rule was untested.
+     - minor
+     - The models answer DECERR on request, and each error test also runs
+       in a DECERR form.
+     - top-level ``*_decerr`` tests
+   * - CR-position
+     - The spectral front and the cross-track stage each kept their own
+       position counters and lifting-role decode, so a fix in one could
+       miss the other.
+     - minor
+     - Both use one position module, ``lmj_dwt_position``.
+     - ``test-dwt-spectral``, ``test-dwt-cross``, both simulators, every
+       level
+   * - CR-samples
+     - Lossless top-level tests compared decoded coefficients with the
+       model's forward transform only, so an error that the forward
+       transform and the decoder shared would not show as a wrong sample.
+     - moderate
+     - Every stripe of a lossless job published whole is inverse
+       transformed from its decoded cubes and compared sample by sample
+       with what the sensor sent, and the number of samples compared is
+       checked at the end of the job.
+     - lossless top-level tests, ``test-model`` round trip
+   * - CR-sram
+     - The along-track stores kept 55-bit words in two 39-bit macro
+       columns, and the engine held 54.8 Mbit of macros against the
+       specification's budget of about 37 Mbit.
+     - moderate
+     - The along-track stores keep 21-bit values, eight a word at levels 1
+       and 2 and four at level 3, and the sequencer queues and list keep
+       two entries a word. The engine holds 34.5 Mbit.
+     - ``synth`` budget table, ``test-dwt-along``, ``test-sequencer``
+   * - CR-crcpath
+     - With the CRC behind the packet buffer, the beat decode of the
+       packet writer and the XOR tree of a whole word formed one path, and
+       the engine missed 3.0 ns by 157 ps in the synthesis estimate.
+     - moderate
+     - The CRC input is registered. The CRC state loop itself still misses
+       by 95 ps in the estimate, a known issue.
+     - ``synth``, ``test-packetizer``, ``test-crc32``

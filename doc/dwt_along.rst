@@ -227,9 +227,13 @@ it.
 Line stores
 -----------
 
-The stores hold two values per word: position 2k in bits 23:0 and position
-2k+1 in bits 47:24 of word k. The position store keeps {band, pixel} in the
-low 17 bits of each half.
+A store word holds P consecutive positions of a line, P = 8 at levels 1 and
+2 and P = 4 at level 3. Position Pk + j is in bits 21j+20 to 21j of word k, as
+a 21-bit two's complement value, because no value inside an along-track pass
+reaches 2^20 in magnitude (algorithm chapter). The position store keeps
+{band, pixel} in 17 bits a position instead. A line is a whole number of words,
+because its length is a multiple of W. An assertion checks that every value
+written to a store fits in 21 bits.
 
 .. list-table::
    :header-rows: 1
@@ -261,25 +265,34 @@ low 17 bits of each half.
 
    * - Level
      - Words per store
-     - Word width
-     - Stores
+     - Positions per word
+     - Word width, data and check bits
+     - Position store word width
    * - 1
-     - 65,536
-     - 48
-     - 6
-   * - 2
      - 16,384
-     - 48
-     - 6
-   * - 3
+     - 8
+     - 168 + 9
+     - 136 + 9
+   * - 2
      - 4,096
-     - 48
-     - 6
+     - 8
+     - 168 + 9
+     - 136 + 9
+   * - 3
+     - 2,048
+     - 4
+     - 84 + 8
+     - 68 + 8
+
+The word widths fill five, four or three columns of the 2,048 x 39 macro with
+few spare bits, and the depths are whole multiples of 2,048.
 
 Each store is an ``lmj_ram_sp`` and makes at most one access per clock. A
-stripe read is issued when an even position is accepted and returns both
-halves of the word. The word is written back with the new even or odd sample
-and the new lifting values once the odd position of the pair has passed the
+stripe read is issued when the first position of a word is accepted and
+returns the whole word. The later positions of the word take their old values
+from the same word, which the RAM wrapper holds until the next read of its
+store, and no such read comes before the last position of the word. The word is written back with the new even or odd
+samples and the new lifting values once its last position has passed the
 second step, through a two-entry write queue. A stripe read takes the port
 first, a queued write goes in the next clock without a stripe read, and a
 tail read takes a clock in which its store has neither. Every store has its
@@ -289,9 +302,9 @@ own address, so a tail read and a write of another store can share a clock.
    :header-rows: 1
 
    * - Store
-     - Clock of position 2k
-     - Six clocks after position 2k+1
-     - Clock of tail position 2k
+     - Clock of position Pk
+     - Six clocks after position Pk+P-1
+     - Clock of tail position Pk
    * - even
      - read (even lines 2 to Y-2, and Y-1)
      - write x (even lines below Y-1)
@@ -318,19 +331,21 @@ own address, so a tail read and a write of another store can share a clock.
      - write band and pixel (9/7, line Y-1)
      - read (9/7)
 
-At one beat per clock the stripe reads fall on the clocks of even positions
-and the writes on the clocks of odd positions, so no write waits. Gaps in
-the input can put a read and a write in the same clock. The write then waits
-one clock, and because reads and writes each come at most every second clock,
-the queue never holds more than one entry (an assertion checks this). A word
-is read again only one line later, long after its write.
+At one beat per clock the stripe reads fall on the clocks of the first
+positions of words and every write five clocks (P = 8) or one clock (P = 4)
+after a read, so no write waits. Gaps in the input can put a read and a write
+in the same clock. The write then waits one clock, and because reads and
+writes each come at most every P-th clock, the queue never holds more than
+one entry (an assertion checks this). A word is read again only one line
+later, long after its write.
 
-The tail reads its four stores on its even positions, once every second
-clock. While it runs, the next stripe is on its lines 0 and 1 and makes no
-stripe reads. The only writes that can meet a tail read are the last words
-of line Y-1, still queued when the tail starts. At one beat per clock they
-fall on odd tail positions, so the tail does not wait. Tail word k is read
-long after its own write, because a line has at least 256 words.
+The tail reads its four stores on the first position of every word, once
+every P clocks. While it runs, the next stripe is on its lines 0 and 1 and
+makes no stripe reads. The only writes that can meet a tail read are the last
+words of line Y-1, still queued when the tail starts. At one beat per clock
+they fall on tail position 5 (P = 8) or tail positions 1 and 5 (P = 4), none
+of them the first of a word, so the tail does not wait. Tail word k is read
+long after its own write, because a line has at least 64 words.
 
 Pipeline
 --------
@@ -341,11 +356,13 @@ Pipeline
    * - Stage
      - Work
    * - 0
-     - position and line count, store read of an even position or of the tail
+     - position and line count, store read at the first position of a word
+       or of the tail
    * - 1
-     - store data, upper halves held for the odd position
+     - old values of the position from the store word, first step operands
+       (swapped on the last line)
    * - 2
-     - first step operands, ``lmj_lift`` Step 0 predict register
+     - ``lmj_lift`` Step 0 predict register
    * - 3
      - first step update, D1 and S1 (5/3: H and L) registered
    * - 4

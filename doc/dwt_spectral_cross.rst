@@ -49,6 +49,61 @@ band-lines. The position fields of every input beat are checked against the
 stage's own counters by assertions, and the counters alone decide the output
 positions.
 
+Positions and lifting roles
+---------------------------
+
+Both stages count the position of the next input beat in the same module,
+``lmj_dwt_position``. It holds four nested counters, the fastest first: an
+inner position, the position i in the lifting sequence of N samples, the
+group of sequences and the line. The number of groups is taken from the
+record on the first beat of a stripe, together with the filter, and both are
+kept until the stripe's last beat. An abort marker clears the counters.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Counter
+     - Spectral stage
+     - Cross-track stage
+   * - inner
+     - pixel, W positions
+     - none
+   * - sequence
+     - band within the segment, N = n
+     - pixel, N = W
+   * - group
+     - segment, B/16 per line
+     - band-line, NB per line
+   * - line
+     - Y lines
+     - Y lines
+
+The module also decodes what the stage does with the beat at sequence
+position i.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Value
+   * - role
+     - first even (i = 0), first odd (i = 1), last (i = N-1), otherwise even
+       or odd
+   * - mirror
+     - i = 2, the first step 0 pair of the sequence
+   * - second
+     - i = 4, the first 9/7 step 1 pair, or the last position when N = 4
+   * - own output
+     - i >= 2 for 5/3 and i >= 4 for 9/7, with its Mallat index from the
+       output order tables below and ``first`` on the stripe's first one
+   * - tail index
+     - Mallat index of each tail beat, from the filter and the beat's number
+       in the tail
+
+Each stage keeps its own slot arbitration, tail and marker registers and its
+check of the input positions. The module asserts the ``first``, ``last`` and
+tag fields of every input beat and the band count of every stripe.
+
 Lifting unit
 ------------
 
@@ -79,6 +134,11 @@ Here x0, x1 and x2 are ``even_i``, ``odd_i`` and ``next_even_i``, Hl is the
 left neighbour's high result, and r and the constants are those of the
 algorithm chapter. Step 1 has no 5/3 pair. A 5/3 pair given to it raises
 ``unsupported_o`` and both results are zero.
+
+Reset clears the mirror flag and ``unsupported_o`` and selects the 5/3
+update, but it does not clear the operand registers. Until the next pair the
+results are therefore those of the last pair, updated as a 5/3 pair with
+``high_prev_i`` as its left neighbour.
 
 The ports and their timing are the same for both steps. The predict operands
 are taken in clock t and the results are valid in clock t+1
@@ -485,7 +545,9 @@ Verilator. In their last run every case passed, and the largest difference
 of a 9/7 stripe from the floating-point lifting was 2.2 to 3.4 against
 bounds of 3.2 to 4.0. ``make test-dwt-spectral-sim`` and ``make test-dwt-cross-sim``
 run one 5/3 case in the simulator, and ``make test-dwt-spectral-sim-97``
-and ``make test-dwt-cross-sim-97`` run the mixed case at level 3.
+and ``make test-dwt-cross-sim-97`` run the mixed case at level 3. The same
+two cases run at levels 1 and 2 under the targets with the suffix ``-l1``
+or ``-l2`` (``make test-dwt-cross-sim-97-l1``, for example).
 
 The lifting unit has a testbench of its own (``dv/dwt_spectral/tb_lift.sv``,
 ``make test-dwt-lift``). It passes random sequences of 4 to 512 samples,

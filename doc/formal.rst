@@ -2,7 +2,9 @@ Formal proofs
 =============
 
 The FIFOs, the round-robin arbiter, the LPDDR port and the stream arbiter are
-proved with SymbiYosys at small sizes. Each unit has a folder in ``formal/``
+proved with SymbiYosys at small sizes, and the SECDED code and the 5/3
+lifting step at their full sizes. The CRC-32 proof at full size is
+undecided. Each unit has a folder in ``formal/``
 with a wrapper module, ``lmj_<unit>_formal``, which instantiates the unit,
 drives it from client and controller models and holds the properties, and a
 ``.sby`` file with one task per proof. ``lmj_fifo_sram`` shares the FIFO
@@ -57,9 +59,9 @@ proof, so that each proof sees only the logic its property depends on.
 Results
 -------
 
-Every proof is unbounded, by k-induction (smtbmc with Yices) or by PDR (abc
-pdr). For k-induction, k is also the depth of the base case checked from
-reset. ``make formal`` runs all 28 tasks and fails on any that fails, stays
+Every proof of this table is unbounded, by k-induction (smtbmc with Yices) or
+by PDR (abc pdr). For k-induction, k is also the depth of the base case checked from
+reset. ``make formal`` runs all 48 tasks and fails on any that fails, stays
 undecided or times out (``FORMAL_TIMEOUT``, 900 s by default).
 
 ================== ============================ ================================================= ===============
@@ -91,6 +93,113 @@ lmj_stream_arbiter 4 lanes, OrderDepth 2        bursts leave whole in address or
 The OrderDepth 2 task checks the case in which the burst order queue is
 smaller than the lane count. The engine uses OrderDepth 4 with four lanes.
 
+SECDED code
+-----------
+
+``lmj_secded_formal`` encodes a free data word with ``lmj_secded_enc`` and
+decodes it with three ``lmj_secded_dec`` instances: unchanged, with the code
+bit at a free position flipped, and with the bits at two free, different
+positions flipped. Positions cover the data, Hamming and overall parity bits.
+The clean word must come back unchanged with neither flag, the single flip
+must be corrected with ``single_o`` alone, and the double flip must raise
+``double_o`` alone. The harness has no state, so the proofs check the
+properties as immediate assertions at a bounded depth of 1, which covers
+every data word and position pair.
+
+The script flattens the design and gathers its XOR chains into reduction
+cells (``extract_reduce``) before the proof. Without that step the solver
+must show that the data bits cancel between encoder and decoder, and a 12-bit
+code took longer than a minute.
+
+One task runs per data width. The widths are those of every RAM wrapper in
+the engine, read from the elaborated design (``lmj_ram_sp``, ``lmj_ram_1r1w``
+and ``lmj_fifo_sram``, which stores two entries per word). A new width is
+added to ``FORMAL_SECDED_WIDTHS`` in ``formal/formal.mk`` and to the list in
+``formal/secded/tb.sv``.
+
+===== ==========================================================
+Width RAM
+===== ==========================================================
+3     sequencer set queue, level 4 (earlier one entry a word)
+6     sequencer set queue, level 4, two entries a word; level 3 (earlier)
+9     sequencer set queue, level 2 (earlier one entry a word)
+12    sequencer set queue, level 3, two entries a word; level 1 (earlier)
+14    significance list and set queue, level 0 (earlier one entry a word)
+18    sequencer set queue, level 2, two entries a word
+20    cube writer row store
+24    sequencer set queue, level 1, two entries a word
+28    sequencer set queue, level 0, and significance list, two entries a word
+38    ingest FIFO (two 19-bit entries)
+40    lane octree store
+42    packetizer report store (before the ECC flag)
+43    packetizer report store
+48    along-track line store (earlier two 24-bit values a word)
+64    rate allocator histogram
+68    along-track position store, level 3
+80    lane leaf store
+84    along-track line store, level 3
+104   pass recorder point store
+129   cube loader staging
+136   along-track position store, levels 1 and 2
+168   along-track line store, levels 1 and 2
+192   spectral tail store
+240   spectral column store
+256   packetizer word buffer
+258   packetizer read buffer
+===== ==========================================================
+
+CRC-32
+------
+
+``lmj_crc32_formal`` feeds ``lmj_crc32`` free words of 16 bytes, or of 12
+bytes where ``short_i`` is set, with free ``first_i`` and ``last_i`` and
+gaps. A reference in the harness steps the IEEE 802.3 CRC one bit at a time
+(reflected polynomial 0xEDB88320, lowest byte and bit first) from 0xFFFFFFFF
+at each first word. ``crc_o`` must equal the inverted reference, and
+``crc_valid_o`` must rise exactly two clocks after each last word. Helper
+assertions tie the unit's input and state registers to the reference.
+
+The solver could not show that a 128-bit CRC step is linear in its state
+and data, so the reference steps the state with zero data and the data from a
+zero state and adds the two, as the unit does. The testbench compares this
+with the joint step on every word and checks the reference against the
+standard check value (0xCBF43926 for "123456789").
+
+The proof is unbounded (k-induction, k = 2) but was not decided within
+``FORMAL_TIMEOUT`` on this machine. It is a known issue, not a pass, and it
+runs apart from ``make formal`` as ``make formal-crc32``, which fails while
+the proof stays undecided. The unit is covered by its own testbench against
+a byte-serial reference (``make test-crc32``) and by the formal testbench.
+The proof was not tried at smaller word widths, because the width is a
+local parameter of the unit. A
+bounded run of an earlier form of the harness did not pass depth 3 within
+two and a half minutes, and neither PDR nor Bitwuzla decided the proof.
+
+5/3 lifting
+-----------
+
+``lmj_lift_formal`` drives ``lmj_lift`` with Step 0 and the 5/3 filter from
+free pairs, free neighbours, mirror flag and enable, over the whole signed
+24-bit range. The harness undoes the update and then the predict with the
+results and the same neighbours, and the even and odd samples must come back
+exactly. Where a result does not fit a coefficient it wraps, and the inverse
+wraps the same way, so reconstruction holds over the whole range. The
+``unsupported_o`` flag must stay low. The proof is unbounded (k-induction,
+k = 2), with one helper assertion on the unit's registers.
+
+The unit's own assertions, which are kept out of the proof with
+``SYNTHESIS``, require results to fit a coefficient, so the testbench draws
+operands of magnitude up to 2\ :sup:`22`.
+
+=========== ====================================== ======================== ===============
+Folder      Size                                   Property                 Method
+=========== ====================================== ======================== ===============
+secded      26 data widths, 3 to 258 bits          clean, single and double bounded, depth 1
+                                                   flips                    (no state)
+crc32       16-byte and 12-byte words              CRC and its timing       induction, k = 2
+lift        Step 0, 5/3, 24-bit coefficients       perfect reconstruction   induction, k = 2
+=========== ====================================== ======================== ===============
+
 Simulation of the wrappers
 --------------------------
 
@@ -111,4 +220,7 @@ fifo_sram        Depth 16 and 32
 rr_arbiter       Count 4, 3 and 5
 lpddr_port       limits 2 and 2, limits 4 and 5, in-order controller
 stream_arbiter   OrderDepth 4 and 2
+secded           every width of the table above, 4,000 words each
+crc32            20,000 clocks of packets of 1 to 12 words
+lift             20,000 clocks of pairs at random and extreme values
 ================ ==================================================

@@ -260,7 +260,9 @@ counters, the error log and the return to idle.
        reset in mid-line and a clean job after it; one job of 16 bands at
        the flight rate with every line fault (short and long band-lines at
        the first, middle and last band, missing band-lines down to one,
-       extra band-lines, idle timeout in the middle and on the last sample)
+       extra band-lines, idle timeout in the middle and on the last sample);
+       a job whose last line stops mid-band, closed by the idle timeout
+       alone
    * - 2
      - clean lines at 192 bands; 96 of 192 band-lines missing on two lines
        at the flight rate, no drop; one line of 192 with 191 missing, the

@@ -531,8 +531,9 @@ budget is below 48 bytes per cube.
    * - 0
      - flags: bit 0 LPDDR error reading the hull record or payload, bit 1
        uncorrectable ECC error flagged on the stripe before the packet was
-       started, or in the cube's own stored lane report, bit 2 LPDDR error while
-       the cube was loaded or written
+       started, in the cube's own stored lane report, or in a word of the
+       packetizer's read buffer or packet buffer that the packet took, bit 2
+       LPDDR error while the cube was loaded or written
    * - 1 to 3
      - zero
    * - 4 to 7
@@ -614,18 +615,30 @@ the job goes on and no packet or descriptor is held back.
 Each count is one RAM read. A word read twice counts twice, and an error in
 a word that is never read again is not seen. Each unit registers the events
 of its RAMs, ORs them and passes them to control in a register of its own,
-so the counters change a few clocks after the read. Ten sources report to
-control: ingest, the spectral DWT (three levels merged), the along-track DWT
-(three levels merged), the cube writer, the cube loader, each of the four
-lanes and the packetizer. Events of different sources in one clock all
+so the counters change a few clocks after the read. The packetizer's read
+buffer and packet buffer hold two bus words in each RAM word. An
+uncorrectable error in such a RAM word is counted when the first of its two
+bus words leaves the buffer, so the event can name the packet that takes
+it, or without a tag when an abort clears the buffer first. Ten sources
+report to control: ingest, the spectral DWT (three levels merged), the
+along-track DWT (three levels merged), the cube writer, the cube loader,
+each of the four lanes and the packetizer. Events of different sources in one clock all
 count, and events of one source in one clock count once. When several
 sources report an uncorrectable error in one clock, the error log takes the
 first of them in the order just given.
 
 A stripe is flagged in its record, so trailer bit 1 is set in the packets of
 the stripe that start after the flag reaches control. Packets of the stripe
-that were started earlier keep the bit clear. The report store is the
-exception that flags the packet of the report it read as well.
+that were started earlier keep the bit clear. The packetizer's report store,
+read buffer and packet buffer also flag the packet that takes the word.
+
+A two-bit error in a word of the packetizer's read buffer or packet buffer
+flags every packet that takes a bus word of that RAM word. Trailer bit 1 and
+the descriptor error bit of such a packet are set, the error is logged with
+reason 8 and the job and stripe of the packet that takes the first of the
+two bus words, and the packet is written with a CRC that matches the bytes
+written. The trailer itself is formed after the packet buffer and cannot be
+hit.
 
 .. list-table:: Stripe flagged on an uncorrectable error
    :header-rows: 1
@@ -659,26 +672,29 @@ exception that flags the packet of the report it read as well.
      - none
    * - pass recorder point RAM
      - each lane
-     - the stripe of the cube being coded, whose hull record and stream
-       length can be wrong
+     - the stripe of the cube being coded. The cube's hull ends at the last
+       good point before the point read with the error, whose point and all
+       later ones are left out of the hull record. The cube's lane report
+       carries the ECC flag, so its packet has trailer bit 1 and its
+       descriptor bit 0
    * - report store
      - packetizer
      - the stripe being cut, and trailer bit 1 of the packet of the report
        read
    * - read buffer (payload and hull record header words)
      - packetizer
-     - none, because words are read ahead of the packet that takes them.
-       The corrupted word is covered by the packet CRC, so the packet is
-       written with a matching CRC
-   * - packet buffer
+     - the stripe of the packet that takes the word, and trailer bit 1 of
+       that packet
+   * - packet buffer (header and payload words)
      - packetizer
-     - none, because words are read ahead of the packet that takes them.
-       The CRC was computed before the word was stored, so the packet
-       fails its CRC check
+     - the stripe of the packet that takes the word, and trailer bit 1 of
+       that packet
 
 Interrupt
 ---------
 
 ``irq_o`` is the OR of IRQ_STATUS AND IRQ_ENABLE. IRQ_STATUS bit 0 is set
-whenever DESC_PROD advances, bit 1 when the last packet of a job is
-published or an aborted job has drained.
+whenever DESC_PROD advances. Bit 1 (job done) is set when a job ends,
+whether its last stripe was published or dropped, and when an aborted job
+has drained. A job whose last stripe is dropped also sets bit 3, as every
+dropped stripe does.

@@ -83,10 +83,17 @@ algorithm. The walker writes at most one queue entry per clock. The initial
 subbands are written to the append banks in the first eight clocks of a cube,
 and the first pass start makes them the current lists.
 
-The list of significant pixels is a single ``lmj_ram_sp`` of 16,384 addresses.
-The walker appends during sorting passes, and the fetcher reads the entries of
-earlier passes during the refinement pass. Appends win the port, and a read
-waits one clock.
+A bank word holds two consecutive entries, so that the narrow entries fill the
+macro columns. Every append writes the whole word, with the entry before it in
+the lower half when the new entry is odd, because the macros have no write
+mask. An even entry is read from the RAM, and the odd entry after it is taken
+from the upper half of the same word, which the RAM wrapper still holds, so
+the read costs no access.
+
+The list of significant pixels is a single ``lmj_ram_sp`` of 8,192 words of
+two entries each, written and read in the same way. The walker appends during
+sorting passes, and the fetcher reads the entries of earlier passes in order
+during the refinement pass. Appends win the port, and a read waits one clock.
 
 Fetcher
 -------

@@ -57,80 +57,128 @@ control: APB4 registers, job start and abort, stripe records, dispatch, statisti
   with producer and consumer pointers, and an interrupt.
 - SECDED on every on-chip RAM, in the RAM wrappers, with corrected and
   uncorrectable errors of ten sources counted, logged and flagged on their
-  stripe, and LPDDR error responses flagged on their cube.
+  stripe or packet, and LPDDR error responses (SLVERR or DECERR) flagged on
+  their cube. The along-track stores keep eight 21-bit values a word and the
+  sequencer's queues two entries a word, so the macros fit the
+  specification's SRAM budget.
 - APB4 registers with a job context copied at START, stripe records carried
   with every stripe, statistics and an error log. The register header is
   `include/lmj_regs.h`.
 
 ## Measured results
 
-Every figure below was measured on this tree, or on a tree with the same
-RTL, by the make target named with it.
+The figures in the first table were measured on this tree, or on a tree
+with the same RTL, by the make target named with each.
+
+| Figure | Result | Target |
+|---|---|---|
+| lane decisions per clock, dense and sparse cube | 0.996 and 0.964 | `make test-lane` |
+| sequencer decisions per clock, dense and sparse cube | 1.000 and 0.997 | `make test-sequencer` |
+| rate allocator search, a stripe alone | 398 clocks | `make test-rate-alloc` |
+| cube writer, levels mixed, 40 to 300 cycle write latency | 703 input samples per 1,000 clocks | `make test-cube-writer` |
+| cube loader, back-to-back cubes | 4,682 clocks per cube | `make test-cube-loader` |
+| 9/7 fixed point against double precision, three scenes, 0.5 and 1.0 bits per sample | largest difference 0.028 dB, every scene within 0.1 dB | `make test-psnr` |
+| largest 9/7 coefficient (samples tripled), fixed point, any input | 448,051, below the 524,287 limit | `make test-dwt-ref` |
+| lossless stripes reconstructed sample by sample at the top level | every stripe published whole and unflagged, 262,144 samples per 16-band stripe | lossless tests of `make test` |
+| engine at 3.0 ns, slow corner (synthesis estimate) | -95 ps, missed (CRC state loop of the packet writer) | `make synth` |
+| engine size | 455,098 cells, 578 macros holding 34.5 Mbit | `make synth` |
+| macro bits by group against the specification's budget | along-track 24.5 of 28.4, lanes 8.7 of 7.7, other 1.3 of 0.5, total 34.5 of 37 Mbit | `make synth` |
+| lane alone at 3.0 ns (synthesis estimate) | 0 ps worst slack, interval loop +629.2 ps | `make synth-lane` |
+| formal proofs | 54 proved: 27 of the FIFOs, arbiters and LPDDR port (unbounded), SECDED at 26 widths (bounded at depth 1, with no state), 5/3 lifting with its inverse (unbounded) | `make formal` |
+| formal proof of the CRC-32 unit against a bit-serial reference | undecided within 900 s | `make formal-crc32` |
+| mutation table, 56 deliberate one-line faults (30 drawn first, 27 later over the lifting, SECDED, rate allocator, CRC-32 and ingest timeout, less one whose line is gone) | 28 rows run on this tree when work stopped: 24 killed, row 57 proved equivalent by its own check, rows 4 and 19 waived with reasons, row 58 a listed survivor; the other 28 had not ended | `make mutants` |
+| line and branch coverage of the RTL, unit and top-level tests | not measured on this tree (98.9% and 99.5% on the tree before) | `make coverage` |
+
+The figures below were measured on the RTL as it stood before the along-track
+stores were packed, the pass recorder's slope test was split, the
+packetizer's CRC moved behind its packet buffer and the spectral and
+cross-track stages shared their position counters. They have not been
+measured again on this tree.
 
 | Figure | Result | Target |
 |---|---|---|
 | sustained input of 16 fixed-rate stripes of 16 bands at 0.5, 1.0 and 2.0 bits per sample, LPDDR reads 40 to 300 cycles, 25% write back-pressure | 101.9 Msamples/s at each rate, no stripe dropped | `make test-top-rate` |
 | budget use of each of those 48 fixed-rate stripes | 100.0% in every stripe | `make test-top-rate` |
+| fixed rate at 1.0 bit per sample, 192 bands, same LPDDR conditions (rate192_fixed_one) | stopped after 25.3 million clocks: 2 of 16 stripes coded and published, no drop, at 101.9 Msamples/s offered | `make test-top-rate192` |
 | budget use of two fixed-rate stripes, 192 bands, 1 bit per sample | 100.0% and 100.0% | `make test-top-long` (main192_rate) |
 | top-level jobs of two 192-band stripes, lossless, fixed rate and fixed quality | pass, 11.9, 23.8 and 7.2 million clocks | `make test-top-long` |
 | 96 of 192 band-lines missing at the flight rate, filled without a drop | pass, 15.0 million clocks | `make test-top-long` (missing96_192) |
-| 9/7 fixed point against double precision, three scenes, 0.5 and 1.0 bits per sample | largest difference 0.028 dB, every scene within 0.1 dB | `make test-psnr` |
-| largest 9/7 coefficient (samples tripled), fixed point, any input | 448,051, below the 524,287 limit | `make test-dwt-ref` |
-| lane decisions per clock, dense and sparse cube | 0.995 and 0.961 | `make test-lane` |
-| sequencer decisions per clock, dense and sparse cube | 1.000 and 0.997 | `make test-sequencer` |
-| rate allocator search, a stripe alone | 398 clocks | `make test-rate-alloc` |
-| cube writer, levels mixed, 40 to 300 cycle write latency | 703 input samples per 1,000 clocks | `make test-cube-writer` |
-| cube loader, back-to-back cubes | 4,682 clocks per cube | `make test-cube-loader` |
-| lane alone at 3.0 ns, slow corner (synthesis estimate) | +104 ps worst slack, interval loop +519.7 ps | `make synth-lane` |
-| lifting steps and scaling alone at 3.0 ns (synthesis estimate) | +28, +17 and +1 ps | `make synth-lift` |
-| engine at 3.0 ns, slow corner (synthesis estimate) | +85 ps worst slack | `make synth` |
-| engine size | 432,238 cells, 839 macros holding 54.8 Mbit | `make synth` |
-| formal proofs (FIFOs, arbiters, LPDDR port) | 28 proved, all unbounded | `make formal` |
-| mutation table, 30 deliberate one-line faults (15 control, 15 data) | 28 killed, 2 waived with reasons | `make mutants` |
-| line and branch coverage of the RTL, unit and top-level tests | 98.9% and 99.5% | `make coverage` |
+| layout of ingest, LPDDR port, cube loader, cube writer, rate allocator and the three level-3 transform stages at 3.0 ns, WC and BC | every net routed, no router DRC violation, worst setup +378.7 ps and hold +14.3 ps (`doc/synthesis.rst`) | `make pnr` |
+| routed netlists of those eight units against their RTL | equivalent, exit status 0 for each | `make equiv` |
+| engine netlist from unknown state through reset | every valid, ready and interrupt output known after reset, 2,614 checks | `make gates` |
 
 The coder's single-cycle interval update meets the clock in the engine with
-523 ps to spare. `doc/synthesis.rst` gives the paths.
+598.6 ps to spare on the netlist as written. `doc/synthesis.rst` gives the
+paths and the layout figures of each unit.
 
 ## Known issues
 
 Each line is a missed target, a failing test or a feature not yet built.
 
-- The lossless throughput target (50 Msamples/s, `make test-top-rate`,
-  rate_lossless) is not measured. Its runs were stopped before the end,
-  the longest after 9 of 16 stripes taken at 51.9 Msamples/s with no drop.
+- The engine misses 3.0 ns by 95 ps in the synthesis estimate (`make
+  synth`), on the CRC state loop of the packet writer (-461.6 ps on the
+  netlist as written). Registering the CRC input took the miss from 157 ps
+  to 95 ps, and an earlier attempt to split the loop made it worse.
+- In `make synth-lane` the lane meets the estimate with 0 ps to spare, and
+  its latest path, from the sequencer's output FIFO into the coder's first
+  stage, has -502.6 ps on the netlist as written. The slope unit's
+  subtraction into `right_run_q` has -150.0 ps as written.
+- The lossless throughput target (50 Msamples/s, rate_lossless of `make
+  test-top-rate`) has not been measured to the end. After two earlier runs
+  the best figure is 51.9 Msamples/s taken with no drop over 9 of 16
+  stripes. A third run, on a shared and loaded machine, was stopped before its
+  first stripe was done.
+- The 192-band runs of `make test-top-rate192` have not been run to the end.
+  rate192_fixed_one was stopped after 2 of its 16 stripes, and
+  rate192_lossless, rate192_fixed_half and rate192_fixed_two were not
+  started. At the single-threaded speeds seen here (about 1,700 clocks per
+  second on a loaded machine) a 16-stripe 192-band job of about 170 million
+  clocks takes more than a day.
 - Of the long top-level tests (`make test-top-long`), main192_lossless,
-  main192_rate, quality192_middle and missing96_192 pass. main192_97_rate
-  passed on the 9/7 arithmetic before the samples were tripled and has not
-  been run to the end since. quality192_97 and missing191_192 have not been
-  run to the end.
-- The engine holds 54.8 Mbit of macros against the specification's budget
-  of about 37 Mbit, mostly in the along-track stores, whose 55-bit words
-  take two 39-bit macro columns (`make synth`).
+  main192_rate, quality192_middle and missing96_192 passed on earlier RTL.
+  main192_97_rate, quality192_97 and missing191_192 have not been run to the
+  end, and none of the long tests has been run on this tree.
+- The lanes hold 8.7 Mbit of macros against their line of 7.7 in the
+  specification's budget (leaf stores fill 75% of their macro bits, octree
+  stores 67%), and the ingest FIFO fills 58% of its macros. The engine's
+  total, 34.5 Mbit, is within the budget of about 37.
+- The along-track stores keep 21-bit values on the strength of the range
+  analysis of the algorithm chapter. An assertion checks every value in
+  simulation, and the hardware has no saturation there.
 - The cube writer sustains 703 input samples per 1,000 clocks when LPDDR
   write responses take 40 to 300 clocks, below one sample per clock,
   because the specification's limit of 16 writes outstanding bounds it. With
   the 2 to 81 clocks of the top-level LPDDR model it sustains 999
   (`make test-cube-writer`).
-- In `make synth-lane` the lane's latest path, from the pass recorder's
-  point register into its slope comparison, has -224 ps when the netlist is
-  timed as written without buffering, against +104 ps in the synthesis
-  estimate, so the layout must buffer it well or the path must be split.
-- No layout, equivalence check or gate-level simulation has been run.
-- Memory errors are injected at the top level only in the level-1
-  along-track line stores, the lanes' leaf stores and significant-pixel
-  lists. The octree, set queues, spectral stores, cube writer rows, loader
-  staging, ingest FIFO and the level-2 and level-3 line stores are injected
-  in their units' own testbenches or not at all. The LPDDR model answers
-  errors with SLVERR only, so DECERR is not tested.
-- An uncorrectable error in the packetizer's read buffer is counted and
-  logged without a stripe tag, so no packet is flagged and the packet goes
-  out with a CRC over the corrupted word. One in its packet buffer is also
-  untagged, and the packet then fails its own CRC in the ring.
-- Two flipped data bits in a stored pass recorder point make the recorder's
-  assertion on rising lengths fire in simulation, so the recorder tests flip
-  check bits only and the hardware's behaviour with points out of order is
-  not tested.
+- Only the eight units above have been laid out, from the RTL before this
+  tree's changes. The lanes, the level-1 and level-2 transform stages,
+  control and the packetizer have not been laid out, and no layout or
+  equivalence check has been run on this tree. main16_lossless on the gate
+  netlist (`make gates-top`) was stopped after 200,000 clocks at 39 clocks
+  per second.
+- The CRC-32 proof (`make formal-crc32`) is not decided within the 900 s
+  time-out, so it is not in `make formal`. The CRC unit's bench compares it
+  with a byte-serial reference in simulation only.
+- Mutant 58 (reset value of the CRC unit's short-word flag) survives. The
+  flag is loaded again in the first clock after reset, before the word-valid
+  flag can rise, so the fault cannot reach an output, but no equivalence
+  check proved it. It is listed in `dv/mutants/known_survivors.txt`, which
+  `make mutants` reports without failing. The wiring of the engine has no
+  mutation rows, because each would rebuild the top-level testbench.
+- The CRC unit's bench runs a few more checks in the four-state simulator
+  than in Verilator (2,754 against 2,748 with seed 1), which points to an
+  ordering dependence between its mid-packet reset and its stimulus.
+- When the two bus words of one packetizer buffer word go to two packets,
+  both packets are flagged but only the first one's stripe is logged. A
+  pass recorder point corrupted after its last check read and before the
+  read that sends it goes out as read, with the cube flagged only.
+- The top-level memory test of the pass recorder flips check bits only, so
+  the hull cut at a bad point is tested in the lane bench alone. The single
+  and double flips of a memory test hit every word of the memory, and the
+  octree and staging tests accept an error log without a stripe.
+- The error tests of `tb_tests_errors.svh` compare the samples of every
+  lossless stripe they publish but do not check the number of stripes
+  compared.
 - STAT_TRUNCATED, STAT_OVERLONG and STAT_SATURATED are checked in the
   control testbench only. A saturated coefficient, which neither filter can
   produce, flags every packet of its stripe, not only its cube.
@@ -141,21 +189,19 @@ Each line is a missed target, a failing test or a feature not yet built.
   so they show the target is met but not the margin. back_to_back's drop
   depends on the lanes being slower than the sensor, so a much faster lane
   would make it fail.
-- The specification does not say whether IRQ_STATUS bit 1 is set when a job
-  ends with a dropped last stripe, and back_to_back does not check it.
-- The spectral and cross-track stages run in the four-state simulator at
-  level 3 only. The four-state simulator prints "unique case: no item
-  matches" for the lane coder's and stream writer's case statements at the
-  start of each run, which was not traced to its cause.
-- The packetizer testbench runs seven more checks with seed 3 in the
-  four-state simulator than in Verilator (1,376 against 1,369), which
-  points to an ordering dependence in the testbench.
-- CI is above its aim of half an hour with coverage, formal and mutants.
-  The last run of `.ci/run` took 43 minutes on eight cores and passed every
-  step (lint, elab, 28 proofs, every unit test in both simulators, 41
-  top-level tests in Verilator and `registers` in the four-state simulator,
-  coverage, and 30 mutants), most of it the top-level tests and the mutant
-  rebuilds.
+- back_to_back fails: IRQ_STATUS bit 1 is not set when its third job ends
+  with its only stripe dropped for want of a coefficient buffer (reason 1),
+  which the interface chapter requires. The control testbench covers the
+  rule for a last stripe dropped with a tag, and the untagged drop of this
+  test is not yet built. It is listed in `dv/top/known_failures.txt`.
+- CI is above its aim of half an hour, and the run of `.ci/run` on this
+  tree had not ended when work stopped. In that run lint, elab, every unit
+  test in both simulators and 46 proofs passed, and 41 of the 60 top-level
+  tests had ended, all passing but back_to_back (above). Its mutant step
+  failed because the mutant copies lacked the layout folder that the
+  Makefile includes. That is fixed, and the mutant rows rerun after the fix
+  are counted in the table above. The SECDED proofs of the eight widths
+  added afterwards were run on their own and pass.
 
 ## Building and testing
 
@@ -175,6 +221,19 @@ the SymbiYosys proofs. `make coverage` merges the Verilator data of the same
 make and fails below 90% of lines or of branches (`doc/coverage.rst`).
 `make mutants` applies each row of `dv/mutants/mutants.tsv`, a table of
 deliberate test bugs, to a copy of the tree and runs that row's unit test.
+A row survives unless its test fails. At most two survivors may be waived
+with a written reason. A row whose waiver begins with "equivalent:" is
+counted apart from those and passes only when its equivalence check
+(`dv/mutants/equiv/ID.eqy`, the unit against the mutated copy) exits with
+status zero in the same run.
+The engine's own wiring (`rtl/top`) has no rows, because each would rebuild
+the top-level testbench.
+Outside CI, `make test-top-long`, `make test-top-rate` and `make
+test-top-rate192` run the long top-level jobs from a build of their own on
+several threads, `make synth` and `make synth-lane` synthesize the engine
+and the lane, `make pnr` and `make equiv` lay out units and check their
+routed netlists (`doc/synthesis.rst`), and `make gates` runs the engine
+netlist through reset.
 `.ci/run` ends with `N passed, N failed` over every run. The tools, their
 versions and which one runs each step are listed in `tools/README.rst`.
 
