@@ -377,6 +377,42 @@ module lmj_lpddr_port_formal #(
     end
   end
 
+  // helpers on the address queues, so that the order proofs close
+  localparam int unsigned AddressQueueDepth = 2;
+
+  typedef logic [$clog2(AddressQueueDepth+1)-1:0] address_count_t;
+
+  address_count_t aw_queue_count;
+  logic aw_queue_read_ptr;
+  logic aw_queue_ok;
+  logic aw_held_ok;
+
+  assign aw_queue_count = u_dut.u_aw_queue.gen_flops.count_q;
+  assign aw_queue_read_ptr = u_dut.u_aw_queue.gen_flops.read_ptr_q;
+
+  assign aw_queue_ok = (aw_queued_q == CountWidth'(aw_queue_count))
+      && (aw_queue_count <= address_count_t'(AddressQueueDepth))
+      && (u_dut.u_aw_queue.gen_flops.write_ptr_q == (aw_queue_read_ptr ^ aw_queue_count[0]));
+  assign aw_held_ok = !aw_held_q || ((aw_ahead_q < CountWidth'(aw_queue_count))
+      && (u_dut.u_aw_queue.gen_flops.storage_q[aw_queue_read_ptr ^ aw_ahead_q[0]]
+      == aw_expected));
+
+`ifdef FORMAL
+  aw_order_queue :
+  assert property (@(posedge clk_i) !rst_ni || aw_queue_ok);
+
+  aw_order_held :
+  assert property (@(posedge clk_i) !rst_ni || aw_held_ok);
+`else
+  aw_order_queue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_queue_ok)
+  else $error("write address queue out of step with the grants");
+
+  aw_order_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) aw_held_ok)
+  else $error("chosen write address not in its queue slot");
+`endif
+
   // one chosen write burst, its beats counted on the controller side
   logic w_held_q;
   client_t w_pick_client_q;

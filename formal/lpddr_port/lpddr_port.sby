@@ -34,7 +34,7 @@ writes_limit: chformal -assert -remove lmj_lpddr_port_formal/t:$check lmj_lpddr_
 r_routed: chformal -assert -remove lmj_lpddr_port_formal/t:$check lmj_lpddr_port_formal/r_routed %d
 r_payload: chformal -assert -remove lmj_lpddr_port_formal/t:$check lmj_lpddr_port_formal/r_payload %d
 ar_order: chformal -assert -remove lmj_lpddr_port_formal/t:$check lmj_lpddr_port_formal/ar_order %d
-aw_order: chformal -assert -remove lmj_lpddr_port_formal/t:$check lmj_lpddr_port_formal/aw_order %d
+aw_order: chformal -assert -remove lmj_lpddr_port_formal/t:$check lmj_lpddr_port_formal/aw_order* %d
 w_burst: chformal -assert -remove lmj_lpddr_port_formal/t:$check lmj_lpddr_port_formal/w_burst* %d
 b_one_client: chformal -assert -remove lmj_lpddr_port_formal/t:$check lmj_lpddr_port_formal/b_one_client %d
 b_routed: chformal -assert -remove lmj_lpddr_port_formal/t:$check lmj_lpddr_port_formal/b_routed %d
