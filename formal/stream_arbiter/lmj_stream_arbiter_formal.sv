@@ -288,6 +288,121 @@ module lmj_stream_arbiter_formal #(
   else $error("chosen address not in the address register");
 `endif
 
+  // helpers on the burst order queue, so that the burst proofs close
+  localparam int unsigned OrderPtrWidth = (OrderDepth > 1) ? $clog2(OrderDepth) : 1;
+
+  typedef logic [OrderPtrWidth-1:0] order_ptr_t;
+  typedef logic [OrderPtrWidth:0] order_sum_t;
+  typedef logic [$clog2(OrderDepth+1)-1:0] order_count_t;
+
+  order_count_t order_count;
+  order_ptr_t order_read_ptr;
+  order_sum_t order_write_sum;
+  order_ptr_t order_write_ptr;
+  lane_t order_lane[OrderDepth];
+
+  assign order_count = u_dut.u_order_fifo.gen_flops.count_q;
+  assign order_read_ptr = u_dut.u_order_fifo.gen_flops.read_ptr_q;
+  assign order_write_sum = order_sum_t'(order_read_ptr) + order_sum_t'(order_count);
+  assign order_write_ptr = (order_write_sum >= order_sum_t'(OrderDepth))
+      ? order_ptr_t'(order_write_sum - order_sum_t'(OrderDepth)) : order_ptr_t'(order_write_sum);
+
+  for (genvar position = 0; position < OrderDepth; position++) begin : gen_order_view
+    order_sum_t sum;
+    order_ptr_t slot;
+
+    assign sum = order_sum_t'(order_read_ptr) + order_sum_t'(position);
+    assign slot = (sum >= order_sum_t'(OrderDepth))
+        ? order_ptr_t'(sum - order_sum_t'(OrderDepth)) : order_ptr_t'(sum);
+    assign order_lane[position] = u_dut.u_order_fifo.gen_flops.storage_q[slot];
+  end
+
+  // the order queue holds one entry per open burst
+  logic w_queue_ok;
+
+  assign w_queue_ok = (order_count <= order_count_t'(OrderDepth))
+      && (u_dut.u_order_fifo.gen_flops.write_ptr_q == order_write_ptr)
+      && (w_bursts_q == CountWidth'(order_count));
+
+  // a lane with an open burst sits once in the address register or the order queue
+  logic [Lanes-1:0] in_order;
+  axi_ax_t register_aw;
+  logic w_lanes_ok;
+
+  assign register_aw = axi_ax_t'(u_dut.aw_q);
+
+  always_comb begin
+    in_order   = '0;
+    w_lanes_ok = 1'b1;
+    for (int unsigned position = 0; position < OrderDepth; position++) begin
+      if (position < 32'(order_count)) begin
+        if (in_order[order_lane[position]] || !w_pending_q[order_lane[position]]
+            || aw_pending_q[order_lane[position]]) begin
+          w_lanes_ok = 1'b0;
+        end
+        in_order[order_lane[position]] = 1'b1;
+      end
+    end
+    if (u_dut.aw_valid_q) begin
+      if (in_order[u_dut.aw_lane_q] || !w_pending_q[u_dut.aw_lane_q]
+          || aw_pending_q[u_dut.aw_lane_q]
+          || (register_aw.id != AxiIdWidth'(u_dut.aw_lane_q))
+          || (register_aw.len != AxiLenWidth'(aw_len_q[u_dut.aw_lane_q]))) begin
+        w_lanes_ok = 1'b0;
+      end
+    end
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      if ((w_beat_q[lane] > aw_len_q[lane])
+          || ((w_beat_q[lane] != '0)
+              && (!w_pending_q[lane] || (order_count == '0) || (order_lane[0] != lane_t'(lane))))) begin
+        w_lanes_ok = 1'b0;
+      end
+    end
+  end
+
+  // the chosen burst waits at its place in the order queue
+  logic w_track_ok;
+
+  always_comb begin
+    w_track_ok = 1'b1;
+    if (w_held_q) begin
+      if ((w_ahead_q >= CountWidth'(order_count))
+          || (w_pick_len_q != aw_len_q[w_pick_lane_q])
+          || ((w_ahead_q == '0) ? (w_beat_q[w_pick_lane_q] != w_pick_beat_q)
+                                : (w_pick_beat_q != '0))) begin
+        w_track_ok = 1'b0;
+      end
+      for (int unsigned position = 0; position < OrderDepth; position++) begin
+        if ((position == 32'(w_ahead_q)) && (order_lane[position] != w_pick_lane_q)) begin
+          w_track_ok = 1'b0;
+        end
+      end
+    end
+  end
+
+`ifdef FORMAL
+  w_burst_queue :
+  assert property (@(posedge clk_i) !rst_ni || w_queue_ok);
+
+  w_burst_lanes :
+  assert property (@(posedge clk_i) !rst_ni || w_lanes_ok);
+
+  w_burst_track :
+  assert property (@(posedge clk_i) !rst_ni || w_track_ok);
+`else
+  w_burst_queue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_queue_ok)
+  else $error("burst order queue out of step with the bus handshakes");
+
+  w_burst_lanes :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_lanes_ok)
+  else $error("address register or order queue disagrees with the lanes");
+
+  w_burst_track :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) w_track_ok)
+  else $error("chosen burst of lane %0d not at its place in the order queue", w_pick_lane_q);
+`endif
+
 `ifdef FORMAL
   // reset in the first step only
   logic first_q = 1'b1;

@@ -21,7 +21,7 @@ prep -top lmj_stream_arbiter_formal
 delete -port lmj_stream_arbiter_formal/o:*
 aw_order: chformal -assert -remove lmj_stream_arbiter_formal/t:$check lmj_stream_arbiter_formal/aw_order* %d
 w_after_aw: chformal -assert -remove lmj_stream_arbiter_formal/t:$check lmj_stream_arbiter_formal/w_after_aw %d
-w_burst: chformal -assert -remove lmj_stream_arbiter_formal/t:$check lmj_stream_arbiter_formal/w_burst %d
+w_burst: chformal -assert -remove lmj_stream_arbiter_formal/t:$check lmj_stream_arbiter_formal/w_burst* %d
 b_routed: chformal -assert -remove lmj_stream_arbiter_formal/t:$check lmj_stream_arbiter_formal/b_routed %d
 b_payload: chformal -assert -remove lmj_stream_arbiter_formal/t:$check lmj_stream_arbiter_formal/b_payload %d
 aw_hold: chformal -assert -remove lmj_stream_arbiter_formal/t:$check lmj_stream_arbiter_formal/aw_hold %d
