@@ -61,7 +61,7 @@ Results
 
 Every proof of this table is unbounded, by k-induction (smtbmc with Yices) or
 by PDR (abc pdr). For k-induction, k is also the depth of the base case checked from
-reset. ``make formal`` runs all 48 tasks and fails on any that fails, stays
+reset. ``make formal`` runs all 55 tasks and fails on any that fails, stays
 undecided or times out (``FORMAL_TIMEOUT``, 900 s by default).
 
 ================== ============================ ================================================= ===============
@@ -92,6 +92,50 @@ lmj_stream_arbiter 4 lanes, OrderDepth 2        bursts leave whole in address or
 
 The OrderDepth 2 task checks the case in which the burst order queue is
 smaller than the lane count. The engine uses OrderDepth 4 with four lanes.
+
+The order and burst proofs of the LPDDR port and the stream arbiter carry
+the helper invariants of the table below. Each task keeps the helpers whose
+names begin with the name of its property and proves them together with it.
+Without its helpers the AW order proof of the LPDDR port was not decided by
+PDR within ``FORMAL_TIMEOUT`` on a loaded machine, and the burst proof of the
+stream arbiter took about 100 s. With them every task of the two units closes
+in under 15 s when run alone, also on a loaded machine.
+
+================== ======================= ====================================================
+Unit               Helper                  Invariant
+================== ======================= ====================================================
+lmj_lpddr_port     ``ar_order_queue``,     the AR or AW queue holds the addresses granted and
+                   ``aw_order_queue``      not yet taken by the controller, and its write
+                                           pointer is its read pointer plus its count
+lmj_lpddr_port     ``ar_order_held``,      the chosen address sits in the queue slot given by
+                   ``aw_order_held``       the addresses ahead of it, with its client number in
+                                           the top ID bits
+lmj_lpddr_port     ``w_burst_queues``      beats in the W queue run on into the head burst of
+                                           the write order queue, and both queues' pointers
+                                           agree with their counts
+lmj_lpddr_port     ``w_burst_clients``     a client with open write data sits once in the
+                                           write order queue, with its burst length, and only
+                                           the head client has sent beats
+lmj_lpddr_port     ``w_burst_count``       the open bursts are those in the write order queue
+                                           and those whose last beat is in the W queue
+lmj_lpddr_port     ``w_burst_track``       the beats of the chosen burst are where the bursts
+                                           ahead of it put them, in the W queue or the write
+                                           order queue
+lmj_stream_arbiter ``aw_order_queued``     the address register is full exactly while one
+                                           granted address waits for the bus
+lmj_stream_arbiter ``aw_order_held``       the chosen address is the one in the register
+lmj_stream_arbiter ``w_burst_queue``       the burst order queue holds one entry per address
+                                           taken by the bus and not ended by a last beat, and
+                                           its write pointer is its read pointer plus its count
+lmj_stream_arbiter ``w_burst_lanes``       a lane with an open burst is in the address
+                                           register or once in the order queue, the register
+                                           holds the lane's length with the lane number as ID,
+                                           and only the head lane has sent beats
+lmj_stream_arbiter ``w_burst_track``       the chosen burst is at the place in the order queue
+                                           given by the bursts ahead of it, with its lane's
+                                           length, and at the head it has sent the beats
+                                           counted so far
+================== ======================= ====================================================
 
 SECDED code
 -----------

@@ -81,14 +81,14 @@ module lmj_lpddr_port_formal #(
       .req_t(axi_req_t),
       .rsp_t(axi_rsp_t)
   ) u_dut (
-      .clk_i               (clk_i),
-      .rst_ni              (rst_ni),
-      .client_req_i        (client_req),
-      .client_rsp_o        (client_rsp),
-      .mem_req_o           (mem_req_o),
-      .mem_rsp_i           (mem_rsp),
-      .read_error_o        (read_error),
-      .write_error_o       (write_error)
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .client_req_i (client_req),
+      .client_rsp_o (client_rsp),
+      .mem_req_o    (mem_req_o),
+      .mem_rsp_i    (mem_rsp),
+      .read_error_o (read_error),
+      .write_error_o(write_error)
   );
 
   // clients keep to the port's rules by construction
@@ -382,10 +382,24 @@ module lmj_lpddr_port_formal #(
 
   typedef logic [$clog2(AddressQueueDepth+1)-1:0] address_count_t;
 
+  address_count_t ar_queue_count;
+  logic ar_queue_read_ptr;
+  logic ar_queue_ok;
+  logic ar_held_ok;
   address_count_t aw_queue_count;
   logic aw_queue_read_ptr;
   logic aw_queue_ok;
   logic aw_held_ok;
+
+  assign ar_queue_count = u_dut.u_ar_queue.gen_flops.count_q;
+  assign ar_queue_read_ptr = u_dut.u_ar_queue.gen_flops.read_ptr_q;
+
+  assign ar_queue_ok = (ar_queued_q == CountWidth'(ar_queue_count))
+      && (ar_queue_count <= address_count_t'(AddressQueueDepth))
+      && (u_dut.u_ar_queue.gen_flops.write_ptr_q == (ar_queue_read_ptr ^ ar_queue_count[0]));
+  assign ar_held_ok = !ar_held_q || ((ar_ahead_q < CountWidth'(ar_queue_count))
+      && (u_dut.u_ar_queue.gen_flops.storage_q[ar_queue_read_ptr ^ ar_ahead_q[0]]
+      == ar_expected));
 
   assign aw_queue_count = u_dut.u_aw_queue.gen_flops.count_q;
   assign aw_queue_read_ptr = u_dut.u_aw_queue.gen_flops.read_ptr_q;
@@ -398,12 +412,26 @@ module lmj_lpddr_port_formal #(
       == aw_expected));
 
 `ifdef FORMAL
+  ar_order_queue :
+  assert property (@(posedge clk_i) !rst_ni || ar_queue_ok);
+
+  ar_order_held :
+  assert property (@(posedge clk_i) !rst_ni || ar_held_ok);
+
   aw_order_queue :
   assert property (@(posedge clk_i) !rst_ni || aw_queue_ok);
 
   aw_order_held :
   assert property (@(posedge clk_i) !rst_ni || aw_held_ok);
 `else
+  ar_order_queue :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_queue_ok)
+  else $error("read address queue out of step with the grants");
+
+  ar_order_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ar_held_ok)
+  else $error("chosen read address not in its queue slot");
+
   aw_order_queue :
   assert property (@(posedge clk_i) disable iff (!rst_ni) aw_queue_ok)
   else $error("write address queue out of step with the grants");

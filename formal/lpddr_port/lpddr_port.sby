@@ -26,14 +26,14 @@ read_slang -D FORMAL --top lmj_lpddr_port_formal lmj_pkg.sv lmj_fifo.sv lmj_rr_a
 prep -top lmj_lpddr_port_formal
 # observation outputs are for the testbench, so cut them to keep each cone small
 delete -port lmj_lpddr_port_formal/o:*
-# one assertion per task, with the helpers of the W proof, and the controller assumptions
-# only where a count needs them
+# one assertion per task with its helpers (W burst, AR and AW order), and the controller
+# assumptions only where a count needs them
 r_ready_high: chformal -assert -remove lmj_lpddr_port_formal/t:$check lmj_lpddr_port_formal/r_ready_high %d
 reads_limit: chformal -assert -remove lmj_lpddr_port_formal/t:$check lmj_lpddr_port_formal/reads_limit %d
 writes_limit: chformal -assert -remove lmj_lpddr_port_formal/t:$check lmj_lpddr_port_formal/writes_limit %d
 r_routed: chformal -assert -remove lmj_lpddr_port_formal/t:$check lmj_lpddr_port_formal/r_routed %d
 r_payload: chformal -assert -remove lmj_lpddr_port_formal/t:$check lmj_lpddr_port_formal/r_payload %d
-ar_order: chformal -assert -remove lmj_lpddr_port_formal/t:$check lmj_lpddr_port_formal/ar_order %d
+ar_order: chformal -assert -remove lmj_lpddr_port_formal/t:$check lmj_lpddr_port_formal/ar_order* %d
 aw_order: chformal -assert -remove lmj_lpddr_port_formal/t:$check lmj_lpddr_port_formal/aw_order* %d
 w_burst: chformal -assert -remove lmj_lpddr_port_formal/t:$check lmj_lpddr_port_formal/w_burst* %d
 b_one_client: chformal -assert -remove lmj_lpddr_port_formal/t:$check lmj_lpddr_port_formal/b_one_client %d
