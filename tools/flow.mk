@@ -87,9 +87,9 @@ synth_stages_run = $(call synth_run,$(1),$(2),$(3),$(4),--stages $(5) $(6))
 equiv_ref = $(GATESYN) ref --top $(2) $(foreach lib,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),--lib $(lib)) \
   --findings $(3).findings -o $(3) -f $(1)
 
-# equiv_job: job file, top, clock, wall seconds. The checker refuses inputs in
-# its own folder, so the reference ref.v, the netlist net.v and the stages
-# folder lie in in/ below the job file.
+# equiv_job: job file, top, clock, wall seconds, threads (optional). The
+# checker refuses inputs in its own folder, so the reference ref.v, the
+# netlist net.v and the stages folder lie in in/ below the job file.
 equiv_job = printf '%s\n' \
   "input_paths:" \
   "  - ['in/ref.v', 'in/ref.v.boxes']" \
@@ -103,6 +103,7 @@ equiv_job = printf '%s\n' \
   "clock: ['$(3)']" \
   "hints: ['in/stages']" \
   "budget_wall_s: $(4)" \
+  $(if $(5),"threads: $(5)") \
   "report_json: report.json" \
   "log_file: equiv.log" >$(1)
 lmj_comma := ,
