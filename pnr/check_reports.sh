@@ -8,6 +8,7 @@ test -f "$report" || { echo "missing report $report"; exit 1; }
 
 awk '
   /^design [A-Za-z0-9_]+$/ { design = $2; next }
+  /^die [0-9.]+ [0-9.]+$/ { die = $2 " x " $3; next }
   /^cells [0-9]+$/ { cells = $2; next }
   /^macros [0-9]+$/ { macros = $2; next }
   /^nets [0-9]+$/ { nets = $2; next }
@@ -18,6 +19,7 @@ awk '
 
   END {
     if (design == "") { print "missing section: design"; bad = 1 }
+    if (die == "") { print "missing section: die"; bad = 1 }
     if (cells == "") { print "missing section: cells"; bad = 1 }
     if (macros == "") { print "missing section: macros"; bad = 1 }
     if (nets == "") { print "missing section: nets"; bad = 1 }
@@ -36,6 +38,7 @@ awk '
     }
 
     printf "unit %s\n", design
+    printf "die %s um\n", die
     printf "cells %d\nmacros %d\nrouted nets %d of %d\ndrc violations %d\n", cells, macros, routed, nets, drc
     if (routed != nets) { print "FAIL: " nets - routed " nets unrouted"; bad = 1 }
     if (drc != 0) { print "FAIL: router DRC violations"; bad = 1 }

@@ -7,7 +7,7 @@ PNR_HOOKS := pnr/time_reset.tcl pnr/signoff_report.tcl pnr/macro_place.tcl
 PNR_CORES ?= 3
 EQUIV_WALL_S ?= 1800
 
-PNR_UNITS ?= ingest cube_loader cube_writer lpddr_port rate_alloc
+PNR_UNITS ?= ingest cube_loader cube_writer lpddr_port rate_alloc lane control packetizer
 
 # top, file lists and core utilization of each unit
 PNR_TOP_ingest := lmj_ingest
@@ -26,20 +26,43 @@ PNR_UTILIZATION_lpddr_port := 15
 PNR_TOP_rate_alloc := lmj_rate_alloc
 PNR_LISTS_rate_alloc := rtl/common/common.f rtl/ctrl/ctrl.f
 PNR_UTILIZATION_rate_alloc := 40
+PNR_TOP_lane := lmj_lane
+PNR_LISTS_lane := rtl/common/common.f rtl/lane/lane.f
+PNR_UTILIZATION_lane := 40
+PNR_TOP_control := lmj_control
+PNR_LISTS_control := rtl/common/common.f rtl/ctrl/ctrl.f
+PNR_UTILIZATION_control := 40
+PNR_TOP_packetizer := lmj_packetizer
+PNR_LISTS_packetizer := rtl/common/common.f rtl/ctrl/ctrl.f
+PNR_UTILIZATION_packetizer := 40
 
 # units whose register-file macros are placed in rows by pnr/macro_place.tcl
-PNR_MACRO_ROWS := cube_loader cube_writer rate_alloc
+PNR_MACRO_ROWS := cube_loader cube_writer rate_alloc packetizer
 
-# the three stages of the third transform level, each alone
-PNR_LEVEL_UNITS := dwt_spectral3 dwt_cross3 dwt_along3
-PNR_TOP_dwt_spectral3 := lmj_dwt_spectral
-PNR_TOP_dwt_cross3 := lmj_dwt_cross
-PNR_TOP_dwt_along3 := lmj_dwt_along
+# the three stages of each transform level, each alone
+PNR_LEVELS := 1 2 3
+PNR_LEVEL_UNITS := $(foreach level,$(PNR_LEVELS),dwt_spectral$(level) dwt_cross$(level) dwt_along$(level))
+$(foreach level,$(PNR_LEVELS),$(eval PNR_TOP_dwt_spectral$(level) := lmj_dwt_spectral))
+$(foreach level,$(PNR_LEVELS),$(eval PNR_TOP_dwt_cross$(level) := lmj_dwt_cross))
+$(foreach level,$(PNR_LEVELS),$(eval PNR_TOP_dwt_along$(level) := lmj_dwt_along))
+$(foreach level,$(PNR_LEVELS),$(foreach stage,spectral cross along, \
+  $(eval PNR_PARAMS_dwt_$(stage)$(level) := Level=$(level))))
 $(foreach unit,$(PNR_LEVEL_UNITS),$(eval PNR_LISTS_$(unit) := rtl/common/common.f rtl/dwt/dwt.f))
-$(foreach unit,$(PNR_LEVEL_UNITS),$(eval PNR_PARAMS_$(unit) := Level=3))
 $(foreach unit,$(PNR_LEVEL_UNITS),$(eval PNR_UTILIZATION_$(unit) := 40))
 
-.PHONY: pnr equiv $(foreach unit,$(PNR_UNITS) $(PNR_LEVEL_UNITS),pnr-$(unit) equiv-$(unit))
+# At the default 256 bands the along-track stage of level 1 needs 16,384 words
+# in each of its six stores. It is laid out at 32 bands, which leaves 2,048
+# words a store, the depth of one macro. The other fields are those of
+# DefaultCfg in rtl/lmj_pkg.sv and must follow it.
+PNR_SMALL_CFG := '{num_lanes:4,max_bands:32,strip_pixels:512,stripe_lines:32,segment_bands:16,levels:3,\
+ingest_fifo_depth:16384,lpddr_max_reads:16,lpddr_max_writes:16,record_slots:8,coef_buffers:3,\
+hull_record_bytes:1024,max_hull_points:48,engine_id:32'h4c4d_0001}
+PNR_PARAMS_dwt_along1 := Level=1 "Cfg=$(subst $(lmj_space),,$(PNR_SMALL_CFG))"
+
+# the packetizer comes last, because its RTL changes most often
+PNR_ALL_UNITS := $(filter-out packetizer,$(PNR_UNITS)) $(PNR_LEVEL_UNITS) $(filter packetizer,$(PNR_UNITS))
+
+.PHONY: pnr equiv $(foreach unit,$(PNR_ALL_UNITS),pnr-$(unit) equiv-$(unit))
 
 # one unit: name
 define pnr_unit
@@ -47,7 +70,7 @@ $(PNR_BUILD)/$(1)/synth/$(PNR_TOP_$(1)).v: $(LMJ_RTL) $(PNR_SDC)
 	@rm -rf $(PNR_BUILD)/$(1)/synth
 	@mkdir -p $(PNR_BUILD)/$(1)/synth
 	@printf -- '-f %s\n' $(PNR_LISTS_$(1)) >$(PNR_BUILD)/$(1)/synth/files.f
-	@$(if $(PNR_PARAMS_$(1)),printf -- '-G %s\n' $(PNR_PARAMS_$(1)) >>$(PNR_BUILD)/$(1)/synth/files.f)
+	@$(if $(PNR_PARAMS_$(1)),printf -- '-G "%s"\n' $(PNR_PARAMS_$(1)) >>$(PNR_BUILD)/$(1)/synth/files.f)
 	@echo "synthesis of $(PNR_TOP_$(1)) into $(PNR_BUILD)/$(1)/synth"
 	@$$(call synth_stages_run,$(PNR_BUILD)/$(1)/synth/files.f,$(PNR_TOP_$(1)),$(PNR_SDC),$$@.tmp,$(PNR_BUILD)/$(1)/synth/stages) \
 	  >$(PNR_BUILD)/$(1)/synth/synth.log 2>&1 || { tail -n 20 $(PNR_BUILD)/$(1)/synth/synth.log; exit 1; }
@@ -79,17 +102,17 @@ equiv-$(1): $(PNR_BUILD)/$(1)/flow.done
 	  >$(PNR_BUILD)/$(1)/equiv/ref.log 2>&1 || { tail -n 20 $(PNR_BUILD)/$(1)/equiv/ref.log; exit 1; }
 	@cp $(PNR_BUILD)/$(1)/flow/results/asap7/$(PNR_TOP_$(1))/base/6_final.v $(PNR_BUILD)/$(1)/equiv/in/net.v
 	@cp -r $(PNR_BUILD)/$(1)/synth/stages $(PNR_BUILD)/$(1)/equiv/in/stages
-	@$$(call equiv_job,$(PNR_BUILD)/$(1)/equiv/job.yaml,$(PNR_TOP_$(1)),clk_i,$(EQUIV_WALL_S))
+	@$$(call equiv_job,$(PNR_BUILD)/$(1)/equiv/job.yaml,$(PNR_TOP_$(1)),clk_i,$(EQUIV_WALL_S),$(PNR_CORES))
 	@echo "equivalence of the routed $(PNR_TOP_$(1)) with its RTL"
 	@( $$(call equiv_run,$(PNR_BUILD)/$(1)/equiv/job.yaml) ) >$(PNR_BUILD)/$(1)/equiv/run.log 2>&1; status=$$$$?; \
 	  tail -n 3 $(PNR_BUILD)/$(1)/equiv/run.log; echo "$(1): equivalence exit status $$$$status"; test $$$$status -eq 0
 endef
 
-$(foreach unit,$(PNR_UNITS) $(PNR_LEVEL_UNITS),$(eval $(call pnr_unit,$(unit))))
+$(foreach unit,$(PNR_ALL_UNITS),$(eval $(call pnr_unit,$(unit))))
 
-pnr: $(foreach unit,$(PNR_UNITS),pnr-$(unit))
+pnr: $(foreach unit,$(PNR_ALL_UNITS),pnr-$(unit))
 
-equiv: $(foreach unit,$(PNR_UNITS),equiv-$(unit))
+equiv: $(foreach unit,$(PNR_ALL_UNITS),equiv-$(unit))
 
 # gate level: the engine netlist of make synth, with the kit's cell models
 GATES_BUILD := $(BUILD)/gates

@@ -5,6 +5,11 @@ set report_file [file join $::env(REPORTS_DIR) signoff.rpt]
 set drc_file [file join $::env(REPORTS_DIR) signoff_drc.rpt]
 set block [ord::get_db_block]
 
+# die size in um
+set die [$block getDieArea]
+set die_width [ord::dbu_to_microns [$die dx]]
+set die_height [ord::dbu_to_microns [$die dy]]
+
 # cells and macros
 set cell_count 0
 set macro_count 0
@@ -39,6 +44,7 @@ drt::check_drc -output_file $drc_file
 
 set out [open $report_file w]
 puts $out "design $::env(DESIGN_NAME)"
+puts $out [format "die %.2f %.2f" $die_width $die_height]
 puts $out "cells $cell_count"
 puts $out "macros $macro_count"
 puts $out "nets $net_count"
