@@ -120,28 +120,45 @@ Unit             Top                   File lists                               
 ================ ===================== ========================================= ===========
 ``ingest``       ``lmj_ingest``        ``rtl/common/common.f``,                  40%
                                        ``rtl/ingest/ingest.f``
+``lpddr_port``   ``lmj_lpddr_port``    ``rtl/common/common.f``,                  15%
+                                       ``rtl/cube/cube.f``
 ``cube_loader``  ``lmj_cube_loader``   ``rtl/common/common.f``,                  40%
                                        ``rtl/cube/cube.f``
 ``cube_writer``  ``lmj_cube_writer``   ``rtl/common/common.f``,                  40%
                                        ``rtl/cube/cube.f``
-``lpddr_port``   ``lmj_lpddr_port``    ``rtl/common/common.f``,                  15%
-                                       ``rtl/cube/cube.f``
 ``rate_alloc``   ``lmj_rate_alloc``    ``rtl/common/common.f``,                  40%
                                        ``rtl/ctrl/ctrl.f``
-``dwt_*3``       ``lmj_dwt_spectral``, ``rtl/common/common.f``,                  40%
-                 ``lmj_dwt_cross``,    ``rtl/dwt/dwt.f``, with ``Level=3``
-                 ``lmj_dwt_along``
+``lane``         ``lmj_lane``          ``rtl/common/common.f``,                  40%
+                                       ``rtl/lane/lane.f``
+``control``      ``lmj_control``       ``rtl/common/common.f``,                  40%
+                                       ``rtl/ctrl/ctrl.f``
+``packetizer``   ``lmj_packetizer``    ``rtl/common/common.f``,                  40%
+                                       ``rtl/ctrl/ctrl.f``
+``dwt_*N``       ``lmj_dwt_spectral``, ``rtl/common/common.f``,                  40%
+                 ``lmj_dwt_cross``,    ``rtl/dwt/dwt.f``, with ``Level=N``
+                 ``lmj_dwt_along``     for N of 1, 2 and 3
 ================ ===================== ========================================= ===========
 
 The LPDDR port has few cells and 2,098 ports, which need the longer die edge
 of a lower utilization. The memory macros and their views are those of
-``syn/asap7_macros.mk``, with a halo of 2 um.
+``syn/asap7_macros.mk``, with a halo of 2 um. The control unit is laid out
+with its APB register file, which is built of flip-flops.
 
-The register-file macros of the cube loader, the cube writer and the rate
-allocator carry over a hundred pins on one long edge, next to the ends of the
-macro's power rails. ``pnr/macro_place.tcl`` places them in rows, each with
-its pin edge facing a 16 um channel of its own and its back the halo away from
-the next channel. It also moves each macro by less than a track, so that the
+Each transform stage is laid out on its own at each of the three levels
+(``dwt_spectral1`` to ``dwt_along3``). At the default 256 bands each of the
+six stores of the along-track stage of level 1 holds 16,384 words, eight
+times as many as at level 3. To keep its layout small, that stage
+(``dwt_along1``) is laid out at 32 bands (``max_bands`` of ``Cfg``), which
+leaves 2,048 words a store, the depth of one macro, and 29 macros in all. The other fields of its
+configuration are those of ``DefaultCfg``. The spectral and cross-track
+stages of level 1 keep the default configuration, because their stores do
+not depend on the band count.
+
+The register-file macros of the cube loader, the cube writer, the rate
+allocator and the packetizer carry over a hundred pins on one long edge, next
+to the ends of the macro's power rails. ``pnr/macro_place.tcl`` places them
+in rows, each with its pin edge facing a 16 um channel of its own and its
+back the halo away from the next channel. It also moves each macro by less than a track, so that the
 pins lie on the M4 tracks and halfway between the M5 tracks. The cube
 loader's layouts on the way to this placement are listed below.
 
@@ -153,6 +170,9 @@ pairs of pin edges sharing a 12 um channel                  125
 own 16 um channel, pins on the M4 and the M5 tracks         over 400
 own 16 um channel, pins on M4 tracks, between M5 tracks     0
 ========================================================== ================
+
+Before this placement the cube writer's router had come down to 1,447
+violations when it was stopped.
 
 Constraints
 ~~~~~~~~~~~
@@ -187,14 +207,16 @@ Sign-off figures
 
 At the end of the flow ``pnr/signoff_report.tcl`` runs the router's rule
 check on the finished layout and writes ``signoff.rpt`` beside the flow's
-reports. It counts standard cells (without fillers and taps), macros, signal
-nets of two or more pins and those of them that have wires, and gives the
-worst and total negative setup and hold slack at each corner.
+reports. It gives the die size, counts standard cells (without fillers and
+taps), macros, signal nets of two or more pins and those of them that have
+wires, and gives the worst and total negative setup and hold slack at each
+corner. Recovery and removal at the flip-flops count as setup and hold.
 ``pnr/check_reports.sh`` reads that file and the rule-check report, prints
 the figures and fails when a figure is missing, a line is not understood, a
 net is unrouted, a rule is violated or a slack at either corner is negative.
-``make pnr`` lays out and checks every unit of ``PNR_UNITS``, and
-``make pnr-UNIT`` one of them.
+``make pnr`` lays out and checks every unit of the tables above, the
+packetizer last, and ``make pnr-UNIT`` one of them. ``PNR_CORES`` sets the
+threads of each layout.
 
 Equivalence
 ~~~~~~~~~~~
@@ -212,29 +234,42 @@ Layout results
 ~~~~~~~~~~~~~~
 
 The figures below were printed by ``pnr/check_reports.sh`` for each unit laid
-out with ``make pnr-UNIT`` and ``NUM_CORES=3``. Slacks are the worst at each
-corner in ps, and every total negative slack that is listed was 0. Cells
-exclude fillers and taps. The equivalence column gives the exit status of
-``make equiv-UNIT`` on the same routed netlist.
+out with ``make pnr-UNIT`` and ``PNR_CORES=2``, all from the RTL of this tree.
+Slacks are the worst at each corner in ps, and every total negative slack was
+0. Cells exclude fillers and taps. In the equivalence column, passed means
+that ``make equiv-UNIT`` proved the same routed netlist equal to its RTL
+(exit status 0).
 
-================= ======= ====== =============== === ============== ============== ===========
-Unit              Cells   Macros Routed nets     DRC WC setup, hold BC setup, hold Equivalence
-================= ======= ====== =============== === ============== ============== ===========
-``ingest``        6,882   8      7,232/7,232     0   +536.1, +62.7  +1288.6, +21.7 0
-``lpddr_port``    7,309   0      8,530/8,530     0   +1494.0, +72.9 +1650.6, +23.4 0
-``dwt_spectral3`` 16,289  19     17,605/17,605   0   +378.7, +54.4  +1376.0, +14.3 0
-``dwt_cross3``    5,850   0      6,539/6,539     0   +451.3, +62.0  +1389.2, +26.6 0
-``dwt_along3``    18,378  24     19,701/19,701   0   +489.9, +46.8  +1346.8, +23.0 0
-``cube_loader``   20,548  6      21,519/21,519   0   +1133.2, +67.1 +1763.4, +19.9 0
-``cube_writer``   101,829 24     102,947/102,947 0   +1029.8, +55.6 +1735.7, +16.5 0
-``rate_alloc``    16,506  12     17,973/17,973   0   +754.8, +65.5  +1633.1, +26.4 0
-================= ======= ====== =============== === ============== ============== ===========
+================= =============== ======= ====== =============== === ============== ============== ===========
+Unit              Die (um)        Cells   Macros Routed nets     DRC WC setup, hold BC setup, hold Equivalence
+================= =============== ======= ====== =============== === ============== ============== ===========
+``ingest``        266.60 x 266.60 6,882   8      7,232/7,232     0   +536.1, +62.7  +1288.6, +21.7 passed
+``lpddr_port``    57.58 x 57.58   7,393   0      8,614/8,614     0   +1468.7, +66.7 +1638.6, +23.4 passed
+``cube_loader``   100.21 x 100.21 20,548  6      21,519/21,519   0   +1133.2, +67.1 +1763.4, +19.9 passed
+``cube_writer``   226.95 x 226.95 101,829 24     102,947/102,947 0   +1029.8, +55.6 +1735.7, +16.5 passed
+``rate_alloc``    114.48 x 114.48 16,506  12     17,973/17,973   0   +754.8, +65.5  +1633.1, +26.4 passed
+``lane``          502.32 x 502.32 60,904  42     63,640/63,640   0   +48.9, +40.8   +1316.4, +18.7 passed
+``control``       67.46 x 67.46   16,083  0      16,635/16,635   0   +433.9, +73.0  +1382.6, +26.9 passed
+``packetizer``    144.95 x 144.95 49,090  24     51,574/51,574   0   +256.7, +48.6  +1382.4, +9.5  passed
+``dwt_spectral1`` 143.82 x 143.82 16,945  2      18,505/18,505   0   +317.3, +55.8  +1364.5, +15.3 passed
+``dwt_cross1``    49.49 x 49.49   6,141   0      6,902/6,902     0   +486.9, +55.9  +1419.5, +24.6 passed
+``dwt_along1``    508.41 x 508.41 35,310  29     37,081/37,081   0   +556.0, +35.0  +1293.6, +25.5 passed
+``dwt_spectral2`` 116.79 x 116.79 16,598  8      18,164/18,164   0   +459.2, +52.6  +1390.6, +16.2 passed
+``dwt_cross2``    49.23 x 49.23   6,069   0      6,832/6,832     0   +494.1, +57.0  +1360.9, +23.8 passed
+``dwt_along2``    711.15 x 711.15 41,053  58     43,878/43,878   0   +467.2, +48.4  +1253.4, +22.6 passed
+``dwt_spectral3`` 98.54 x 98.54   16,364  19     17,899/17,899   0   +550.9, +51.7  +1402.0, +14.7 passed
+``dwt_cross3``    48.91 x 48.91   5,995   0      6,738/6,738     0   +491.2, +61.2  +1416.5, +27.3 passed
+``dwt_along3``    390.44 x 390.44 20,384  17     21,683/21,683   0   +561.9, +38.3  +1345.4, +18.4 passed
+================= =============== ======= ====== =============== === ============== ============== ===========
 
-The figures of the cube loader, the cube writer and the rate allocator come
-from the placement of ``pnr/macro_place.tcl`` with the pins between the M5
-tracks, run from a copy of the tree whose script differed from this one in
-its comments only. Before that placement the cube writer's router had come
-down to 1,447 violations when it was stopped.
+Every unit meets its targets. The lane has the least setup slack at WC, on
+the path from its fill input to a leaf store macro, and its worst path
+between registers has 559.3 ps to spare. The packetizer's CRC state register,
+whose path misses in the engine's synthesis estimate, has 262.0 ps to spare
+from itself to itself at WC.
+
+Layouts of the 17 units took from 107 s (``ingest``) to 746 s
+(``cube_writer``) each, with two layouts at a time on a shared machine.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
