@@ -6,7 +6,7 @@ module tb_gates_reset;
   localparam int unsigned StartClocks = 4;
   localparam int unsigned ResetClocks = 16;
   localparam int unsigned RunClocks = 200;
-  localparam int unsigned Controls = 13;
+  localparam int unsigned Controls = 14;
 
   logic clk;
   logic rst_n;
@@ -37,11 +37,12 @@ module tb_gates_reset;
       .irq_o       (irq)
   );
 
-  // every valid, ready and interrupt output, in the order of control_names
+  // every valid, ready, error and interrupt output, in the order of control_name
   function automatic logic [Controls-1:0] controls();
     return {
       sensor_rsp.tready,
       apb_rsp.pready,
+      apb_rsp.pslverr,
       lpddr_req.aw_valid,
       lpddr_req.w_valid,
       lpddr_req.b_ready,
@@ -60,6 +61,7 @@ module tb_gates_reset;
     string names[Controls] = '{
         "sensor tready",
         "apb pready",
+        "apb pslverr",
         "lpddr aw_valid",
         "lpddr w_valid",
         "lpddr b_ready",
