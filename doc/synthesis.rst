@@ -246,26 +246,52 @@ timing left out, and the project's own macro models. The testbench
 clocks without a reset, in which at least one control output must be
 unknown, so that the check is known to start from unknown values. It then
 holds the reset for 16 clocks and checks at the last clock of the reset and
-at each of the next 200 clocks that every valid, ready and interrupt output
-is known: the sensor's ``tready``, the APB ``pready``, the five valid and
+at each of the next 200 clocks that every control output is known: the
+sensor's ``tready``, the APB ``pready`` and ``pslverr``, the five valid and
 ready outputs of each AXI master and ``irq_o``.
 
-``make gates-top`` runs a top-level test (``GATES_TOP_TEST``,
-``main16_lossless`` by default) of ``dv/top`` on the same netlist. The
-testbench's memory error tests flip bits through the RTL's hierarchy, which
-the netlist does not have, so a copy of the testbench in the build folder
-leaves those flips out, and only tests without memory errors can run this
-way. The copy prints the clock count every ``GATES_PROGRESS`` clocks and the
-log gives the wall time of each line.
+``make gates-test`` runs one whole top-level test of ``dv/top`` on the same
+netlist, in the same simulator and from unknown values. The test is
+``hot_pixel`` by default (``GATE_TEST``, with ``GATE_TEST_SEED``), because it
+runs every unit on one lossless stripe of 16 bands and checks every sample
+of the stripe after decoding. The testbench's memory error tests flip bits
+through the RTL's hierarchy, which the netlist does not have, so a copy of
+the testbench in the build folder leaves those flips out, and only tests
+without memory errors can run this way. The copy prints the clock count
+every ``GATE_TEST_PROGRESS`` clocks, and each line of the log starts with
+the wall time. The watchdog is set to ``GATE_TEST_CYCLES`` clocks (one
+million by default). The target passes only when the simulator exits with
+status zero and the test prints its own closing line ``N passed, 0 failed``.
+
+``make gates-top`` runs the same copy of the testbench with
+``main16_lossless`` by default (``GATES_TOP_TEST``), without a watchdog
+setting of its own.
 
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
-On the engine netlist of ``make synth`` (432,238 cells) ``make gates`` printed
-``2614 passed, 0 failed``: at least one control output was unknown before the
-first reset, and all 13 were known at the end of the reset and at each of
-the 200 clocks after it. ``make gates-top`` with ``main16_lossless`` could
-not be run to its end. It was stopped after 200,000 clocks, with
-59,067 of the job's 524,288 samples taken and no error printed, at an
-average of 39 clocks per second on a shared machine. The samples alone would
-need about 1.8 million clocks, over 12 hours at that rate.
+The figures below were taken on the engine netlist of ``make synth``
+(455,098 cells, 122,924 registers and 578 macros) on a shared machine.
+
+=================== ========================================= ==================
+Target              Result                                    Run time
+=================== ========================================= ==================
+``make gates``      ``2815 passed, 0 failed``                 17 s
+``make gates-test`` ``hot_pixel``, seed 1, ``1011 passed,     2,816 s
+                    0 failed`` after 345,241 clocks
+=================== ========================================= ==================
+
+In ``make gates`` at least one control output was unknown before the first
+reset, and all 14 were known at the end of the reset and at each of the 200
+clocks after it. In ``hot_pixel`` the 262,144 samples of the stripe were
+decoded and compared with what the sensor sent, and none differed. The
+simulator averaged 123 clocks per second over that run, between 72 and 208
+in each stretch of 10,000 clocks, with the fewest after the last sample
+while the lanes code. With two simulator threads (``GATE_TEST_THREADS=2``)
+the first 20,000 clocks ran at about 185 clocks per second, within the
+spread of the single-thread runs on the loaded machine, so one thread is
+the default.
+
+``make gates-top`` with ``main16_lossless`` was stopped after 200,000
+clocks on an earlier netlist, at 39 clocks per second, because its 524,288
+samples need about 1.8 million clocks.
