@@ -279,6 +279,8 @@ Target              Result                                    Run time
 ``make gates``      ``2815 passed, 0 failed``                 17 s
 ``make gates-test`` ``hot_pixel``, seed 1, ``1011 passed,     2,816 s
                     0 failed`` after 345,241 clocks
+``make gates-test`` ``registers``, seed 1, ``307 passed,      28 s
+                    0 failed`` after 829 clocks
 =================== ========================================= ==================
 
 In ``make gates`` at least one control output was unknown before the first
@@ -290,7 +292,10 @@ in each stretch of 10,000 clocks, with the fewest after the last sample
 while the lanes code. With two simulator threads (``GATE_TEST_THREADS=2``)
 the first 20,000 clocks ran at about 185 clocks per second, within the
 spread of the single-thread runs on the loaded machine, so one thread is
-the default.
+the default. A build of the same netlist and testbench in Verilator, with
+the kit's cell models, was stopped after 74 minutes, before Verilator had
+written any C++, which is longer than the whole ``hot_pixel`` run in the
+simulator.
 
 ``make gates-top`` with ``main16_lossless`` was stopped after 200,000
 clocks on an earlier netlist, at 39 clocks per second, because its 524,288
