@@ -72,7 +72,9 @@ STATUS bit 0 is high while a job is in flight. A job ends when its last
 packet is published, when its last stripe is dropped, or with a descriptor
 error. The first two set IRQ_STATUS bit 1. A last stripe dropped without a
 tag ends its job at the drop, and one dropped with a tag at its
-``coef_done_i``. Bit 2 is high when ingest, the transform, the cube path (loader,
+``coef_done_i``. Ends that arrive in one clock are counted apart, so one
+job's last packet and the next job's untagged last drop in the same clock
+end both jobs. Bit 2 is high when ingest, the transform, the cube path (loader,
 lanes, cube writer) and the packetizer report idle, no record slot is in use
 and no cube is being dispatched.
 
@@ -115,6 +117,10 @@ dropped stripe that holds a tag keeps its slot and buffer until its
 then frees both without dispatching the stripe. The cube writer must
 therefore report ``coef_done_i`` for a dropped stripe as well. A drop without
 a tag (no free buffer at stripe start) only counts, logs and interrupts.
+``drop_tagged_i`` is set only for a stripe that started with a grant and gets
+a marker beat. A stripe closed by an overflow before its first beat has no
+tag, and its drop must come without one, or a last stripe so dropped would
+not end its job.
 
 Cube dispatch
 -------------
@@ -366,7 +372,9 @@ bits, byte strobes, read-only refusal and the undefined addresses, START for
 each refusal reason, ABORT and its drain, grants and buffer counting,
 dispatch order, lane choice, the area rule, counters, the log and the
 interrupt (job done for a last stripe dropped without a tag and for one
-dropped with a tag), and 3,000 cap results of the share unit against a
+dropped with a tag, for the only stripe of a job dropped for want of a
+buffer while an earlier job holds all three, and for two jobs ending in one
+clock), and 3,000 cap results of the share unit against a
 reference. The packetizer
 testbench runs four lane models that report out of order, an LPDDR model
 with 40 to 300 clocks of read latency, and a mass memory that is not ready

@@ -697,4 +697,5 @@ Interrupt
 whenever DESC_PROD advances. Bit 1 (job done) is set when a job ends,
 whether its last stripe was published or dropped, and when an aborted job
 has drained. A job whose last stripe is dropped also sets bit 3, as every
-dropped stripe does.
+dropped stripe does. This holds for either drop reason (1 or 2), and for an
+overflow that closes the last stripe before its first beat.

@@ -932,6 +932,125 @@ module tb;
       check(value[1], "job done interrupt for a tagged dropped last stripe");
     end
 
+    // A job of one stripe starts while an earlier job's stripes hold every coefficient buffer, so
+    // its only stripe, the last, is dropped at its start without a tag (reason 1). The interface
+    // chapter sets IRQ_STATUS bit 1 when a job ends, whether its last stripe was published or
+    // dropped, and bit 3 for every dropped stripe; the control chapter ends a last stripe dropped
+    // without a tag at the drop. The earlier job is still in flight, so bit 1 can only come from
+    // the drop, and the job count shows the dropped job gone once the earlier one ends.
+    begin
+      tag_t held_tags[$];
+      logic [1:0] held_buffers[$];
+      tag_t held_tag;
+      logic [1:0] held_buffer;
+      logic [31:0] stripes_register;
+      logic [31:0] dropped_before;
+      read_reg(12'h018, stripes_register);
+      write_reg(12'h018, 32'd3);
+      expect_start(1'b1, "job whose stripes hold every coefficient buffer");
+      read_reg(12'h00c, value);
+      check(value[0], "job holding the buffers active");
+      repeat (2) @(posedge clk_i);
+      while (grant) begin
+        start_stripe(held_tags.size(), 1'b0, ModeFixedQuality, 0, 16, 8'd4, held_tag,
+                     held_buffer);
+        held_tags.push_back(held_tag);
+        held_buffers.push_back(held_buffer);
+        repeat (2) @(posedge clk_i);
+      end
+      check(held_tags.size() > 0, "the earlier job took at least one buffer");
+      check(dut.u_records.buffer_busy_q == '1, "every coefficient buffer held");
+      write_reg(12'h018, 32'd1);
+      write_reg(12'h020, 32'h5b);
+      expect_start(1'b1, "job of one stripe while every buffer is held");
+      check(job_stripes == 16'd1, "one-stripe job handed to ingest");
+      check(!grant, "no stripe start offered without a free buffer");
+      read_reg(12'h068, dropped_before);
+      write_reg(12'h050, 32'h3f);
+      read_reg(12'h050, value);
+      check(value[5:0] == '0, "interrupt status clear before the drop");
+      drop_valid <= 1'b1;
+      drop_tagged <= 1'b0;
+      drop_last <= 1'b1;
+      log_valid <= 1'b1;
+      log_reason <= IngestLogNoBuffer;
+      log_stripe <= 16'd0;
+      @(posedge clk_i);
+      drop_valid <= 1'b0;
+      drop_last <= 1'b0;
+      log_valid <= 1'b0;
+      @(posedge clk_i);
+      read_reg(12'h050, value);
+      check(value[1] && value[3] && !value[2] && !value[0],
+            $sformatf("IRQ_STATUS %02x after the only stripe dropped untagged", value[5:0]));
+      read_reg(12'h00c, value);
+      check(value[0] && !value[4], "earlier job still active, no job error");
+      expect_reg(12'h058, {8'h5b, 16'd0, 8'd1}, "drop without a buffer logged with job and stripe");
+      expect_reg(12'h068, dropped_before + 32'd1, "untagged drop counted");
+      check(records[held_tags[0]].valid && !records[held_tags[0]].flags.dropped,
+            "untagged drop leaves the held records alone");
+      check(dut.u_records.buffer_busy_q == '1, "untagged drop frees no buffer");
+
+      // the earlier job ends at its last packet: no job is left in flight
+      write_reg(12'h050, 32'h3f);
+      foreach (held_tags[index]) begin
+        release_buffer <= 1'b1;
+        release_id <= held_buffers[index];
+        @(posedge clk_i);
+        release_buffer <= 1'b0;
+        publish <= 1'b1;
+        publish_tag <= held_tags[index];
+        publish_stripe_end <= 1'b1;
+        publish_job_end <= (index == held_tags.size() - 1);
+        @(posedge clk_i);
+        publish <= 1'b0;
+        publish_stripe_end <= 1'b0;
+        publish_job_end <= 1'b0;
+      end
+      @(posedge clk_i);
+      read_reg(12'h00c, value);
+      check(!value[0], "no job in flight: the dropped job ended at its drop");
+      read_reg(12'h050, value);
+      check(value[1] && !value[3], "job done of the earlier job, no further drop");
+      check(!records[held_tags[0]].valid && grant, "held records and buffers freed");
+
+      // one job's last packet and the next job's untagged last drop in one clock end both
+      write_reg(12'h020, 32'h5c);
+      expect_start(1'b1, "job ending at its last packet");
+      start_stripe(0, 1'b1, ModeFixedQuality, 0, 16, 8'd4, held_tag, held_buffer);
+      write_reg(12'h020, 32'h5d);
+      expect_start(1'b1, "job ending at an untagged drop in the same clock");
+      write_reg(12'h050, 32'h3f);
+      release_buffer <= 1'b1;
+      release_id <= held_buffer;
+      @(posedge clk_i);
+      release_buffer <= 1'b0;
+      publish <= 1'b1;
+      publish_tag <= held_tag;
+      publish_stripe_end <= 1'b1;
+      publish_job_end <= 1'b1;
+      drop_valid <= 1'b1;
+      drop_last <= 1'b1;
+      log_valid <= 1'b1;
+      log_reason <= IngestLogNoBuffer;
+      log_stripe <= 16'd0;
+      @(posedge clk_i);
+      publish <= 1'b0;
+      publish_stripe_end <= 1'b0;
+      publish_job_end <= 1'b0;
+      drop_valid <= 1'b0;
+      drop_last <= 1'b0;
+      log_valid <= 1'b0;
+      @(posedge clk_i);
+      read_reg(12'h00c, value);
+      check(!value[0], "two jobs ended in one clock leave no job in flight");
+      read_reg(12'h050, value);
+      check(value[1] && value[3] && value[0], "job done, drop and published interrupts");
+      write_reg(12'h050, 32'h3f);
+      write_reg(12'h020, 32'h5a);
+      write_reg(12'h018, stripes_register);
+    end
+
     // share unit against the reference
     for (int unsigned trial = 0; trial < 3000; trial++) begin
       int unsigned budget;

@@ -331,13 +331,24 @@ module lmj_control #(
       .idle_o        (dispatch_idle)
   );
 
-  // jobs in flight
+  // jobs in flight: a job ends at its last packet, at the coefficient end of a last stripe
+  // dropped with a tag, at the drop of a last stripe without a tag, or with a descriptor error.
+  // Two jobs can end in one clock (one job's last packet and the next job's untagged drop),
+  // so the ends are counted, never more than the jobs in flight.
   logic job_end;
   logic job_end_error;
+  logic job_end_published;
+  logic job_end_untagged;
+  logic [JobCountWidth-1:0] job_ends;
+  logic [JobCountWidth-1:0] job_ends_taken;
 
-  assign job_end = (publish_i && publish_job_end_i) || dropped_last
-                 || (drop_valid_i && !drop_tagged_i && drop_last_i);
+  assign job_end_published = publish_i && publish_job_end_i;
+  assign job_end_untagged = drop_valid_i && !drop_tagged_i && drop_last_i;
+  assign job_end = job_end_published || dropped_last || job_end_untagged;
   assign job_end_error = desc_error_i;
+  assign job_ends = JobCountWidth'(job_end_published) + JobCountWidth'(dropped_last)
+                  + JobCountWidth'(job_end_untagged) + JobCountWidth'(job_end_error);
+  assign job_ends_taken = (job_ends > jobs_q) ? jobs_q : job_ends;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -345,8 +356,7 @@ module lmj_control #(
     end else if (abort_write) begin
       jobs_q <= '0;
     end else begin
-      jobs_q <= jobs_q + JobCountWidth'(start_accept)
-              - JobCountWidth'((job_end || job_end_error) && (jobs_q != '0));
+      jobs_q <= jobs_q + JobCountWidth'(start_accept) - job_ends_taken;
     end
   end
 
@@ -520,6 +530,26 @@ module lmj_control #(
   assert_job_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) jobs_q != '1)
   else $error("job count overflow");
+
+  // a job whose last stripe is dropped raises job done when it ends, whatever the drop's cause:
+  // at the drop without a tag, at the coefficient end with one
+  assert_last_drop_job_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_end_untagged || dropped_last |=> irq_status[IrqJobDone])
+  else $error("job ended by a dropped last stripe without IRQ_STATUS bit 1");
+
+  assert_last_drop_job_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    (job_end_untagged || dropped_last) && jobs_q != '0 && !abort_write && !start_accept
+      |=> jobs_q < $past(jobs_q))
+  else $error("job ended by a dropped last stripe still counted in flight");
+
+  // ingest names a tag only for a stripe that started with a grant and is not yet dropped
+  assert_tagged_drop_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    drop_valid_i && drop_tagged_i |-> records[drop_tag_i].valid
+                                      && !records[drop_tag_i].flags.dropped)
+  else $error("tagged drop names a free or already dropped record");
 `endif
 
 endmodule
