@@ -571,47 +571,41 @@ module tb;
     run_job(job, 1000);
   endtask
 
-  // IRQ_STATUS bit 1 from a job whose only stripe is dropped. The earlier jobs set it as well when
-  // their last packet is published, so it is cleared at each of those and judged between them.
-  task automatic watch_dropped_job_done(input int unsigned first_end, input int unsigned second_end,
+  // IRQ_STATUS bit 1 from a job whose only stripe is dropped at its start. The caller reads
+  // DESC_PROD (baseline) and then clears bit 1, both before that job's START, so the drop's job
+  // done cannot be cleared after it is set. The earlier jobs set bit 1 as well, in the clock
+  // DESC_PROD reaches first_end or second_end, so the bit is credited to the dropped job only
+  // when DESC_PROD, read after IRQ_STATUS, has reached neither end since the baseline. The bit
+  // is then cleared, so the check after the first two jobs sees their own job done.
+  task automatic watch_dropped_job_done(input logic [31:0] baseline, input int unsigned first_end,
+                                        input int unsigned second_end,
                                         input longint unsigned timeout);
     logic [31:0] irq_status;
-    logic [31:0] status;
     logic [31:0] produced;
-    logic [31:0] baseline;
     longint unsigned deadline;
     bit seen;
-    bit idle;
+    bit ended;
     deadline = cycle + timeout;
-    reg_read(RegDescProd, baseline);
-    reg_write(RegIrqStatus, 32'h1 << IrqJobDone);
     seen = 1'b0;
-    idle = 1'b0;
-    while (!seen && !idle && cycle < deadline) begin
-      wait_cycles(100);
+    ended = 1'b0;
+    while (!seen && !ended && cycle < deadline) begin
       reg_read(RegIrqStatus, irq_status);
       reg_read(RegDescProd, produced);
-      if ((baseline < first_end && first_end <= produced) ||
-          (baseline < second_end && second_end <= produced)) begin
-        baseline = produced;
-        reg_write(RegIrqStatus, 32'h1 << IrqJobDone);
-      end else if (irq_status[IrqJobDone]) begin
+      ended = (baseline < first_end && first_end <= produced) ||
+          (baseline < second_end && second_end <= produced);
+      if (irq_status[IrqJobDone] && !ended) begin
         seen = 1'b1;
-        $display("job done of the dropped job at clock %0d, IRQ_STATUS %08x", cycle, irq_status);
+        $display("job done of the dropped job at clock %0d, IRQ_STATUS %08x, DESC_PROD %0d", cycle,
+                 irq_status, produced);
         tb_check(irq_status[IrqDropped], $sformatf("IRQ_STATUS %08x without the drop bit",
                                                    irq_status));
-      end else if (produced >= second_end) begin
-        reg_read(RegStatus, status);
-        idle = status[StatusEngineIdle] && !status[StatusActive];
-        // both earlier jobs are done, so the bit can only come from the third
-        if (idle) begin
-          reg_read(RegIrqStatus, irq_status);
-          seen = irq_status[IrqJobDone];
-        end
+      end else if (!ended) begin
+        wait_cycles(20);
       end
     end
-    tb_check(seen, $sformatf("IRQ_STATUS bit 1 not set by the job whose only stripe was dropped%s",
-                             idle ? ", engine idle" : ""));
+    tb_check(seen, $sformatf("IRQ_STATUS bit 1 not set by the job whose only stripe was dropped %s",
+                             ended ? "before an earlier job ended" : "within the timeout"));
+    if (seen) reg_write(RegIrqStatus, 32'h1 << IrqJobDone);
   endtask
 
   // Two overlapping jobs sent at one sample per clock hold all three coefficient buffers when
@@ -625,6 +619,7 @@ module tb;
     bit accepted;
     bit idle;
     logic [31:0] data;
+    logic [31:0] baseline;
     program_rings(32'h0100_0000, 1024);
     earlier = make_job(0, PatternScene, 32, 2, JobLossless, 21);
     later = make_job(1, PatternScene, 16, 2, JobFixedRate, 22);
@@ -661,11 +656,14 @@ module tb;
     u_sensor.send_lines(later.slot, 0, later.stripes * StripeLines, later.bands);
     expect_reg(RegIrqStatus, 32'h1 << IrqDropped, 0, "drop interrupt before the third job");
     program_job(dropped_job);
+    // bit 1 cleared ahead of the START, so only a job end after it can set the bit
+    reg_read(RegDescProd, baseline);
+    reg_write(RegIrqStatus, 32'h1 << IrqJobDone);
     start_when_accepted(dropped_job, 200000);
     fork
       u_sensor.send_lines(dropped_job.slot, 0, dropped_job.stripes * StripeLines,
                           dropped_job.bands);
-      watch_dropped_job_done(earlier.packets, earlier.packets + later.packets,
+      watch_dropped_job_done(baseline, earlier.packets, earlier.packets + later.packets,
                              job_timeout(earlier));
     join
 
