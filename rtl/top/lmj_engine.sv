@@ -65,7 +65,7 @@ module lmj_engine #(
   logic log_valid;
   ingest_log_e log_reason;
   logic [StripeNumWidth-1:0] log_stripe;
-  logic drop_overflow;
+  logic drop_tagged;
   logic drop_last;
   ecc_event_t [EccUnits-1:0] ecc_events;
   logic [Lanes-1:0] done_valid;
@@ -134,8 +134,8 @@ module lmj_engine #(
   logic lpddr_read_error;
   logic lpddr_write_error;
 
-  // ingest reports a drop with its reason, a tag only when the stripe had started
-  assign drop_overflow = log_reason == IngestLogOverflow;
+  // an overflow drop is tagged only when ingest marked its stripe dropped
+  assign drop_tagged = ingest_flags.dropped;
   assign drop_last = log_stripe == job_stripes - StripeNumWidth'(1);
 
   // a stripe aborted in the transform frees its buffer like a completed one
@@ -179,7 +179,7 @@ module lmj_engine #(
       .fill_segments_i      (fill_segments),
       .fill_columns_i       (fill_columns),
       .drop_valid_i         (stat_drop),
-      .drop_tagged_i        (drop_overflow),
+      .drop_tagged_i        (drop_tagged),
       .drop_tag_i           (ingest_flag_tag),
       .drop_last_i          (drop_last),
       .ingest_log_valid_i   (log_valid),
