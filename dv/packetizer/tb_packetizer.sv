@@ -1319,17 +1319,31 @@ module tb;
       end
     end
 
+    $display("run took %0d clocks", cycle);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("packetizer test failed");
     $finish;
   end
 
-  initial begin
-    #(64'd40_000_000);
-    $display("FAIL: simulation timeout");
-    $display("%0d passed, %0d failed", passed, failed + 1);
-    $error("packetizer test timed out");
-    $finish;
+  // watchdogs
+  // Passing seeds end within 168,000 clocks and publish a packet at least every 4,600 clocks.
+  localparam longint unsigned RunClocks = 1_000_000;
+  localparam longint unsigned StallClocks = 50_000;
+
+  longint unsigned last_publish = 0;
+
+  always @(posedge clk_i) begin
+    if (publish) last_publish <= cycle;
+    if (cycle >= RunClocks || cycle - last_publish >= StallClocks) begin
+      if (cycle >= RunClocks) begin
+        $display("FAIL %0d: run not finished after %0d clocks", cycle, RunClocks);
+      end else begin
+        $display("FAIL %0d: no packet published for %0d clocks", cycle, StallClocks);
+      end
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $error("packetizer test timed out");
+      $finish;
+    end
   end
 
 endmodule
