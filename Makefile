@@ -68,10 +68,14 @@ MUTANT_UNITS ?= common lpddr-port ingest dwt-spectral dwt-cross dwt-along cube-w
 MUTANT_TESTS = $(sort $(shell awk -F'\t' '!/^#/ && $$1 != "id" && index(" $(MUTANT_UNITS) ", " " $$2 " ") { print $$8 }' \
   dv/mutants/mutants.tsv))
 
+# seconds for one mutant's test run; the engine wiring rows (MUTANT_UNITS=top) run outside CI
+# and need far longer than the unit rows
+MUTANT_WALL ?= $(if $(filter top,$(MUTANT_UNITS)),5400,900)
+
 # the unmutated run of each named test comes first, in the same make
 mutants: $(MUTANT_TESTS)
 	@$(PYTHON) dv/mutants/run.py --units "$(MUTANT_UNITS)" --jobs $(JOBS) --verilator-jobs $(VERILATOR_JOBS) \
-	  --build $(BUILD)/mutants --results $(RESULTS)
+	  --build $(BUILD)/mutants --results $(RESULTS) --wall $(MUTANT_WALL)
 
 tools-check:
 	$(call tools_check)
