@@ -9,7 +9,7 @@ module tb;
   localparam int IdleTimeout = 600;
   localparam int FlightRate = 295;
   localparam int FullRate = 1000;
-  localparam int DrainCycles = 4_000_000;
+  localparam int DrainCycles = 50_000;
 
   logic clk;
   logic rst_n;
@@ -709,6 +709,28 @@ module tb;
     check(ready_errors == 0, $sformatf("tready low %0d times outside reset", ready_errors));
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
+  end
+
+  // watchdog
+  // A job drains within 3,500 clocks of its last sensor beat, and passing runs never go more
+  // than 600 clocks without a beat in or out, a record write, a log entry or a stripe taken.
+  localparam longint unsigned StallClocks = 20_000;
+
+  longint unsigned clocks = 0;
+  longint unsigned last_progress = 0;
+
+  always @(posedge clk) begin
+    clocks <= clocks + 1;
+    if (sensor_req.tvalid || (out_valid && out_ready) || rec_write || log_valid || stripe_take
+        || job_start) begin
+      last_progress <= clocks;
+    end
+    if (clocks - last_progress >= StallClocks) begin
+      $display("FAIL no progress for %0d clocks at clock %0d", StallClocks, clocks);
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $error("ingest test stalled");
+      $finish;
+    end
   end
 
 endmodule

@@ -557,17 +557,33 @@ module tb;
     check(held_clocks > 0 && idle_held_clocks == 0, $sformatf(
           "idle in %0d of %0d clocks with a result held", idle_held_clocks, held_clocks));
 
+    $display("run took %0d clocks", cycle);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("rate allocator test failed");
     $finish;
   end
 
-  initial begin
-    #(64'd200_000_000);
-    $display("FAIL: simulation timeout");
-    $display("%0d passed, %0d failed", passed, failed + 1);
-    $error("rate allocator test timed out");
-    $finish;
+  // watchdogs
+  // Passing seeds end within 78,000 clocks and take a hull beat or release a result at least
+  // every 2,400 clocks.
+  localparam longint unsigned RunClocks = 500_000;
+  localparam longint unsigned StallClocks = 25_000;
+
+  longint unsigned last_progress = 0;
+
+  always @(posedge clk_i) begin
+    if ((hull_valid & hull_ready) != '0 || result_release != '0) last_progress <= cycle;
+    if (cycle >= RunClocks || cycle - last_progress >= StallClocks) begin
+      if (cycle >= RunClocks) begin
+        $display("FAIL %0d: run not finished after %0d clocks", cycle, RunClocks);
+      end else begin
+        $display("FAIL %0d: no hull beat taken and no result released for %0d clocks", cycle,
+                 StallClocks);
+      end
+      $display("%0d passed, %0d failed", passed, failed + 1);
+      $error("rate allocator test timed out");
+      $finish;
+    end
   end
 
 endmodule
