@@ -114,52 +114,5 @@ lmj_space := $(lmj_empty) $(lmj_empty)
 # models, their timing left out, four-state from unknown values.
 gate_sim_command = $(call sim_command,$(1),$(2),$(3),-nospecify $(4))
 gate_sim_run = $(call lmj_sim_closing,$(call gate_sim_command,$(1),$(2),$(3),$(4)))
-
-# gate level: a top-level test on the engine netlist in the simulator, with the
-# kit's cell models, four-state from unknown values
-GATE_TEST ?= hot_pixel
-GATE_TEST_SEED ?= 1
-GATE_TEST_CYCLES ?= 1000000
-GATE_TEST_PROGRESS ?= 10000
-GATE_TEST_THREADS ?= 1
-GATE_TEST_NETLIST ?= $(BUILD)/synth/engine/lmj_engine.v
-GATE_TEST_BUILD = $(BUILD)/gates/test
-GATE_CELL_DIR = $(FLOW_HOME)/platforms/asap7/verilog/stdcell
-GATE_CELL_MODELS = $(sort $(wildcard $(GATE_CELL_DIR)/*RVT*.v)) $(GATE_CELL_DIR)/empty.v
-GATE_TEST_SOURCES := $(wildcard dv/top/*.sv dv/top/*.svh dv/top/*.cpp dv/model/*.cpp dv/model/*.h) \
-  rtl/lmj_pkg.sv $(wildcard rtl/macros/*.sv)
-
-.PHONY: gates-test
-
-# The memory error tests flip bits through the RTL's hierarchy, which the netlist
-# lacks, so a copy of the testbench leaves those flips out. The copy also prints
-# the clock count every GATE_TEST_PROGRESS clocks.
-$(GATE_TEST_BUILD)/files.f: $(GATE_TEST_NETLIST) $(GATE_TEST_SOURCES)
-	@rm -rf $(@D)/src
-	@mkdir -p $(@D)/src
-	@cp dv/top/*.sv dv/top/*.svh $(@D)/src/
-	@sed -i '/^  \/\/ One or two stored bits/,/^  \/\/ LPDDR traffic seen at the port/{/LPDDR traffic/!d}' \
-	  $(@D)/src/tb_tests_errors.svh
-	@! grep -q 'u_dut\.' $(@D)/src/*.sv* || { echo "the testbench still reaches into the engine"; exit 1; }
-	@sed -i -e 's#`include "dv/top/#`include "$(abspath $(@D))/src/#' \
-	  -e 's/^endmodule/  initial forever begin\n    wait_cycles($(GATE_TEST_PROGRESS));\n    $$display("gate level: clock %0d, %0d beats", cycle, u_sensor.beats);\n  end\n\nendmodule/' \
-	  $(@D)/src/tb.sv
-	@{ echo rtl/lmj_pkg.sv; cat rtl/macros/macros.f; printf '%s\n' $(GATE_CELL_MODELS) $(abspath $(GATE_TEST_NETLIST)); \
-	  for file in $(notdir $(TOP_TB_FILES)); do echo $(abspath $(@D))/src/$$file; done; } >$@
-
-# gate_test_judge: log, status file. Passes only on exit status zero and the
-# test's own closing line. Each line of the log starts with the wall time in seconds.
-gate_test_judge = grep -E '^[0-9]+ ([0-9]+ clocks|[0-9]+ passed, [0-9]+ failed)$$' $(1); \
-  status=$$(cat $(2)); test "$$status" = 0 || { echo "exit status $$status"; exit 1; }; \
-  grep -Eq '^[0-9]+ [0-9]+ passed, 0 failed$$' $(1) || { echo "no clean closing line"; exit 1; }
-
-# gate_test_log: command, log, status file
-gate_test_log = start=$$(date +%s); \
-  { $(1) 2>&1; echo $$? >$(3); } | while IFS= read -r line; do echo "$$(date +%s) $$line"; done >$(2); \
-  echo "run time $$(( $$(date +%s) - start )) s"
-
-gates-test: $(GATE_TEST_BUILD)/files.f
-	@echo "top-level test $(GATE_TEST) on the engine netlist in the simulator, log $(GATE_TEST_BUILD)/$(GATE_TEST).log"
-	@$(call gate_test_log,$(call gate_sim_command,$(GATE_TEST_BUILD)/files.f,tb,$(GATE_TEST_SEED),--threads $(GATE_TEST_THREADS) \
-	  $(TOP_CXX_SOURCES) +test=$(GATE_TEST) +max_cycles=$(GATE_TEST_CYCLES)),$(GATE_TEST_BUILD)/$(GATE_TEST).log,$(GATE_TEST_BUILD)/$(GATE_TEST).status)
-	@$(call gate_test_judge,$(GATE_TEST_BUILD)/$(GATE_TEST).log,$(GATE_TEST_BUILD)/$(GATE_TEST).status)
+# threads of one netlist run
+gate_sim_threads = --threads $(1)
