@@ -119,10 +119,8 @@ GATES_BUILD := $(BUILD)/gates
 GATES_NETLIST ?= $(BUILD)/synth/engine/lmj_engine.v
 GATES_CELL_MODELS = $(sort $(wildcard $(FLOW_HOME)/platforms/asap7/verilog/stdcell/*RVT*.v)) \
   $(FLOW_HOME)/platforms/asap7/verilog/stdcell/empty.v
-GATES_TOP_TEST ?= main16_lossless
-GATES_PROGRESS ?= 1000
 
-.PHONY: gates gates-top gates-netlist
+.PHONY: gates gates-netlist
 
 gates-netlist:
 	@test -f $(GATES_NETLIST) || { echo "no engine netlist $(GATES_NETLIST): run make synth with the same BUILD"; exit 1; }
@@ -135,29 +133,47 @@ gates: gates-netlist
 	@( $(call gate_sim_run,$(GATES_BUILD)/reset/files.f,tb_gates_reset,1) ) >$(GATES_BUILD)/reset/sim.log 2>&1; status=$$?; \
 	  grep -E 'FAIL|passed, [0-9]+ failed|simulator exit|no clean' $(GATES_BUILD)/reset/sim.log; exit $$status
 
-# The top-level testbench on the netlist. Its memory error tests flip bits
-# through the RTL's hierarchy, which the netlist lacks, so a copy of the
-# testbench in the build folder leaves those flips out. The copy also prints
-# the clock count every GATES_PROGRESS clocks, and each line of the log starts
-# with the wall time in seconds, because the netlist runs slowly. Only tests
-# without memory errors can be run this way.
-gates-top: gates-netlist
-	@rm -rf $(GATES_BUILD)/top/src
-	@mkdir -p $(GATES_BUILD)/top/src
-	@cp dv/top/*.sv dv/top/*.svh $(GATES_BUILD)/top/src/
+# gate level: a top-level test on the engine netlist in the simulator, with the
+# kit's cell models, four-state from unknown values
+GATE_TEST ?= hot_pixel
+GATE_TEST_SEED ?= 1
+GATE_TEST_CYCLES ?= 1000000
+GATE_TEST_PROGRESS ?= 10000
+GATE_TEST_THREADS ?= 1
+GATE_TEST_SOURCES := $(wildcard dv/top/*.sv dv/top/*.svh dv/top/*.cpp dv/model/*.cpp dv/model/*.h) \
+  rtl/lmj_pkg.sv $(wildcard rtl/macros/*.sv)
+
+.PHONY: gates-test
+
+# The memory error tests flip bits through the RTL's hierarchy, which the netlist
+# lacks, so a copy of the testbench leaves those flips out. The copy also prints
+# the clock count every GATE_TEST_PROGRESS clocks.
+$(GATES_BUILD)/test/files.f: $(GATES_NETLIST) $(GATE_TEST_SOURCES)
+	@rm -rf $(@D)/src
+	@mkdir -p $(@D)/src
+	@cp dv/top/*.sv dv/top/*.svh $(@D)/src/
 	@sed -i '/^  \/\/ One or two stored bits/,/^  \/\/ LPDDR traffic seen at the port/{/LPDDR traffic/!d}' \
-	  $(GATES_BUILD)/top/src/tb_tests_errors.svh
-	@! grep -q 'u_dut\.' $(GATES_BUILD)/top/src/*.sv* || { echo "the testbench still reaches into the engine"; exit 1; }
-	@sed -i -e 's#`include "dv/top/#`include "$(abspath $(GATES_BUILD))/top/src/#' \
-	  -e 's/^endmodule/  initial forever begin\n    wait_cycles($(GATES_PROGRESS));\n    $$display("gate level: clock %0d, %0d beats", cycle, u_sensor.beats);\n  end\n\nendmodule/' \
-	  $(GATES_BUILD)/top/src/tb.sv
+	  $(@D)/src/tb_tests_errors.svh
+	@! grep -q 'u_dut\.' $(@D)/src/*.sv* || { echo "the testbench still reaches into the engine"; exit 1; }
+	@sed -i -e 's#`include "dv/top/#`include "$(abspath $(@D))/src/#' \
+	  -e 's/^endmodule/  initial forever begin\n    wait_cycles($(GATE_TEST_PROGRESS));\n    $$display("gate level: clock %0d, %0d beats", cycle, u_sensor.beats);\n  end\n\nendmodule/' \
+	  $(@D)/src/tb.sv
 	@{ echo rtl/lmj_pkg.sv; cat rtl/macros/macros.f; printf '%s\n' $(GATES_CELL_MODELS) $(abspath $(GATES_NETLIST)); \
-	  for file in $(notdir $(TOP_TB_FILES)); do echo $(abspath $(GATES_BUILD))/top/src/$$file; done; } >$(GATES_BUILD)/top/files.f
-	@echo "top-level test $(GATES_TOP_TEST) on the engine netlist, log $(GATES_BUILD)/top/$(GATES_TOP_TEST).log"
-	@rm -f $(GATES_BUILD)/top/status
-	@{ $(call gate_sim_command,$(GATES_BUILD)/top/files.f,tb,$(TOP_SEED),$(TOP_CXX_SOURCES) +test=$(GATES_TOP_TEST)) 2>&1; \
-	  echo $$? >$(GATES_BUILD)/top/status; } | while IFS= read -r line; do echo "$$(date +%s) $$line"; done \
-	  >$(GATES_BUILD)/top/$(GATES_TOP_TEST).log
-	@tail -n 3 $(GATES_BUILD)/top/$(GATES_TOP_TEST).log; status=$$(cat $(GATES_BUILD)/top/status); \
-	  test "$$status" = 0 || { echo "simulator exit status $$status"; exit 1; }; \
-	  grep -Eq '^[0-9]+ [0-9]+ passed, 0 failed' $(GATES_BUILD)/top/$(GATES_TOP_TEST).log || { echo "no clean closing line"; exit 1; }
+	  for file in $(notdir $(TOP_TB_FILES)); do echo $(abspath $(@D))/src/$$file; done; } >$@
+
+# gate_test_judge: log, status file. Passes only on exit status zero and the
+# test's own closing line. Each line of the log starts with the wall time in seconds.
+gate_test_judge = grep -E '^[0-9]+ ([0-9]+ clocks|[0-9]+ passed, [0-9]+ failed)$$' $(1); \
+  status=$$(cat $(2)); test "$$status" = 0 || { echo "exit status $$status"; exit 1; }; \
+  grep -Eq '^[0-9]+ [0-9]+ passed, 0 failed$$' $(1) || { echo "no clean closing line"; exit 1; }
+
+# gate_test_log: command, log, status file
+gate_test_log = start=$$(date +%s); \
+  { $(1) 2>&1; echo $$? >$(3); } | while IFS= read -r line; do echo "$$(date +%s) $$line"; done >$(2); \
+  echo "run time $$(( $$(date +%s) - start )) s"
+
+gates-test: $(GATES_BUILD)/test/files.f
+	@echo "top-level test $(GATE_TEST) on the engine netlist in the simulator, log $(GATES_BUILD)/test/$(GATE_TEST).log"
+	@$(call gate_test_log,$(call gate_sim_command,$(GATES_BUILD)/test/files.f,tb,$(GATE_TEST_SEED),$(call gate_sim_threads,$(GATE_TEST_THREADS)) \
+	  $(TOP_CXX_SOURCES) +test=$(GATE_TEST) +max_cycles=$(GATE_TEST_CYCLES)),$(GATES_BUILD)/test/$(GATE_TEST).log,$(GATES_BUILD)/test/$(GATE_TEST).status)
+	@$(call gate_test_judge,$(GATES_BUILD)/test/$(GATE_TEST).log,$(GATES_BUILD)/test/$(GATE_TEST).status)
