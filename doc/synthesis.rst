@@ -298,10 +298,6 @@ the wall time. The watchdog is set to ``GATE_TEST_CYCLES`` clocks (one
 million by default). The target passes only when the simulator exits with
 status zero and the test prints its own closing line ``N passed, 0 failed``.
 
-``make gates-top`` runs the same copy of the testbench with
-``main16_lossless`` by default (``GATES_TOP_TEST``), without a watchdog
-setting of its own.
-
 Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
@@ -332,6 +328,6 @@ the kit's cell models, was stopped after 74 minutes, before Verilator had
 written any C++, which is longer than the whole ``hot_pixel`` run in the
 simulator.
 
-``make gates-top`` with ``main16_lossless`` was stopped after 200,000
-clocks on an earlier netlist, at 39 clocks per second, because its 524,288
-samples need about 1.8 million clocks.
+``main16_lossless`` was run on an earlier netlist and stopped after 200,000
+clocks, at 39 clocks per second, because its 524,288 samples need about 1.8
+million clocks.
