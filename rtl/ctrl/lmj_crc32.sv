@@ -13,8 +13,12 @@ module lmj_crc32 #(
     output logic [       31:0] crc_o
 );
 
+  localparam int unsigned DataWidth = Bytes * 8;
   localparam logic [31:0] Polynomial = 32'hedb8_8320;
   localparam logic [31:0] Seed = 32'hffff_ffff;
+
+  typedef logic [31:0][31:0] state_matrix_t;
+  typedef logic [31:0][DataWidth-1:0] data_matrix_t;
 
   // reflected shift register over whole bytes, lowest byte first
   function automatic logic [31:0] advance(input logic [31:0] state, input logic [Bytes*8-1:0] data,
@@ -32,7 +36,37 @@ module lmj_crc32 #(
     return value;
   endfunction
 
-  // data term, linear in the word alone
+  // Row r of a matrix marks the input bits whose parity gives result bit r. The rows are
+  // built at elaboration from the shift register, one input bit at a time, and the
+  // products below are flat parity trees that synthesis can balance.
+  function automatic state_matrix_t state_rows(input int unsigned count);
+    state_matrix_t rows;
+    logic [31:0] column;
+    for (int unsigned place = 0; place < 32; place++) begin
+      column = advance(32'(1) << place, '0, count);
+      for (int unsigned row = 0; row < 32; row++) rows[row][place] = column[row];
+    end
+    return rows;
+  endfunction
+
+  function automatic data_matrix_t data_rows(input int unsigned count);
+    data_matrix_t rows;
+    logic [31:0] column;
+    for (int unsigned place = 0; place < DataWidth; place++) begin
+      column = advance('0, DataWidth'(1) << place, count);
+      for (int unsigned row = 0; row < 32; row++) rows[row][place] = column[row];
+    end
+    return rows;
+  endfunction
+
+  localparam state_matrix_t FullState = state_rows(Bytes);
+  localparam state_matrix_t ShortState = state_rows(ShortBytes);
+  localparam data_matrix_t FullData = data_rows(Bytes);
+  localparam data_matrix_t ShortData = data_rows(ShortBytes);
+  localparam logic [31:0] FullSeed = advance(Seed, '0, Bytes);
+  localparam logic [31:0] ShortSeed = advance(Seed, '0, ShortBytes);
+
+  // data term
   logic        term_valid_q;
   logic        term_first_q;
   logic        term_last_q;
@@ -40,7 +74,16 @@ module lmj_crc32 #(
   logic [31:0] term_q;
   logic [31:0] term_d;
 
-  assign term_d = short_i ? advance('0, data_i, ShortBytes) : advance('0, data_i, Bytes);
+  // A first word starts from the seed, whose share is a constant, so it is added here and
+  // the state register is left out of the first step.
+  always_comb begin
+    for (int unsigned row = 0; row < 32; row++) begin
+      term_d[row] = ^(data_i & (short_i ? ShortData[row] : FullData[row]));
+    end
+    if (first_i) begin
+      term_d = term_d ^ (short_i ? ShortSeed : FullSeed);
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -62,18 +105,22 @@ module lmj_crc32 #(
     end
   end
 
-  // state term closes the loop
+  // state term, the only parity tree that closes on the state register
   logic [31:0] state_q;
-  logic [31:0] state_base;
   logic [31:0] state_d;
   logic        done_q;
 
-  assign state_base = term_first_q ? Seed : state_q;
-  assign state_d = (term_short_q ? advance(
-      state_base, '0, ShortBytes
-  ) : advance(
-      state_base, '0, Bytes
-  )) ^ term_q;
+  state_matrix_t state_mask;
+
+  always_comb begin
+    state_mask = term_short_q ? ShortState : FullState;
+    if (term_first_q) begin
+      state_mask = '0;
+    end
+    for (int unsigned row = 0; row < 32; row++) begin
+      state_d[row] = ^(state_q & state_mask[row]) ^ term_q[row];
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
