@@ -106,6 +106,14 @@ module tb;
     data = 'x;
   endtask
 
+  task automatic drive_word(input int unsigned index, input int unsigned words);
+    valid = 1'b1;
+    first = (index == 0);
+    last = (index + 1 == words);
+    short_word = last && random.chance(50);
+    for (int unsigned part = 0; part < Bytes / 4; part++) data[32*part+:32] = random.next();
+  endtask
+
   // one packet of random words, the last one full or short
   task automatic send_packet(input int unsigned gap_percent, input int unsigned words);
     for (int unsigned index = 0; index < words; index++) begin
@@ -114,13 +122,27 @@ module tb;
         idle();
       end
       @(negedge clk);
-      valid = 1'b1;
-      first = (index == 0);
-      last = (index + 1 == words);
-      short_word = last && random.chance(50);
-      for (int unsigned part = 0; part < Bytes / 4; part++) data[32*part+:32] = random.next();
+      drive_word(index, words);
     end
     @(negedge clk);
+    idle();
+  endtask
+
+  // Reset is asserted in the given clock of the packet, counted from one, in place of
+  // that clock's word. Stimulus and reset come from this one thread, so every
+  // simulator draws the same numbers in the same order.
+  task automatic send_cut_packet(input int unsigned words, input int unsigned cut);
+    for (int unsigned index = 0; index < words; index++) begin
+      @(negedge clk);
+      if (index + 1 == cut) begin
+        rst_n = 1'b0;
+        idle();
+        return;
+      end
+      drive_word(index, words);
+    end
+    @(negedge clk);
+    rst_n = 1'b0;
     idle();
   endtask
 
@@ -171,16 +193,8 @@ module tb;
     for (int unsigned packet = 0; packet < Packets; packet++) begin
       send_packet(random.below(4) == 0 ? 50 : 0, 1 + random.below(6));
       if (packet % 40 == 17) begin
-        fork
-          send_packet(0, 8);
-          begin
-            repeat (1 + random.below(6)) @(negedge clk);
-            rst_n = 1'b0;
-          end
-        join_any
-        disable fork;
-        idle();
-        repeat (random.below(3)) @(negedge clk);
+        send_cut_packet(8, 1 + random.below(6));
+        repeat (1 + random.below(3)) @(negedge clk);
         rst_n = 1'b1;
         repeat (random.below(3)) @(negedge clk);
       end else if (packet % 40 == 31) begin
