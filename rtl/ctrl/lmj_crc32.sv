@@ -73,13 +73,18 @@ module lmj_crc32 #(
   logic        term_short_q;
   logic [31:0] term_q;
   logic [31:0] term_d;
+  logic [31:0] full_term;
+  logic [31:0] short_term;
+
+  for (genvar row = 0; row < 32; row++) begin : g_term
+    assign full_term[row]  = ^(data_i & FullData[row]);
+    assign short_term[row] = ^(data_i & ShortData[row]);
+  end
 
   // A first word starts from the seed, whose share is a constant, so it is added here and
   // the state register is left out of the first step.
   always_comb begin
-    for (int unsigned row = 0; row < 32; row++) begin
-      term_d[row] = ^(data_i & (short_i ? ShortData[row] : FullData[row]));
-    end
+    term_d = short_i ? short_term : full_term;
     if (first_i) begin
       term_d = term_d ^ (short_i ? ShortSeed : FullSeed);
     end
@@ -108,18 +113,22 @@ module lmj_crc32 #(
   // state term, the only parity tree that closes on the state register
   logic [31:0] state_q;
   logic [31:0] state_d;
+  logic [31:0] state_share;
+  logic [31:0] full_share;
+  logic [31:0] short_share;
   logic        done_q;
 
-  state_matrix_t state_mask;
+  for (genvar row = 0; row < 32; row++) begin : g_share
+    assign full_share[row]  = ^(state_q & FullState[row]);
+    assign short_share[row] = ^(state_q & ShortState[row]);
+  end
 
   always_comb begin
-    state_mask = term_short_q ? ShortState : FullState;
+    state_share = term_short_q ? short_share : full_share;
     if (term_first_q) begin
-      state_mask = '0;
+      state_share = '0;
     end
-    for (int unsigned row = 0; row < 32; row++) begin
-      state_d[row] = ^(state_q & state_mask[row]) ^ term_q[row];
-    end
+    state_d = state_share ^ term_q;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
