@@ -19,7 +19,7 @@ FORMAL_PROOFS := \
   $(addprefix lpddr_port:,r_ready_high reads_limit writes_limit r_routed r_payload ar_order \
     aw_order b_one_client b_routed ar_hold aw_hold w_hold) \
   $(addprefix stream_arbiter:,aw_order w_after_aw b_routed b_payload aw_hold w_burst_order2) \
-  lift:reconstruct
+  lift:reconstruct crc32:steps crc32:unit
 
 FORMAL_SIM_UNITS := fifo fifo_sram rr_arbiter lpddr_port stream_arbiter secded crc32 lift
 FORMAL_WAIVERS := rtl/common/common.vlt formal/formal.vlt
@@ -28,9 +28,12 @@ formal_status = $(FORMAL_BUILD)/$(subst :,/,$(1)).result
 
 .PHONY: formal formal-proofs formal-sim formal-sim-verilator formal-crc32
 
-# the CRC-32 proof is undecided within FORMAL_TIMEOUT, so it runs on its own
-formal-crc32: $(call formal_status,crc32:serial)
-	@result=$$(cat $<); echo "proof crc32:serial: $$result"; case "$$result" in PASS*) ;; *) exit 1;; esac
+# the CRC-32 proofs alone
+formal-crc32: $(call formal_status,crc32:steps) $(call formal_status,crc32:unit)
+	@failed=0; for proof in crc32:steps crc32:unit; do \
+	  result=$$(cat $(FORMAL_BUILD)/$$(echo $$proof | tr : /).result); echo "proof $$proof: $$result"; \
+	  case "$$result" in PASS*) ;; *) failed=1;; esac; \
+	done; test $$failed -eq 0
 
 # the proofs, and the wrappers' assertions in the simulator
 formal: formal-proofs $(addprefix formal-sim-,$(FORMAL_SIM_UNITS))

@@ -25,15 +25,11 @@ module lmj_crc32_formal
       .crc_o      (crc_o)
   );
 
-  // reference in step with the unit's state register
+  // words in step with the unit's data term register
   logic         word_valid_q;
   logic         word_first_q;
   logic         word_short_q;
   word_t        word_q;
-  logic  [31:0] reference_base;
-  logic  [31:0] reference_next;
-  logic  [31:0] reference_joint;
-  logic  [31:0] reference_q;
   logic  [ 1:0] last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -56,29 +52,45 @@ module lmj_crc32_formal
     end
   end
 
-  // The solver cannot show that a 128-bit crc step is linear in its state and data, so the
-  // reference steps both parts apart and simulation compares that with the joint step.
-  assign reference_base = word_first_q ? Seed : reference_q;
-  assign reference_next = word_short_q ? crc_serial(
-      reference_base, '0, ShortBytes
-  ) ^ crc_serial(
-      '0, word_q, ShortBytes
-  ) : crc_serial(
-      reference_base, '0, Bytes
-  ) ^ crc_serial(
-      '0, word_q, Bytes
-  );
-  assign reference_joint = word_short_q ? crc_serial(
-      reference_base, word_q, ShortBytes
-  ) : crc_serial(
-      reference_base, word_q, Bytes
-  );
+  // Rows of the whole word steps. The steps task proves them equal to the serial step
+  // bit by bit and proves that the state's and the word's shares add up to the step.
+  localparam chain_t Chain = chain_rows();
+  localparam rows_t ShortRows = Chain[ShortBytes*8];
+  localparam rows_t FullRows = Chain[DataWidth];
+  localparam logic [31:0] ShortSeedShare = product(ShortRows, {DataWidth'(0), Seed});
+  localparam logic [31:0] FullSeedShare = product(FullRows, {DataWidth'(0), Seed});
 
+  // The word's share is registered with the word, as the unit registers its data term, so
+  // that the two registers follow the same next-state function.
+  logic [31:0] input_share;
+  logic [31:0] word_share_q;
+  logic [31:0] state_share;
+  logic [31:0] step_next;
+  logic [31:0] expected_q;
+
+  always_comb begin
+    input_share = short_i ? product(ShortRows, {data_i, 32'h0}) : product(FullRows, {data_i, 32'h0});
+    if (first_i) begin
+      input_share = input_share ^ (short_i ? ShortSeedShare : FullSeedShare);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (valid_i) begin
+      word_share_q <= input_share;
+    end
+  end
+
+  assign state_share = word_short_q ? product(ShortRows, {DataWidth'(0), u_dut.state_q})
+                                    : product(FullRows, {DataWidth'(0), u_dut.state_q});
+  assign step_next = word_first_q ? word_share_q : (state_share ^ word_share_q);
+
+  // the state the reference expects from the unit's own state one clock earlier
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      reference_q <= Seed;
-    end else if (word_valid_q) begin
-      reference_q <= reference_next;
+      expected_q <= Seed;
+    end else begin
+      expected_q <= word_valid_q ? step_next : u_dut.state_q;
     end
   end
 
@@ -90,13 +102,11 @@ module lmj_crc32_formal
   logic term_ok;
 
   assign done_ok = (crc_valid_o == last_q[1]);
-  assign crc_ok = !crc_valid_o || (crc_o == ~reference_q);
-  assign state_ok = (u_dut.state_q == reference_q);
+  assign crc_ok = !crc_valid_o || (crc_o == ~expected_q);
+  assign state_ok = (u_dut.state_q == expected_q);
   assign term_ok = (last_q[0] == (u_dut.term_valid_q && u_dut.term_last_q))
       && (word_valid_q == u_dut.term_valid_q) && (!word_valid_q || ((word_first_q == u_dut.term_first_q)
-      && (word_short_q == u_dut.term_short_q) && (u_dut.term_q == crc_serial(
-      '0, word_q, word_short_q ? ShortBytes : Bytes
-  ))));
+      && (word_short_q == u_dut.term_short_q) && (u_dut.term_q == word_share_q)));
 
 `ifdef FORMAL
   // reset in the first step only
@@ -126,25 +136,57 @@ module lmj_crc32_formal
   term_matches :
   assert property (@(posedge clk_i) !rst_ni || term_ok);
 `else
+  // the chain's own assertions, which the steps task proves apart
+  logic [31:0] short_step;
+  logic [31:0] full_step;
+
+  lmj_crc32_chain u_chain (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .enable_i    (word_valid_q),
+      .inputs_i    ({word_q, word_first_q ? Seed : u_dut.state_q}),
+      .short_step_o(short_step),
+      .full_step_o (full_step)
+  );
+
+  // packet remainder of the serial reference, from the seed at each first word
+  logic [31:0] packet_base;
+  logic [31:0] packet_q;
+
+  assign packet_base = word_first_q ? Seed : packet_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      packet_q <= Seed;
+    end else if (word_valid_q) begin
+      packet_q <= crc_serial(packet_base, word_q, word_short_q ? ShortBytes : Bytes);
+    end
+  end
+
   done_follows_last :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_ok)
   else $error("crc_valid_o %b, expected two clocks after the last word", crc_valid_o);
 
   crc_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni) crc_ok)
-  else $error("crc %h, expected %h", crc_o, ~reference_q);
+  else $error("crc %h, expected %h", crc_o, ~expected_q);
 
   state_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni) state_ok)
-  else $error("crc state %h, expected %h", u_dut.state_q, reference_q);
+  else $error("crc state %h, expected %h", u_dut.state_q, expected_q);
 
   term_matches :
   assert property (@(posedge clk_i) disable iff (!rst_ni) term_ok)
   else $error("crc input register does not hold the last word");
 
-  reference_split :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) !word_valid_q || (reference_next == reference_joint))
-  else $error("split reference %h, joint %h", reference_next, reference_joint);
+  step_serial :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !word_valid_q || (step_next == (word_short_q ?
+      short_step : full_step)))
+  else $error("word step %h, chain %h %h", step_next, short_step, full_step);
+
+  packet_matches :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !crc_valid_o || (crc_o == ~packet_q))
+  else $error("crc %h, serial reference %h", crc_o, ~packet_q);
 `endif
 
 endmodule
