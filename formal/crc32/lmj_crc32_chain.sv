@@ -28,10 +28,20 @@ module lmj_crc32_chain
   end
 
   // a word step is the state's share plus the word's share
-  assign split_ok = (remainder[ShortBytes*8] == (product(Chain[ShortBytes*8], {DataWidth'(0), inputs_i[31:0]})
-      ^ product(Chain[ShortBytes*8], {inputs_i[DataWidth+31:32], 32'h0})))
-      && (remainder[DataWidth] == (product(Chain[DataWidth], {DataWidth'(0), inputs_i[31:0]})
-      ^ product(Chain[DataWidth], {inputs_i[DataWidth+31:32], 32'h0})));
+  inputs_t state_only;
+  inputs_t word_only;
+  logic [31:0] short_split;
+  logic [31:0] full_split;
+
+  assign state_only = {DataWidth'(0), inputs_i[31:0]};
+  assign word_only = {inputs_i[DataWidth+31:32], 32'h0};
+  assign short_split = product(
+      Chain[ShortBytes*8], state_only
+  ) ^ product(
+      Chain[ShortBytes*8], word_only
+  );
+  assign full_split = product(Chain[DataWidth], state_only) ^ product(Chain[DataWidth], word_only);
+  assign split_ok = (remainder[ShortBytes*8] == short_split) && (remainder[DataWidth] == full_split);
 
   assign short_step_o = remainder[ShortBytes*8];
   assign full_step_o = remainder[DataWidth];

@@ -26,11 +26,11 @@ module lmj_crc32_formal
   );
 
   // words in step with the unit's data term register
-  logic         word_valid_q;
-  logic         word_first_q;
-  logic         word_short_q;
-  word_t        word_q;
-  logic  [ 1:0] last_q;
+  logic        word_valid_q;
+  logic        word_first_q;
+  logic        word_short_q;
+  word_t       word_q;
+  logic  [1:0] last_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -69,7 +69,8 @@ module lmj_crc32_formal
   logic [31:0] expected_q;
 
   always_comb begin
-    input_share = short_i ? product(ShortRows, {data_i, 32'h0}) : product(FullRows, {data_i, 32'h0});
+    input_share = short_i ? product(ShortRows, {data_i, 32'h0}) :
+        product(FullRows, {data_i, 32'h0});
     if (first_i) begin
       input_share = input_share ^ (short_i ? ShortSeedShare : FullSeedShare);
     end
@@ -81,8 +82,11 @@ module lmj_crc32_formal
     end
   end
 
-  assign state_share = word_short_q ? product(ShortRows, {DataWidth'(0), u_dut.state_q})
-                                    : product(FullRows, {DataWidth'(0), u_dut.state_q});
+  assign state_share = word_short_q ? product(
+      ShortRows, {DataWidth'(0), u_dut.state_q}
+  ) : product(
+      FullRows, {DataWidth'(0), u_dut.state_q}
+  );
   assign step_next = word_first_q ? word_share_q : (state_share ^ word_share_q);
 
   // the state the reference expects from the unit's own state one clock earlier

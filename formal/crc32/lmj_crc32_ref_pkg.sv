@@ -34,7 +34,7 @@ package lmj_crc32_ref_pkg;
   typedef rows_t [DataWidth:0] chain_t;
 
   function automatic chain_t chain_rows();
-    chain_t chain;
+    chain_t  chain;
     inputs_t feedback;
     for (int unsigned row = 0; row < 32; row++) chain[0][row] = inputs_t'(1) << row;
     for (int unsigned step = 0; step < DataWidth; step++) begin
