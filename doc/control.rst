@@ -271,12 +271,17 @@ covers the bytes written. When the last burst reaches its last beat, the
 writer forms the trailer, runs its first 12 bytes through the CRC unit and
 writes it two clocks later. The write data channel is idle in between.
 
-The CRC unit takes 16 bytes a clock in two stages. The first computes the
-contribution of the data word alone, the second combines it with the
-running remainder. The last word of a packet is 12 bytes long.
-Reset sets the remainder to 0xFFFFFFFF, so ``crc_o`` reads zero and
-``crc_valid_o`` is low from the end of reset until the first word has passed
-both stages.
+The CRC unit takes 16 bytes a clock in two stages. A step over a word is
+linear in the remainder and the word, so each remainder bit is the parity of
+a fixed set of remainder and word bits. The sets are built at elaboration for
+words of 16 and of 12 bytes. The first stage registers the word's share of
+the step, with the share of the seed 0xFFFFFFFF added on the first word of a
+packet. The second stage adds the share of the running remainder, which is
+left out on a first word. Only that parity tree, of at most 20 remainder bits
+and the registered word's share, closes on the remainder register. The last
+word of a packet is 12 bytes long. Reset sets the remainder to 0xFFFFFFFF, so
+``crc_o`` reads zero and ``crc_valid_o`` is low from the end of reset until
+the first word has passed both stages.
 
 Both buffers are ``lmj_fifo_sram``, which keeps two bus words in each RAM
 word. When a RAM word is read with an uncorrectable error, the FIFO marks

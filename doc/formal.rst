@@ -3,8 +3,7 @@ Formal proofs
 
 The FIFOs, the round-robin arbiter, the LPDDR port and the stream arbiter are
 proved with SymbiYosys at small sizes, and the SECDED code and the 5/3
-lifting step at their full sizes. The CRC-32 proof at full size is
-undecided. Each unit has a folder in ``formal/``
+lifting step at their full sizes, as is the CRC-32 unit. Each unit has a folder in ``formal/``
 with a wrapper module, ``lmj_<unit>_formal``, which instantiates the unit,
 drives it from client and controller models and holds the properties, and a
 ``.sby`` file with one task per proof. ``lmj_fifo_sram`` shares the FIFO
@@ -61,7 +60,7 @@ Results
 
 Every proof of this table is unbounded, by k-induction (smtbmc with Yices) or
 by PDR (abc pdr). For k-induction, k is also the depth of the base case checked from
-reset. ``make formal`` runs all 48 tasks and fails on any that fails, stays
+reset. ``make formal`` runs all 57 tasks and fails on any that fails, stays
 undecided or times out (``FORMAL_TIMEOUT``, 900 s by default).
 
 ================== ============================ ================================================= ===============
@@ -151,29 +150,44 @@ Width RAM
 CRC-32
 ------
 
-``lmj_crc32_formal`` feeds ``lmj_crc32`` free words of 16 bytes, or of 12
-bytes where ``short_i`` is set, with free ``first_i`` and ``last_i`` and
-gaps. A reference in the harness steps the IEEE 802.3 CRC one bit at a time
-(reflected polynomial 0xEDB88320, lowest byte and bit first) from 0xFFFFFFFF
-at each first word. ``crc_o`` must equal the inverted reference, and
-``crc_valid_o`` must rise exactly two clocks after each last word. Helper
-assertions tie the unit's input and state registers to the reference.
+The reference is the IEEE 802.3 CRC stepped one bit at a time (reflected
+polynomial 0xEDB88320, lowest byte and bit first), ``crc_bit`` of
+``lmj_crc32_ref_pkg``. A whole word step is written as a chain of row sets
+over the step's inputs, the word and the 32-bit state. The set for bit *r*
+after *k* data bits lists the inputs whose parity is bit *r* of the
+remainder at that point. The sets are built at elaboration by applying the
+one-bit step to the sets themselves, and two tasks prove the rest.
 
-The solver could not show that a 128-bit CRC step is linear in its state
-and data, so the reference steps the state with zero data and the data from a
-zero state and adds the two, as the unit does. The testbench compares this
-with the joint step on every word and checks the reference against the
-standard check value (0xCBF43926 for "123456789").
+``steps`` proves the chain (``lmj_crc32_chain``) against ``crc_bit`` for every
+state and word. The first sets give the state unchanged, each set follows
+from the one before by ``crc_bit`` with the next data bit, and the sets after
+12 and 16 bytes give the same remainder as the state's share (the word taken
+as zero) plus the word's share (the state taken as zero). The chain has no
+state, so the assertions are immediate and the depth is 1.
 
-The proof is unbounded (k-induction, k = 2) but was not decided within
-``FORMAL_TIMEOUT`` on this machine. It is a known issue, not a pass, and it
-runs apart from ``make formal`` as ``make formal-crc32``, which fails while
-the proof stays undecided. The unit is covered by its own testbench against
-a byte-serial reference (``make test-crc32``) and by the formal testbench.
-The proof was not tried at smaller word widths, because the width is a
-local parameter of the unit. A
-bounded run of an earlier form of the harness did not pass depth 3 within
-two and a half minutes, and neither PDR nor Bitwuzla decided the proof.
+``unit`` proves ``lmj_crc32`` against those sets by induction from reset.
+``lmj_crc32_formal`` feeds it free words of 16 bytes, or of 12 bytes where
+``short_i`` is set, with free ``first_i`` and ``last_i`` and gaps. From the
+unit's own state one clock earlier, the harness predicts the next state as
+the word's share, plus the seed's share on a first word and the state's
+share on any other. The state must equal the prediction in every clock,
+``crc_o`` must be its inverse while ``crc_valid_o`` is high, and
+``crc_valid_o`` must rise exactly two clocks after each last word. A helper
+assertion ties the unit's data term register to the word's share, which the
+harness registers with the word in the same way.
+
+Both tasks flatten the design and gather its XOR chains into reduction cells
+(``extract_reduce -allow-off-chain``, then ``opt -full``), as the SECDED
+proofs do. That reduces each parity to the set of its inputs, so equal sets
+are merged before the solver runs. Without that step, Yices and Bitwuzla each
+ran 10 minutes on one 16-byte step against the serial reference without a
+result.
+
+The proofs cover every packet by the steps they are made of. The simulation
+of the wrapper also checks each word step against ``crc_serial`` of the
+reference package and each CRC against a reference stepped over the whole
+packet, and the testbench checks the reference against the standard check
+value (0xCBF43926 for "123456789").
 
 5/3 lifting
 -----------
@@ -196,7 +210,10 @@ Folder      Size                                   Property                 Meth
 =========== ====================================== ======================== ===============
 secded      26 data widths, 3 to 258 bits          clean, single and double bounded, depth 1
                                                    flips                    (no state)
-crc32       16-byte and 12-byte words              CRC and its timing       induction, k = 2
+crc32       row sets after each of 128 data bits   sets follow the serial   bounded, depth 1
+                                                   step, shares add up      (no state)
+crc32       16-byte and 12-byte words              state step, CRC and its  induction, k = 6
+                                                   timing
 lift        Step 0, 5/3, 24-bit coefficients       perfect reconstruction   induction, k = 2
 =========== ====================================== ======================== ===============
 
