@@ -113,7 +113,6 @@ module lmj_crc32 #(
   // state term, the only parity tree that closes on the state register
   logic [31:0] state_q;
   logic [31:0] state_d;
-  logic [31:0] state_share;
   logic [31:0] full_share;
   logic [31:0] short_share;
   logic        done_q;
@@ -123,13 +122,13 @@ module lmj_crc32 #(
     assign short_share[row] = ^(state_q & ShortState[row]);
   end
 
-  always_comb begin
-    state_share = term_short_q ? short_share : full_share;
-    if (term_first_q) begin
-      state_share = '0;
-    end
-    state_d = state_share ^ term_q;
-  end
+  // at most one share is kept, and none on a first word
+  logic keep_full;
+  logic keep_short;
+
+  assign keep_full = !term_first_q && !term_short_q;
+  assign keep_short = !term_first_q && term_short_q;
+  assign state_d = (full_share & {32{keep_full}}) ^ (short_share & {32{keep_short}}) ^ term_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
