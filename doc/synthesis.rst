@@ -57,22 +57,28 @@ lane area, macros included                   145,578.4 um²                    `
 lane worst slack, estimate                   +100 ps                          ``make synth-lane``
 lane interval loop, netlist as written       +635.7 ps                        ``make synth-lane``
 lifting step 0, step 1 and scaling, estimate +16, +20 and +1 ps               ``make synth-lift``
-engine cells, registers                      451,134 and 120,314              ``make synth``
-engine area, macros included                 1,513,788.3 um²                  ``make synth``
+engine cells, registers                      455,106 and 122,930              ``make synth``
+engine area, macros included                 1,515,034.6 um²                  ``make synth``
 engine macros                                578, holding 34,527,104 bits     ``make synth``
-engine worst slack, estimate                 -15 ps, missed                   ``make synth``
-engine interval loop of the four lanes       +679.5 ps                        ``make synth``
+engine worst slack, estimate                 +50 ps                           ``make synth``
+engine interval loop of the four lanes       +599.3 ps                        ``make synth``
 ============================================ ================================ ================
 
 The lane figures were taken before the sequencer's queues were packed two
 entries a word and have not been taken again.
 
-The engine misses the clock in the estimate, a known issue. Its latest path
-runs in the CRC of the packetizer, from the first-word flag to the CRC state
-register. Runs of the same engine with small changes of the along-track
+The engine meets the clock in the estimate. Its latest path runs in the
+first lifting step of the level 1 along-track datapath. The CRC state loop
+of the packetizer, which missed the clock by 95 ps before the CRC unit's word
+step was written as parity trees, has 1,355.9 ps to spare on the netlist as
+written. The estimate is sensitive to small changes far from its latest
+path. Runs of the same engine with small changes of the along-track
 datapath and the lifting unit put the latest path in the first or second
 lifting step of an along-track stage instead, missed by 8 to 65 ps, although
-the same paths have 5 to 400 ps to spare on the netlist as written. The
+the same paths have 5 to 400 ps to spare on the netlist as written. A run
+whose CRC unit chose between its two state shares with a multiplexer rather
+than with gates put it in step 0 of the level 1 spectral lifting unit,
+missed by 61 ps, with 73.5 ps to spare on the netlist as written. The
 latest path of the lane starts the 64-bit distortion difference of a slope
 comparison in ``lmj_pass_slope``. On the netlist as written, with ideal
 clocks and unbuffered nets, that path of the lane misses by 348 ps and the
