@@ -12,12 +12,16 @@ prep -top lmj_crc32
 sim -clock clk_i -resetn rst_ni -rstlen 2 -n 1 -w lmj_crc32
 opt -full
 
-# the short-word flag, the word-valid flag and the next state stay in one partition
+# the short-word flag, the word-valid flag, the share choice and the next state stay in one partition
 [match *]
 gold-nomatch term_valid_q
 gate-nomatch term_valid_q
 gold-nomatch term_short_q
 gate-nomatch term_short_q
+gold-nomatch keep_full
+gate-nomatch keep_full
+gold-nomatch keep_short
+gate-nomatch keep_short
 gold-nomatch state_d
 gate-nomatch state_d
 
