@@ -7,6 +7,13 @@
     input int flags,
     input int optional
   );
+  import "DPI-C" function void tb_hull_check(
+    input int job_id,
+    input int stripe,
+    input int cube,
+    input int unsigned address,
+    input int cut
+  );
 
   localparam int ReasonLpddr = 3;
   localparam int ReasonEcc = 8;
@@ -61,7 +68,9 @@
   localparam int FlipReportStore = 16;
 
   event flip_request;
+  event flip_clear;
   int flip_target = -1;
+  int unsigned flips_cleared = 0;
   // report store rows 0 and 1 hold stripe area 0, rows 2 and 3 area 1
   int flip_first_row = 0;
   int flip_last_row = 0;
@@ -112,8 +121,18 @@
   // One stored bit of every word, or two of its Hamming bits so that the data read stays correct.
   // The single flip is data bit 0, stored bit 0 in the tile of column 0. The double flip takes
   // Hamming bits 0 and 1, stored bits Width and Width + 1, given as tile column and bit.
-`define TB_FLIP_TILES(NAME, TARGET, TILES, ROWS, WORDS, AW, IW, COLUMN0, INDEX0, COLUMN1, INDEX1) \
+  // A word keeps its single flip until the tile's write port (ENABLE, WRITE, ADDRESS) writes it,
+  // so flip_clear can put back the words that still hold one before the double flips start.
+`define TB_FLIP_TILES(NAME, TARGET, TILES, ROWS, WORDS, AW, IW, COLUMN0, INDEX0, COLUMN1, INDEX1, ENABLE, WRITE, ADDRESS) \
   for (genvar row = 0; row < ROWS; row++) begin : NAME \
+    bit single_left[WORDS]; \
+    always @(posedge clk) begin \
+      if (TILES.gen_row[row].gen_column[0].u_macro.ENABLE && \
+          TILES.gen_row[row].gen_column[0].u_macro.WRITE && \
+          int'(TILES.gen_row[row].gen_column[0].u_macro.ADDRESS) < WORDS) begin \
+        single_left[TILES.gen_row[row].gen_column[0].u_macro.ADDRESS] = 1'b0; \
+      end \
+    end \
     always @(flip_request) begin \
       if (flip_target == TARGET && row >= flip_first_row && row <= flip_last_row) begin \
         for (int address = 0; address < WORDS; address++) begin \
@@ -125,117 +144,193 @@
           end else begin \
             TILES.gen_row[row].gen_column[0].u_macro.gen_macro.u_macro.flip_bit(AW'(address), \
                                                                               IW'(0)); \
+            single_left[address] = !single_left[address]; \
+          end \
+        end \
+      end \
+    end \
+    always @(flip_clear) begin \
+      if (flip_target == TARGET) begin \
+        for (int address = 0; address < WORDS; address++) begin \
+          if (single_left[address]) begin \
+            TILES.gen_row[row].gen_column[0].u_macro.gen_macro.u_macro.flip_bit(AW'(address), \
+                                                                              IW'(0)); \
+            single_left[address] = 1'b0; \
+            flips_cleared++; \
           end \
         end \
       end \
     end \
   end
 
-`define TB_FLIP_FLOPS(NAME, TARGET, RAM, WORDS, CODE, WIDTH) \
-  always @(flip_request) begin : NAME \
-    if (flip_target == TARGET) begin \
-      for (int word = 0; word < WORDS; word++) begin \
-        RAM.gen_flops.storage_q[word] <= RAM.gen_flops.storage_q[word] ^ \
-            (flip_double ? CODE'(3) << WIDTH : CODE'(1)); \
+`define TB_FLIP_FLOPS(NAME, TARGET, RAM, WORDS, CODE, WIDTH, ENABLE, WRITE, ADDRESS) \
+  if (1) begin : NAME \
+    bit single_left[WORDS]; \
+    always @(posedge clk) begin \
+      if (RAM.ENABLE && RAM.WRITE && int'(RAM.ADDRESS) < WORDS) single_left[RAM.ADDRESS] = 1'b0; \
+    end \
+    always @(flip_request) begin \
+      if (flip_target == TARGET) begin \
+        for (int word = 0; word < WORDS; word++) begin \
+          RAM.gen_flops.storage_q[word] <= RAM.gen_flops.storage_q[word] ^ \
+              (flip_double ? CODE'(3) << WIDTH : CODE'(1)); \
+          if (!flip_double) single_left[word] = !single_left[word]; \
+        end \
+      end \
+    end \
+    always @(flip_clear) begin \
+      if (flip_target == TARGET) begin \
+        for (int word = 0; word < WORDS; word++) begin \
+          if (single_left[word]) begin \
+            RAM.gen_flops.storage_q[word] <= RAM.gen_flops.storage_q[word] ^ CODE'(1); \
+            single_left[word] = 1'b0; \
+            flips_cleared++; \
+          end \
+        end \
       end \
     end \
   end
 
   // ingest FIFO, 38 data bits in two columns of 39
   `TB_FLIP_TILES(g_flip_fifo, FlipIngestFifo, u_dut.u_ingest.u_fifo.u_ram.gen_macros, 4, 2048, 11, 6,
-                 0, 38, 1, 0)
+                 0, 38, 1, 0, req_i, we_i, addr_i)
 
   // spectral column stores of 240 bits and tail stores of 192 bits, each level
   `TB_FLIP_TILES(g_flip_column0, FlipColumnStore,
                  u_dut.g_level[0].u_spectral.u_column_store.u_ram.gen_macros, 1, 256, 8, 8, 0, 240,
-                 0, 241)
+                 0, 241, req_i, we_i, addr_i)
   `TB_FLIP_TILES(g_flip_column1, FlipColumnStore,
                  u_dut.g_level[1].u_spectral.u_column_store.u_ram.gen_macros, 1, 128, 7, 6, 3, 48,
-                 3, 49)
+                 3, 49, req_i, we_i, addr_i)
   `TB_FLIP_TILES(g_flip_column2, FlipColumnStore,
                  u_dut.g_level[2].u_spectral.u_column_store.u_ram.gen_macros, 1, 64, 6, 5, 8, 16,
-                 8, 17)
+                 8, 17, req_i, we_i, addr_i)
   `TB_FLIP_TILES(g_flip_tail0, FlipTailStore,
                  u_dut.g_level[0].u_spectral.u_tail_store.u_ram.gen_macros, 1, 256, 8, 8, 0, 192, 0,
-                 193)
+                 193, req_i, we_i, addr_i)
   `TB_FLIP_TILES(g_flip_tail1, FlipTailStore,
                  u_dut.g_level[1].u_spectral.u_tail_store.u_ram.gen_macros, 1, 128, 7, 6, 3, 0, 3,
-                 1)
+                 1, req_i, we_i, addr_i)
   `TB_FLIP_TILES(g_flip_tail2, FlipTailStore,
-                 u_dut.g_level[2].u_spectral.u_tail_store.u_ram.gen_macros, 1, 64, 6, 5, 9, 3, 9, 4)
+                 u_dut.g_level[2].u_spectral.u_tail_store.u_ram.gen_macros, 1, 64, 6, 5, 9, 3, 9, 4, req_i, we_i, addr_i)
 
   // along-track coefficient stores, 168 data bits in five columns of 39 at level 2 and 84 in
   // three at level 3; the position store, 136 and 68 data bits in four and two columns
   for (genvar store = 0; store < AlongStores - 1; store++) begin : g_flip_along_upper
     `TB_FLIP_TILES(g_level2, FlipLineStore2,
                    u_dut.g_level[1].u_along.gen_store[store].u_store.gen_macros, 2, 2048, 11, 6, 4,
-                   12, 4, 13)
+                   12, 4, 13, req_i, we_i, addr_i)
     `TB_FLIP_TILES(g_level3, FlipLineStore3,
                    u_dut.g_level[2].u_along.gen_store[store].u_store.gen_macros, 1, 2048, 11, 6, 2,
-                   6, 2, 7)
+                   6, 2, 7, req_i, we_i, addr_i)
   end
   `TB_FLIP_TILES(g_flip_position2, FlipLineStore2,
                  u_dut.g_level[1].u_along.gen_store[AlongStores-1].u_store.gen_macros, 2, 2048, 11, 6,
-                 3, 19, 3, 20)
+                 3, 19, 3, 20, req_i, we_i, addr_i)
   `TB_FLIP_TILES(g_flip_position3, FlipLineStore3,
                  u_dut.g_level[2].u_along.gen_store[AlongStores-1].u_store.gen_macros, 1, 2048, 11, 6,
-                 1, 29, 1, 30)
+                 1, 29, 1, 30, req_i, we_i, addr_i)
 
   // cube writer row buffers of 20 bits, regfiles on levels 1 and 2, flops on level 3
   for (genvar line = 0; line < 2; line++) begin : g_flip_writer
     for (genvar bank = 0; bank < 2; bank++) begin : g_bank
       `TB_FLIP_TILES(g_level1, FlipRowBuffer,
-                     u_dut.u_cube_writer.gen_level[0].u_gather.gen_row[line].u_row.gen_bank[bank].u_row_ram.gen_regfiles, 4, 128, 7, 6, 0, 20, 0, 21)
+                     u_dut.u_cube_writer.gen_level[0].u_gather.gen_row[line].u_row.gen_bank[bank].u_row_ram.gen_regfiles, 4, 128, 7, 6, 0, 20, 0, 21, wr_req_i, wr_req_i, wr_addr_i)
       `TB_FLIP_TILES(g_level2, FlipRowBuffer,
-                     u_dut.u_cube_writer.gen_level[1].u_gather.gen_row[line].u_row.gen_bank[bank].u_row_ram.gen_regfiles, 2, 128, 7, 6, 0, 20, 0, 21)
+                     u_dut.u_cube_writer.gen_level[1].u_gather.gen_row[line].u_row.gen_bank[bank].u_row_ram.gen_regfiles, 2, 128, 7, 6, 0, 20, 0, 21, wr_req_i, wr_req_i, wr_addr_i)
       `TB_FLIP_FLOPS(g_level3, FlipRowBuffer,
-                     u_dut.u_cube_writer.gen_level[2].u_gather.gen_row[line].u_row.gen_bank[bank].u_row_ram, 128, 26, 20)
+                     u_dut.u_cube_writer.gen_level[2].u_gather.gen_row[line].u_row.gen_bank[bank].u_row_ram, 128, 26, 20, wr_req_i, wr_req_i, wr_addr_i)
     end
   end
 
   // cube loader staging buffer, 129 data bits in three regfile columns
   `TB_FLIP_TILES(g_flip_staging, FlipStaging, u_dut.u_cube_loader.u_staging.gen_regfiles, 2, 128, 7,
-                 6, 2, 1, 2, 2)
+                 6, 2, 1, 2, 2, wr_req_i, wr_req_i, wr_addr_i)
 
   for (genvar lane = 0; lane < 4; lane++) begin : g_flip_lane_stores
     // octree stores of both buffers, 40 bits
     for (genvar buffer = 0; buffer < 2; buffer++) begin : g_buffer
       `TB_FLIP_TILES(g_octree, FlipOctree,
                      u_dut.g_lane[lane].u_lane.u_store.gen_buffer[buffer].u_octree.gen_macros, 5, 128,
-                     7, 6, 0, 40, 0, 41)
+                     7, 6, 0, 40, 0, 41, req_i, we_i, addr_i)
     end
 
     // set queues, both banks of each
     for (genvar bank = 0; bank < 2; bank++) begin : g_bank
       `TB_FLIP_TILES(g_queue0, FlipSetQueue,
-                     u_dut.g_lane[lane].u_lane.u_sequencer.gen_queue[0].u_queue.gen_bank[bank].u_bank.gen_macros, 4, 2048, 11, 6, 0, 28, 0, 29)
+                     u_dut.g_lane[lane].u_lane.u_sequencer.gen_queue[0].u_queue.gen_bank[bank].u_bank.gen_macros, 4, 2048, 11, 6, 0, 28, 0, 29, req_i, we_i, addr_i)
       `TB_FLIP_TILES(g_queue1, FlipSetQueue,
-                     u_dut.g_lane[lane].u_lane.u_sequencer.gen_queue[1].u_queue.gen_bank[bank].u_bank.gen_macros, 1, 2048, 11, 6, 0, 24, 0, 25)
+                     u_dut.g_lane[lane].u_lane.u_sequencer.gen_queue[1].u_queue.gen_bank[bank].u_bank.gen_macros, 1, 2048, 11, 6, 0, 24, 0, 25, req_i, we_i, addr_i)
       `TB_FLIP_TILES(g_queue2, FlipSetQueue,
-                     u_dut.g_lane[lane].u_lane.u_sequencer.gen_queue[2].u_queue.gen_bank[bank].u_bank.gen_macros, 1, 256, 8, 5, 0, 18, 0, 19)
+                     u_dut.g_lane[lane].u_lane.u_sequencer.gen_queue[2].u_queue.gen_bank[bank].u_bank.gen_macros, 1, 256, 8, 5, 0, 18, 0, 19, req_i, we_i, addr_i)
       `TB_FLIP_FLOPS(g_queue3, FlipSetQueue,
                      u_dut.g_lane[lane].u_lane.u_sequencer.gen_queue[3].u_queue.gen_bank[bank].u_bank,
-                     32, 18, 12)
+                     32, 18, 12, req_i, we_i, addr_i)
       `TB_FLIP_FLOPS(g_queue4, FlipSetQueue,
                      u_dut.g_lane[lane].u_lane.u_sequencer.gen_queue[4].u_queue.gen_bank[bank].u_bank,
-                     4, 11, 6)
+                     4, 11, 6, req_i, we_i, addr_i)
     end
 
     // pass recorder points, 104 bits in four columns of 28
-    `TB_FLIP_TILES(g_points, FlipPoints, u_dut.g_lane[lane].u_lane.u_coder.u_recorder.u_point_ram.gen_macros, 1, 64, 6, 5, 3, 20, 3, 21)
+    `TB_FLIP_TILES(g_points, FlipPoints, u_dut.g_lane[lane].u_lane.u_coder.u_recorder.u_point_ram.gen_macros, 1, 64, 6, 5, 3, 20, 3, 21, req_i, we_i, addr_i)
   end
 
   // packetizer read buffer (258 bits), packet buffer (256 bits) and report store (43 bits)
   `TB_FLIP_TILES(g_flip_read_buffer, FlipReadBuffer, u_dut.u_packetizer.u_read_buffer.u_ram.gen_macros,
-                 1, 64, 6, 5, 9, 6, 9, 7)
+                 1, 64, 6, 5, 9, 6, 9, 7, req_i, we_i, addr_i)
   `TB_FLIP_TILES(g_flip_packet_buffer, FlipPacketBuffer,
-                 u_dut.u_packetizer.u_word_buffer.u_ram.gen_macros, 1, 64, 6, 5, 9, 4, 9, 5)
+                 u_dut.u_packetizer.u_word_buffer.u_ram.gen_macros, 1, 64, 6, 5, 9, 4, 9, 5, req_i, we_i, addr_i)
   `TB_FLIP_TILES(g_flip_reports, FlipReportStore,
                  u_dut.u_packetizer.u_reader.u_reports.u_store.gen_regfiles, 4, 128, 7, 6, 0, 43, 0,
-                 44)
+                 44, wr_req_i, wr_req_i, wr_addr_i)
 
 `undef TB_FLIP_TILES
 `undef TB_FLIP_FLOPS
+
+  // two data bits of every point word of one lane, flipped once
+  event flip_point_data;
+  int point_lane = 0;
+
+  for (genvar lane = 0; lane < 4; lane++) begin : g_flip_point_data
+    always @(flip_point_data) begin
+      if (lane == point_lane) begin
+        for (int address = 0; address < 64; address++) begin
+          u_dut.g_lane[lane].u_lane.u_coder.u_recorder.u_point_ram.gen_macros.gen_row[0].
+              gen_column[0].u_macro.gen_macro.u_macro.flip_bit(6'(address), 5'(0));
+          u_dut.g_lane[lane].u_lane.u_coder.u_recorder.u_point_ram.gen_macros.gen_row[0].
+              gen_column[0].u_macro.gen_macro.u_macro.flip_bit(6'(address), 5'(1));
+        end
+      end
+    end
+  end
+
+  // slot and offset of each lane's last stream burst; area 1 starts at slot 256
+  localparam int unsigned AreaSlots = 256;
+  int unsigned stream_slot_bytes = 0;
+  int unsigned lane_slot[4] = '{0, 0, 0, 0};
+  int unsigned lane_offset[4] = '{0, 0, 0, 0};
+
+  always @(posedge clk) begin
+    if (rst_n && lpddr_req.aw_valid && lpddr_rsp.aw_ready && stream_slot_bytes != 0 &&
+        lpddr_req.aw.id[3:2] == 2'(ClientStreamWriter) && lpddr_req.aw.addr >= StreamBase) begin
+      lane_slot[lpddr_req.aw.id[1:0]] <= (lpddr_req.aw.addr - StreamBase) / stream_slot_bytes;
+      lane_offset[lpddr_req.aw.id[1:0]] <= (lpddr_req.aw.addr - StreamBase) % stream_slot_bytes;
+    end
+  end
+
+  // the mass memory stops taking writes once a write burst starts in the hold window
+  localparam int NamedCube = 4;
+  int unsigned hold_lo = 0;
+  int unsigned hold_hi = 0;
+  bit hold_seen = 1'b0;
+
+  always @(posedge clk) begin
+    if (rst_n && mass_req.aw_valid && mass_rsp.aw_ready && mass_req.aw.addr >= hold_lo &&
+        mass_req.aw.addr < hold_hi) begin
+      hold_seen <= 1'b1;
+      u_mass.ready_percent = 0;
+    end
+  end
 
   // LPDDR traffic seen at the port
   int unsigned coef_reads = 0;
@@ -417,6 +512,7 @@
                                         data));
       reg_read(RegErrorLog, data);
       tb_check(32'(data[7:0]) != ReasonEcc, $sformatf("ERROR_LOG %08x after single flips", data));
+      check_samples(job, 2);
       return;
     end
     if (descriptor_clocks.size() != 0 && rise_clock != 0) begin
@@ -432,6 +528,7 @@
                "ECC reason, job and stripe");
     tb_check(tb_stripe_published(job.job_id, 0) == job.bands, "stripe 0 not whole");
     tb_check(tb_stripe_published(job.job_id, 1) == job.bands, "stripe 1 not whole");
+    check_samples(job, 1);
   endtask
 
   // wait until the memory holds words of the given stripe: the transform and the cube writer by
@@ -500,11 +597,65 @@
                                            double_error ? "double" : "single", counter, previous));
   endtask
 
+  // put back every single flip that no write has overwritten, so the double flips start from
+  // clean words and no word can hold three flipped bits
+  task automatic clear_single_flips(input int memory);
+    flips_cleared = 0;
+    flip_target = memory;
+    @(negedge clk);
+    ->flip_clear;
+    wait_cycles(1);
+    flip_target = -1;
+    $display("single flips put back in %0d words before the double flips, clock %0d", flips_cleared,
+             cycle);
+  endtask
+
+  // Hold the mass memory once the first burst of the named packet of stripe 1 is accepted. The read
+  // and packet buffers then fill with that packet's words alone, so one round of double flips of
+  // every word lands in that packet and in no other.
+  task automatic flip_in_packet(input int memory, input job_t job, input int cube,
+                                input longint unsigned deadline);
+    int unsigned offset;
+    int unsigned length;
+    int unsigned ready;
+    int unsigned writes;
+    logic [31:0] previous;
+    offset = tb_packet_offset(job.job_id, 1, cube);
+    length = tb_packet_offset(job.job_id, 1, cube + 1) - offset;
+    $display("packet of stripe 1 cube %0d: ring offset %0d, %0d bytes", cube, offset, length);
+    // both buffers hold 64 words of two bus words, 4 KB in all, behind the first burst
+    tb_check(length >= 8192, $sformatf(
+             "packet of stripe 1 cube %0d has %0d bytes, too few to fill both buffers", cube, length));
+    ready = u_mass.ready_percent;
+    hold_seen = 1'b0;
+    hold_lo = DringBase + offset;
+    hold_hi = hold_lo + 256;
+    while (!hold_seen && cycle < deadline && consumed < job.packets) wait_cycles(1);
+    hold_hi = 0;
+    wait_cycles(3000);
+    writes = u_mass.writes_accepted;
+    wait_cycles(2000);
+    tb_check(hold_seen && u_mass.writes_accepted == writes, $sformatf(
+             "mass memory not held at the packet of cube %0d (held %0b, %0d writes meanwhile)", cube,
+             hold_seen, u_mass.writes_accepted - writes));
+    reg_read(RegStatEccUncorrected, previous);
+    flip_double = 1'b1;
+    flip_target = memory;
+    @(negedge clk);
+    ->flip_request;
+    wait_cycles(1);
+    flip_target = -1;
+    u_mass.ready_percent = ready;
+    $display("double flips in the packet of cube %0d at clock %0d", cube, cycle);
+    expect_rise(RegStatEccUncorrected, previous, 40000, "double flips in the held packet");
+  endtask
+
   // Single flips while stripe 0 is in the memory, then double flips of Hamming bits while stripe 1
   // is. Stripe 0 must be exact and unflagged. Stripe 1 must be exact apart from trailer bit 1,
   // which a tagged memory sets from some cube to the stripe's end and an untagged one never sets.
-  // The read and packet buffers flag the packets that take the words, and a recorder error ends
-  // the cube's hull early, so the data of its flagged packets is not compared.
+  // The read and packet buffers are flipped once while they hold only cube 4's packet, which must
+  // be the first flagged. A recorder error ends the cube's hull early, so the data of the flagged
+  // packets of a fixed-rate stripe is not compared.
   task automatic test_ecc_memory(input int memory);
     job_t job;
     logic [31:0] data;
@@ -515,20 +666,29 @@
     longint unsigned deadline;
     bit stripe_tagged;
     bit either_log;
-    bit any_cube;
+    bit packet_named;
     int first_flagged[2];
     int flagged[2];
     bit gap[2];
+    int cubes;
     program_rings(32'h0100_0000, 1024);
     job = make_job(0, PatternScene, 16, 2,
                    memory == FlipPoints || memory == FlipReportStore ? JobFixedRate : JobLossless,
                    120 + memory);
     prepare(job);
+    cubes = job.packets / job.stripes;
     stripe_tagged = memory != FlipIngestFifo;
-    // the loading buffer's stores and the staging buffer between cubes report without a tag
+    // the octree store of the buffer being loaded, and the staging buffer read while no cube is
+    // unpacked, report without a tag
     either_log = memory == FlipOctree || memory == FlipStaging;
-    any_cube = memory == FlipReadBuffer || memory == FlipPacketBuffer;
-    if (stripe_tagged) tb_expect_flags(job.job_id, 1, -1, TrailerEcc, memory == FlipPoints ? 2 : 1);
+    packet_named = memory == FlipReadBuffer || memory == FlipPacketBuffer;
+    if (packet_named) begin
+      for (int cube = NamedCube; cube < cubes; cube++) begin
+        tb_expect_flags(job.job_id, 1, cube, TrailerEcc, 3);
+      end
+    end else if (stripe_tagged) begin
+      tb_expect_flags(job.job_id, 1, -1, TrailerEcc, memory == FlipPoints ? 2 : 1);
+    end
 
     // the read buffer drains at once unless the mass memory holds the writer back
     if (memory == FlipReadBuffer) u_mass.ready_percent = 10;
@@ -552,11 +712,16 @@
                                           data));
         reg_read(RegErrorLog, data);
         tb_check(32'(data[7:0]) != ReasonEcc, $sformatf("ERROR_LOG %08x after single flips", data));
+        clear_single_flips(memory);
 
         flip_first_row = memory == FlipReportStore ? 2 : 0;
         flip_last_row = 255;
-        wait_memory_stripe(memory, 1, job, first_beat, deadline);
-        flip_until_counted(memory, 1'b1, job, deadline);
+        if (packet_named) begin
+          flip_in_packet(memory, job, NamedCube, deadline);
+        end else begin
+          wait_memory_stripe(memory, 1, job, first_beat, deadline);
+          flip_until_counted(memory, 1'b1, job, deadline);
+        end
       end
     join
     finish_error_job(job);
@@ -606,14 +771,122 @@
       tb_check(flagged[1] == 0, $sformatf("%0d packets of stripe 1 flagged by an untagged error",
                                           flagged[1]));
     end else begin
-      // an untagged last event (loading buffer, staging between cubes) leaves the flag optional
+      // a tagged log needs a flagged stripe, an untagged one may have none
       tb_check(flagged[1] != 0 || (either_log && data == ReasonEcc),
                "no packet of stripe 1 flagged");
-      tb_check(any_cube || !gap[1], $sformatf(
+      tb_check(!gap[1], $sformatf(
                "stripe 1 has an unflagged packet after cube %0d was flagged", first_flagged[1]));
+      if (packet_named) begin
+        tb_check(first_flagged[1] == NamedCube, $sformatf(
+                 "first flagged packet of stripe 1 is cube %0d, expected cube %0d",
+                 first_flagged[1], NamedCube));
+      end
     end
     tb_check(tb_stripe_published(job.job_id, 0) == job.bands, "stripe 0 not whole");
     tb_check(tb_stripe_published(job.job_id, 1) == job.bands, "stripe 1 not whole");
+    if (job.mode == JobLossless) begin
+      check_samples(job, !stripe_tagged || (either_log && flagged[1] == 0) ? 2 : 1);
+    end
+  endtask
+
+  // Two data bits of every point word of one lane, flipped once while the lane codes a cube of
+  // the middle stripe of three, past the first 4 KB of the cube's stream. The hull of that cube
+  // must end at the start point and its packet carry trailer bit 1 over the model's data. Every
+  // other hull record of the stripe must equal the model's, later packets of the stripe may carry
+  // the flag, and stripes 0 and 2 must be exact and unflagged.
+  task automatic test_point_data();
+    job_t job;
+    logic [31:0] data;
+    logic [31:0] corrected;
+    logic [31:0] uncorrected;
+    longint unsigned deadline;
+    int cubes;
+    int cube;
+    int first_flagged;
+    int flagged[3];
+    bit gap;
+    program_rings(32'h0100_0000, 1024);
+    job = make_job(0, PatternScene, 16, 3, JobLossless, 140);
+    prepare(job);
+    cubes = job.packets / job.stripes;
+    point_lane = seed % 4;
+    stream_slot_bytes = job.slot_bytes;
+    tb_expect_flags(job.job_id, 1, -1, TrailerEcc, 1);
+    program_job(job);
+    start_when_accepted(job, 100000);
+    consumer_on = 1'b1;
+    deadline = cycle + job_timeout(job);
+    cube = -1;
+    fork
+      run_lines(job);
+      begin
+        while (!(lane_slot[point_lane] >= AreaSlots && lane_slot[point_lane] < AreaSlots + cubes &&
+                 lane_offset[point_lane] >= 1024 + 4096) &&
+               cycle < deadline && consumed < job.packets) begin
+          wait_cycles(1);
+        end
+        cube = int'(lane_slot[point_lane]) - AreaSlots;
+        @(negedge clk);
+        ->flip_point_data;
+        tb_expect_flags(job.job_id, 1, cube, TrailerEcc, 3);
+        $display("lane %0d: point words flipped at clock %0d, stream offset %0d of stripe 1 cube %0d",
+                 point_lane, cycle, lane_offset[point_lane], cube);
+      end
+    join
+    finish_error_job(job);
+    tb_check(cube >= 0 && cube < cubes, $sformatf(
+             "lane %0d never wrote past 4 KB of a stream of stripe 1", point_lane));
+
+    reg_read(RegStatEccCorrected, corrected);
+    reg_read(RegStatEccUncorrected, uncorrected);
+    $display("STAT_ECC_CORRECTED %0d, STAT_ECC_UNCORRECTED %0d", corrected, uncorrected);
+    tb_check(uncorrected != 0, "STAT_ECC_UNCORRECTED zero after the point flips");
+    tb_check(corrected == 0, $sformatf("STAT_ECC_CORRECTED %0d after double flips only", corrected));
+    expect_reg(RegStatBusErrors, '1, 0, "STAT_BUS_ERRORS");
+    reg_read(RegIrqStatus, data);
+    tb_check(data[IrqEcc], $sformatf("IRQ_STATUS %08x without the ECC bit", data));
+    tb_check(irq, "irq_o low with the ECC interrupt pending and enabled");
+    expect_reg(RegErrorLog, '1, (job.job_id << 24) | (1 << 8) | ReasonEcc,
+               "ECC reason, job and stripe 1");
+
+    // descriptors: nothing flagged outside stripe 1, and from the first flag on every packet
+    first_flagged = -1;
+    gap = 1'b0;
+    flagged = '{0, 0, 0};
+    for (int index = 0; index < job.packets; index++) begin
+      bit [127:0] descriptor;
+      int stripe;
+      tb_mem_read(MemMass, DescBase + 16 * index, descriptor);
+      stripe = int'(descriptor[72+:16]);
+      if (descriptor[64+:8] != 8'(job.job_id) || stripe > 2) begin
+        tb_check(0, $sformatf("descriptor %0d names job %0d stripe %0d", index, descriptor[64+:8],
+                              stripe));
+        continue;
+      end
+      if (descriptor[96]) flagged[stripe]++;
+      if (stripe != 1) continue;
+      if (descriptor[96] && first_flagged < 0) first_flagged = int'(descriptor[88+:8]);
+      if (!descriptor[96] && first_flagged >= 0) gap = 1'b1;
+    end
+    $display("flagged packets: %0d, %0d and %0d in stripes 0 to 2, stripe 1 from cube %0d",
+             flagged[0], flagged[1], flagged[2], first_flagged);
+    tb_check(flagged[0] == 0 && flagged[2] == 0, "packets of stripe 0 or 2 flagged");
+    tb_check(first_flagged >= 0 && first_flagged <= cube, $sformatf(
+             "first flagged packet of stripe 1 is cube %0d, the cut cube is %0d", first_flagged,
+             cube));
+    tb_check(!gap, $sformatf("stripe 1 has an unflagged packet after cube %0d was flagged",
+                             first_flagged));
+
+    // hull records of stripe 1, in stripe area 1
+    for (int index = 0; index < cubes; index++) begin
+      tb_hull_check(job.job_id, 1, index, StreamBase + (AreaSlots + index) * job.slot_bytes,
+                    int'(index == cube));
+    end
+    for (int stripe = 0; stripe < 3; stripe++) begin
+      tb_check(tb_stripe_published(job.job_id, stripe) == cubes, $sformatf(
+               "stripe %0d not whole", stripe));
+    end
+    check_samples(job, 2);
   endtask
 
   // An error response to one LPDDR burst of cube 5 of stripe 0, on the client's own traffic.
@@ -691,6 +964,7 @@
     tb_check(32'(data[7:0]) == ReasonLpddr, $sformatf("ERROR_LOG %08x, expected reason %0d", data,
                                                  ReasonLpddr));
     tb_check(tb_stripe_published(job.job_id, 1) == job.bands, "stripe 1 not whole");
+    check_samples(job, 1);
   endtask
 
   task automatic run_lines(input job_t job);
@@ -734,6 +1008,7 @@
       "ecc_line_store_level3", "ecc_row_buffer", "ecc_staging_buffer", "ecc_octree_store",
       "ecc_set_queue", "ecc_point_ram", "ecc_read_buffer", "ecc_packet_buffer", "ecc_report_store":
       test_ecc_memory(ecc_memory(name));
+      "ecc_point_data": test_point_data();
       default: tb_check(0, {"unknown test ", name});
     endcase
   endtask

@@ -89,6 +89,7 @@ struct JobData {
   uint32_t budget = 0;
   uint32_t job_id = 0;
   uint32_t filter = 0;
+  uint32_t slot_bytes = 0;
   std::vector<uint16_t> samples;  // [line][band][pixel], as the engine should code them
   std::vector<uint16_t> sent;     // as the sensor sends them
   std::vector<std::vector<int32_t>> mallat;  // per stripe, filled on demand
@@ -382,6 +383,15 @@ void check_flagged(const Expected &e, const std::vector<uint8_t> &d, const std::
   if (flags != 0) want_desc[12] |= 1;
   const bool content = packet == want;
 
+  // a required flag over data that the error left intact
+  if (!rule.optional && rule.exact) {
+    flag_stripe(e, "trailer flags " + hex(flags));
+    check(flags == rule.flags, id + ": trailer flags " + hex(flags) + ", expected " + hex(rule.flags));
+    check(content, id + ": packet differs from the model with the trailer flags added");
+    check(seen_desc == want_desc, id + ": descriptor differs from the model with the error bit set");
+    return;
+  }
+
   // an optional flag over undefined data is judged as a required one when it is set
   if (rule.optional && (flags == 0 || rule.exact)) {
     check(flags == 0 || flags == rule.flags,
@@ -527,6 +537,7 @@ int tb_job_prepare(int slot, int seed, int pattern, int bands, int stripes, int 
   job.budget = uint32_t(budget);
   job.job_id = uint32_t(job_id) & 0xFF;
   job.filter = next_filter;
+  job.slot_bytes = uint32_t(slot_bytes);
   next_filter = 0;
   // the sensor sends the scene, the model codes what ingest should make of it
   const int kind = fault_kind;
@@ -707,11 +718,52 @@ int tb_consume(unsigned desc_base, unsigned desc_count, unsigned desc_index, uns
 }
 
 // trailer flags that the packets of a stripe (cube -1) or of one cube must carry (optional 0), may
-// carry over the model's data (1), or may carry over undefined data (2)
+// carry over the model's data (1), may carry over undefined data (2), or must carry over the
+// model's data (3)
 void tb_expect_flags(int job_id, int stripe, int cube, int flags, int optional) {
   const uint32_t which = cube < 0 ? kWholeStripe : uint32_t(cube);
   flag_rules[rule_key(uint32_t(job_id), uint32_t(stripe), which)] =
-      FlagRule{uint32_t(flags), optional != 0, optional == 1};
+      FlagRule{uint32_t(flags), optional == 1 || optional == 2, optional == 1 || optional == 3};
+}
+
+// The hull record of a lossless cube in LPDDR against the model's. A cut record must keep the
+// model's header apart from the point count and hold the start point alone.
+void tb_hull_check(int job_id, int stripe, int cube, unsigned address, int cut) {
+  auto found = expected_index.find(key_of(uint32_t(job_id), uint32_t(stripe), uint32_t(cube)));
+  const std::string name = "job " + std::to_string(job_id) + " stripe " + std::to_string(stripe) + " cube " +
+                           std::to_string(cube) + " hull record";
+  check(found != expected_index.end(), name + ": no such cube expected");
+  if (found == expected_index.end()) return;
+  const Expected &e = expected[found->second];
+  check(e.mode == LMJ_MODE_LOSSLESS, name + ": only lossless records are checked");
+  if (e.mode != LMJ_MODE_LOSSLESS) return;
+  JobData &job = jobs[e.pattern_slot];
+
+  std::vector<int32_t> coefs(LMJ_CUBE_COEFS);
+  uint32_t saturated = 0;
+  lmj_extract_cube(stripe_mallat(job, e.stripe).data(), job.bands, e.cube, coefs.data(), &saturated);
+  lmj_cube_params_t params{};
+  params.mode = LMJ_MODE_LOSSLESS;
+  params.slot_bytes = job.slot_bytes;
+  params.saturated = saturated;
+  std::vector<uint8_t> stream(job.slot_bytes), want(LMJ_HULL_RECORD_BYTES, 0);
+  lmj_cube_result_t result{};
+  lmj_encode_cube(coefs.data(), &params, stream.data(), uint32_t(stream.size()), want.data(), &result);
+
+  std::vector<uint8_t> seen(LMJ_HULL_RECORD_BYTES);
+  for (uint32_t i = 0; i < seen.size(); i++) seen[i] = memories[0].read(address + i);
+  std::printf("%s: %u points, model %u\n", name.c_str(), seen[4], result.hull_points);
+  if (!cut) {
+    check(std::equal(want.begin(), want.begin() + result.record_bytes, seen.begin()),
+          name + ": differs from the model");
+    return;
+  }
+  bool header = true;
+  for (int i = 0; i < 16; i++) header = header && (i == 4 || seen[i] == want[i]);
+  check(header, name + ": header other than the point count differs from the model");
+  check(seen[4] == 1, name + ": " + std::to_string(seen[4]) + " points after the cut, expected the start point alone");
+  check(std::all_of(seen.begin() + 16, seen.begin() + 32, [](uint8_t b) { return b == 0; }),
+        name + ": first point is not the start point");
 }
 
 // packets of a job not seen; stripes in the list of dropped ones are excused
