@@ -57,18 +57,19 @@ lane area, macros included                   145,578.4 um²                    `
 lane worst slack, estimate                   +100 ps                          ``make synth-lane``
 lane interval loop, netlist as written       +635.7 ps                        ``make synth-lane``
 lifting step 0, step 1 and scaling, estimate +16, +20 and +1 ps               ``make synth-lift``
-engine cells, registers                      455,106 and 122,930              ``make synth``
-engine area, macros included                 1,515,034.6 um²                  ``make synth``
+engine cells, registers                      454,932 and 122,930              ``make synth``
+engine area, macros included                 1,515,019.9 um²                  ``make synth``
 engine macros                                578, holding 34,527,104 bits     ``make synth``
-engine worst slack, estimate                 +50 ps                           ``make synth``
+engine worst slack, estimate                 +19 ps                           ``make synth``
 engine interval loop of the four lanes       +599.3 ps                        ``make synth``
 ============================================ ================================ ================
 
 The lane figures were taken before the sequencer's queues were packed two
 entries a word and have not been taken again.
 
-The engine meets the clock in the estimate. Its latest path runs in the
-first lifting step of the level 1 along-track datapath. The CRC state loop
+The engine meets the clock in the estimate. Its latest path runs from the
+second lifting step of the level 2 along-track datapath into its low-band
+register (372.7 ps to spare on the netlist as written). The CRC state loop
 of the packetizer, which missed the clock by 95 ps before the CRC unit's word
 step was written as parity trees, has 1,355.9 ps to spare on the netlist as
 written. The estimate is sensitive to small changes far from its latest
@@ -84,8 +85,8 @@ comparison in ``lmj_pass_slope``. On the netlist as written, with ideal
 clocks and unbuffered nets, that path of the lane misses by 348 ps and the
 scaling unit by 52 ps, and steps 0 and 1 of the lifting unit meet it by 60.9
 and 24.3 ps. These are not
-the figures that decide the targets, and no layout has been run to show
-which view holds.
+the figures that decide the targets. The layouts of the lane, the lifting
+stages and the packetizer meet the clock at both corners (Layout, below).
 
 The engine's macros are counted by unit in ``$(BUILD)/synth/*/units.txt``
 (flip-flops, macros and macro bits by instance). ``make synth`` also sums them
