@@ -257,7 +257,7 @@ Unit              Die (um)        Cells   Macros Routed nets     DRC WC setup, h
 ``rate_alloc``    114.48 x 114.48 16,506  12     17,973/17,973   0   +754.8, +65.5  +1633.1, +26.4 passed
 ``lane``          502.32 x 502.32 60,904  42     63,640/63,640   0   +48.9, +40.8   +1316.4, +18.7 passed
 ``control``       67.46 x 67.46   16,083  0      16,635/16,635   0   +433.9, +73.0  +1382.6, +26.9 passed
-``packetizer``    144.95 x 144.95 49,090  24     51,574/51,574   0   +256.7, +48.6  +1382.4, +9.5  passed
+``packetizer``    144.67 x 144.67 50,166  24     52,649/52,649   0   +324.3, +58.4  +1392.9, +12.5 passed
 ``dwt_spectral1`` 143.82 x 143.82 16,945  2      18,505/18,505   0   +317.3, +55.8  +1364.5, +15.3 passed
 ``dwt_cross1``    49.49 x 49.49   6,141   0      6,902/6,902     0   +486.9, +55.9  +1419.5, +24.6 passed
 ``dwt_along1``    508.41 x 508.41 35,310  29     37,081/37,081   0   +556.0, +35.0  +1293.6, +25.5 passed
@@ -271,9 +271,10 @@ Unit              Die (um)        Cells   Macros Routed nets     DRC WC setup, h
 
 Every unit meets its targets. The lane has the least setup slack at WC, on
 the path from its fill input to a leaf store macro, and its worst path
-between registers has 559.3 ps to spare. The packetizer's CRC state register,
-whose path misses in the engine's synthesis estimate, has 262.0 ps to spare
-from itself to itself at WC.
+between registers has 559.3 ps to spare. The packetizer was laid out again
+after its CRC unit was written as parity trees. Before that change its CRC
+state register had 262.0 ps to spare from itself to itself at WC, and the
+unit had +256.7 ps setup at WC and +9.5 ps hold at BC.
 
 Layouts of the 17 units took from 107 s (``ingest``) to 746 s
 (``cube_writer``) each, with two layouts at a time on a shared machine.
