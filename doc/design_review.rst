@@ -467,6 +467,69 @@ that covers it. "Not yet covered" means no test exercises the case yet.
        packet writer and the XOR tree of a whole word formed one path, and
        the engine missed 3.0 ns by 157 ps in the synthesis estimate.
      - moderate
-     - The CRC input is registered. The CRC state loop itself still misses
-       by 95 ps in the estimate, a known issue.
-     - ``synth``, ``test-packetizer``, ``test-crc32``
+     - The CRC input is registered, and the word step is written as
+       constant-row parity trees built at elaboration, with the seed's share
+       folded into the data term, so one tree of at most 20 state bits
+       closes on the state register. The loop has 1,355.9 ps to spare on
+       the netlist as written.
+     - ``synth``, ``test-packetizer``, ``test-crc32``, ``formal`` tasks
+       ``crc32:steps`` and ``crc32:unit``
+   * - CR-dropdone
+     - back_to_back saw no IRQ_STATUS bit 1 for a job whose only stripe was
+       dropped for want of a coefficient buffer. Control set the bit at the
+       drop, and the test's own clear two clocks later wiped it. Two jobs
+       ending in one clock (one job's last packet and the next job's
+       untagged last-stripe drop) also lowered the job count by one only, so
+       STATUS bit 0 stayed high.
+     - moderate
+     - The test clears bit 1 before the third START. Control counts every
+       job end of a clock, and assertions check job done and the count for
+       every last-stripe drop.
+     - ``test-control`` (a job's only stripe dropped untagged while an
+       earlier job holds every buffer, and two ends in one clock), top-level
+       ``back_to_back``
+   * - CR-droptag
+     - Ingest logs an overflow drop without a tag when the stripe closes
+       before its first beat, or when the input FIFO stays full across a
+       stripe boundary, but the engine passed every overflow drop to control
+       as tagged, with a stale tag. Such a job would never end, and the stale
+       tag's record would be marked dropped.
+     - moderate
+     - The engine passes a drop as tagged only when ingest sets the stripe's
+       dropped flag in the same clock. Control asserts that a tagged drop
+       names a live record.
+     - Found by reading the RTL. No test reaches an untagged overflow drop of
+       a last stripe yet.
+   * - CR-stagingtag
+     - An uncorrectable error in a staging word read while the unpacker
+       waits for a free lane buffer is logged without job or stripe and flags
+       no packet, although the word belongs to the cube at the head of the
+       unpacker.
+     - moderate
+     - None yet. The interface chapter allows the log without a stripe, and
+       the case is a known issue.
+     - top-level ``ecc_staging_buffer`` (log 0x00000008 and no flagged
+       packet with seeds 1 and 2)
+   * - CR-pointtop
+     - The rule that two flipped data bits in a pass recorder point cut the
+       hull and flag the cube was checked in the lane testbench only.
+     - moderate
+     - A top-level test flips two data bits in every point word of one lane
+       during one cube and checks the cut hull record, the flagged packets,
+       the counters and the error log.
+     - top-level ``ecc_point_data``
+   * - CR-bufferpacket
+     - The read and packet buffer tests accepted the flag on any packet of
+       the stripe.
+     - minor
+     - The mass memory is held after the first burst of one named packet, so
+       the flips land in that packet's words, and the flag is required on it
+       and on every later packet of the stripe.
+     - top-level ``ecc_read_buffer`` and ``ecc_packet_buffer``
+   * - CR-threebits
+     - A double-flip phase could hit a word that still held a flip of the
+       single phase, giving a three-bit error that SECDED need not detect.
+     - minor
+     - Single flips that no write has overwritten are put back before the
+       double phase.
+     - every top-level ``ecc_*`` memory test
