@@ -52,10 +52,10 @@ Results
 ============================================ ================================ ================
 Figure                                       Result                           Target
 ============================================ ================================ ================
-lane cells, registers                        42,261 and 11,606                ``make synth-lane``
-lane area, macros included                   145,578.4 um²                    ``make synth-lane``
-lane worst slack, estimate                   +100 ps                          ``make synth-lane``
-lane interval loop, netlist as written       +635.7 ps                        ``make synth-lane``
+lane cells, registers                        44,066 and 11,957                ``make synth-lane``
+lane area, macros included                   98,233.2 um²                     ``make synth-lane``
+lane worst slack, estimate                   0 ps                             ``make synth-lane``
+lane interval loop, netlist as written       +629.2 ps                        ``make synth-lane``
 lifting step 0, step 1 and scaling, estimate +16, +20 and +1 ps               ``make synth-lift``
 engine cells, registers                      454,932 and 122,930              ``make synth``
 engine area, macros included                 1,515,019.9 um²                  ``make synth``
@@ -64,8 +64,9 @@ engine worst slack, estimate                 +19 ps                           ``
 engine interval loop of the four lanes       +599.3 ps                        ``make synth``
 ============================================ ================================ ================
 
-The lane figures were taken before the sequencer's queues were packed two
-entries a word and have not been taken again.
+The lane's latest path in the estimate runs from the read pointer of the
+sequencer's output FIFO into the first stage of the coder, and meets the
+clock with no time to spare.
 
 The engine meets the clock in the estimate. Its latest path runs from the
 second lifting step of the level 2 along-track datapath into its low-band

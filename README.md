@@ -226,14 +226,15 @@ with a written reason. A row whose waiver begins with "equivalent:" is
 counted apart from those and passes only when its equivalence check
 (`dv/mutants/equiv/ID.eqy`, the unit against the mutated copy) exits with
 status zero in the same run.
-The engine's own wiring (`rtl/top`) has no rows, because each would rebuild
-the top-level testbench.
+The rows over the engine's own wiring (`rtl/top`) each rebuild the
+top-level testbench and run six top-level tests (`test-top-mutants`), so
+they run outside CI with `make mutants MUTANT_UNITS=top`.
 Outside CI, `make test-top-long`, `make test-top-rate` and `make
 test-top-rate192` run the long top-level jobs from a build of their own on
 several threads, `make synth` and `make synth-lane` synthesize the engine
 and the lane, `make pnr` and `make equiv` lay out units and check their
-routed netlists (`doc/synthesis.rst`), and `make gates` runs the engine
-netlist through reset.
+routed netlists (`doc/synthesis.rst`), `make gates` runs the engine netlist
+through reset and `make gates-test` runs one top-level test on it.
 `.ci/run` ends with `N passed, N failed` over every run. The tools, their
 versions and which one runs each step are listed in `tools/README.rst`.
 
