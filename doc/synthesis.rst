@@ -81,11 +81,10 @@ the same paths have 5 to 400 ps to spare on the netlist as written. A run
 whose CRC unit chose between its two state shares with a multiplexer rather
 than with gates put it in step 0 of the level 1 spectral lifting unit,
 missed by 61 ps, with 73.5 ps to spare on the netlist as written. The
-latest path of the lane starts the 64-bit distortion difference of a slope
-comparison in ``lmj_pass_slope``. On the netlist as written, with ideal
-clocks and unbuffered nets, that path of the lane misses by 348 ps and the
-scaling unit by 52 ps, and steps 0 and 1 of the lifting unit meet it by 60.9
-and 24.3 ps. These are not
+lane's latest path, from the sequencer's output FIFO into the coder's first
+stage, misses by 502.6 ps on the netlist as written, with ideal clocks and
+unbuffered nets. In an earlier run the scaling unit missed by 52 ps that
+way, and steps 0 and 1 of the lifting unit met it by 60.9 and 24.3 ps. These are not
 the figures that decide the targets. The layouts of the lane, the lifting
 stages and the packetizer meet the clock at both corners (Layout, below).
 
