@@ -67,33 +67,36 @@ control: APB4 registers, job start and abort, stripe records, dispatch, statisti
 
 ## Measured results
 
-The figures in the first table were measured on this tree, or on a tree
-with the same RTL, by the make target named with each.
+The figures in the first table were measured on this tree, by the make
+target named with each.
 
 | Figure | Result | Target |
 |---|---|---|
 | lane decisions per clock, dense and sparse cube | 0.996 and 0.964 | `make test-lane` |
 | sequencer decisions per clock, dense and sparse cube | 1.000 and 0.997 | `make test-sequencer` |
-| rate allocator search, a stripe alone | 398 clocks | `make test-rate-alloc` |
 | cube writer, levels mixed, 40 to 300 cycle write latency | 703 input samples per 1,000 clocks | `make test-cube-writer` |
 | cube loader, back-to-back cubes | 4,682 clocks per cube | `make test-cube-loader` |
 | 9/7 fixed point against double precision, three scenes, 0.5 and 1.0 bits per sample | largest difference 0.028 dB, every scene within 0.1 dB | `make test-psnr` |
-| largest 9/7 coefficient (samples tripled), fixed point, any input | 448,051, below the 524,287 limit | `make test-dwt-ref` |
+| largest 9/7 coefficient (samples tripled), fixed point | bound 448,051 for any input, below the 524,287 limit; 439,932 reached by the worst-case input | `make test-dwt-ref` |
+| rate allocator search, a stripe alone | 398 clocks | `make test-rate-alloc` |
 | lossless stripes reconstructed sample by sample at the top level | every stripe published whole and unflagged, 262,144 samples per 16-band stripe | lossless tests of `make test` |
-| engine at 3.0 ns, slow corner (synthesis estimate) | -95 ps, missed (CRC state loop of the packet writer) | `make synth` |
-| engine size | 455,098 cells, 578 macros holding 34.5 Mbit | `make synth` |
+| engine at 3.0 ns, slow corner (synthesis estimate) | +19 ps, met | `make synth` |
+| engine size | 454,932 cells, 578 macros holding 34.5 Mbit | `make synth` |
 | macro bits by group against the specification's budget | along-track 24.5 of 28.4, lanes 8.7 of 7.7, other 1.3 of 0.5, total 34.5 of 37 Mbit | `make synth` |
 | lane alone at 3.0 ns (synthesis estimate) | 0 ps worst slack, interval loop +629.2 ps | `make synth-lane` |
-| formal proofs | 54 proved: 27 of the FIFOs, arbiters and LPDDR port (unbounded), SECDED at 26 widths (bounded at depth 1, with no state), 5/3 lifting with its inverse (unbounded) | `make formal` |
-| formal proof of the CRC-32 unit against a bit-serial reference | undecided within 900 s | `make formal-crc32` |
-| mutation table, 56 deliberate one-line faults (30 drawn first, 27 later over the lifting, SECDED, rate allocator, CRC-32 and ingest timeout, less one whose line is gone) | 28 rows run on this tree when work stopped: 24 killed, row 57 proved equivalent by its own check, rows 4 and 19 waived with reasons, row 58 a listed survivor; the other 28 had not ended | `make mutants` |
-| line and branch coverage of the RTL, unit and top-level tests | not measured on this tree (98.9% and 99.5% on the tree before) | `make coverage` |
+| layout of every engine unit (ingest, LPDDR port, cube loader, cube writer, rate allocator, lane, control, packetizer) and of the spectral, cross-track and along-track stages of all three levels, level-1 along-track at 32 bands, at 3.0 ns, WC and BC | 17 layouts, every net routed, no router DRC violation, worst setup +48.9 ps (lane, WC) and worst hold +12.5 ps (packetizer, BC) | `make pnr` |
+| routed netlists of those 17 layouts against their RTL | equivalent, exit status 0 for each | `make equiv` |
+| engine netlist from unknown state through reset | every valid, ready, PREADY, PSLVERR and interrupt output known after reset, 2,815 checks | `make gates` |
+| formal proofs | 57 proved: 28 of the FIFOs, arbiters and LPDDR port (unbounded), SECDED at 26 widths and the CRC-32 row sets against the bit-serial step (no state, depth 1 covers every input), the CRC-32 unit against its row sets (k-induction, k = 6), 5/3 lifting with its inverse (unbounded) | `make formal` |
+MUTANT_ROW
+COVERAGE_ROW
+| one top-level test on the engine netlist, four-state from unknown values | hot_pixel, 1011 passed, 0 failed, 345,241 clocks, every one of the 262,144 samples equal to the sensor's | `make gates-test` |
 
-The figures below were measured on the RTL as it stood before the along-track
+The figures below were measured on earlier RTL, before the along-track
 stores were packed, the pass recorder's slope test was split, the
-packetizer's CRC moved behind its packet buffer and the spectral and
-cross-track stages shared their position counters. They have not been
-measured again on this tree.
+packetizer's CRC moved behind its packet buffer and was rewritten as parity
+trees, and the spectral and cross-track stages shared their position
+counters. They have not been measured again on this tree.
 
 | Figure | Result | Target |
 |---|---|---|
@@ -103,41 +106,36 @@ measured again on this tree.
 | budget use of two fixed-rate stripes, 192 bands, 1 bit per sample | 100.0% and 100.0% | `make test-top-long` (main192_rate) |
 | top-level jobs of two 192-band stripes, lossless, fixed rate and fixed quality | pass, 11.9, 23.8 and 7.2 million clocks | `make test-top-long` |
 | 96 of 192 band-lines missing at the flight rate, filled without a drop | pass, 15.0 million clocks | `make test-top-long` (missing96_192) |
-| layout of ingest, LPDDR port, cube loader, cube writer, rate allocator and the three level-3 transform stages at 3.0 ns, WC and BC | every net routed, no router DRC violation, worst setup +378.7 ps and hold +14.3 ps (`doc/synthesis.rst`) | `make pnr` |
-| routed netlists of those eight units against their RTL | equivalent, exit status 0 for each | `make equiv` |
-| engine netlist from unknown state through reset | every valid, ready and interrupt output known after reset, 2,614 checks | `make gates` |
 
-The coder's single-cycle interval update meets the clock in the engine with
-598.6 ps to spare on the netlist as written. `doc/synthesis.rst` gives the
-paths and the layout figures of each unit.
+`doc/synthesis.rst` gives the paths, the layout figures of each unit and the
+gate-level runs.
 
 ## Known issues
 
-Each line is a missed target, a failing test or a feature not yet built.
+Each line is a missed target, a failing test, a feature not yet built or a
+weakness found by reading.
 
-- The engine misses 3.0 ns by 95 ps in the synthesis estimate (`make
-  synth`), on the CRC state loop of the packet writer (-461.6 ps on the
-  netlist as written). Registering the CRC input took the miss from 157 ps
-  to 95 ps, and an earlier attempt to split the loop made it worse.
+- The engine meets 3.0 ns in the synthesis estimate by 19 ps only (`make
+  synth`), and the estimate moves with small changes far from its latest
+  path: a variant of the CRC unit with the same logic put the latest path in
+  the level-1 spectral lifting step and missed by 61 ps.
 - In `make synth-lane` the lane meets the estimate with 0 ps to spare, and
   its latest path, from the sequencer's output FIFO into the coder's first
-  stage, has -502.6 ps on the netlist as written. The slope unit's
-  subtraction into `right_run_q` has -150.0 ps as written.
+  stage, has -502.6 ps on the netlist as written. The lane's layout meets
+  the clock at both corners (+48.9 ps setup at WC).
 - The lossless throughput target (50 Msamples/s, rate_lossless of `make
-  test-top-rate`) has not been measured to the end. After two earlier runs
-  the best figure is 51.9 Msamples/s taken with no drop over 9 of 16
-  stripes. A third run, on a shared and loaded machine, was stopped before its
-  first stripe was done.
+  test-top-rate`) has not been measured to the end on this tree. On earlier
+  RTL the best figure is 51.9 Msamples/s taken with no drop over 9 of 16
+  stripes.
 - The 192-band runs of `make test-top-rate192` have not been run to the end.
-  rate192_fixed_one was stopped after 2 of its 16 stripes, and
+  rate192_fixed_one was stopped after 2 of its 16 stripes on earlier RTL, and
   rate192_lossless, rate192_fixed_half and rate192_fixed_two were not
-  started. At the single-threaded speeds seen here (about 1,700 clocks per
-  second on a loaded machine) a 16-stripe 192-band job of about 170 million
-  clocks takes more than a day.
-- Of the long top-level tests (`make test-top-long`), main192_lossless,
-  main192_rate, quality192_middle and missing96_192 passed on earlier RTL.
-  main192_97_rate, quality192_97 and missing191_192 have not been run to the
-  end, and none of the long tests has been run on this tree.
+  started. At about 1,700 clocks per second on a loaded machine a 16-stripe
+  192-band job of about 170 million clocks takes more than a day.
+- None of the long top-level tests (`make test-top-long`) has been run on
+  this tree. main192_lossless, main192_rate, quality192_middle and
+  missing96_192 passed on earlier RTL, and main192_97_rate, quality192_97
+  and missing191_192 have not been run to the end.
 - The lanes hold 8.7 Mbit of macros against their line of 7.7 in the
   specification's budget (leaf stores fill 75% of their macro bits, octree
   stores 67%), and the ingest FIFO fills 58% of its macros. The engine's
@@ -150,35 +148,35 @@ Each line is a missed target, a failing test or a feature not yet built.
   because the specification's limit of 16 writes outstanding bounds it. With
   the 2 to 81 clocks of the top-level LPDDR model it sustains 999
   (`make test-cube-writer`).
-- Only the eight units above have been laid out, from the RTL before this
-  tree's changes. The lanes, the level-1 and level-2 transform stages,
-  control and the packetizer have not been laid out, and no layout or
-  equivalence check has been run on this tree. main16_lossless on the gate
-  netlist (`make gates-top`) was stopped after 200,000 clocks at 39 clocks
-  per second.
-- The CRC-32 proof (`make formal-crc32`) is not decided within the 900 s
-  time-out, so it is not in `make formal`. The CRC unit's bench compares it
-  with a byte-serial reference in simulation only.
-- Mutant 58 (reset value of the CRC unit's short-word flag) survives. The
-  flag is loaded again in the first clock after reset, before the word-valid
-  flag can rise, so the fault cannot reach an output, but no equivalence
-  check proved it. It is listed in `dv/mutants/known_survivors.txt`, which
-  `make mutants` reports without failing. The wiring of the engine has no
-  mutation rows, because each would rebuild the top-level testbench.
-- The CRC unit's bench runs a few more checks in the four-state simulator
-  than in Verilator (2,754 against 2,748 with seed 1), which points to an
-  ordering dependence between its mid-packet reset and its stimulus.
+- The engine is laid out unit by unit, never whole. Its own glue and the
+  stream arbiter have no layout, and the level-1 along-track stage was laid
+  out at 32 bands, not at the default 256.
+- The gate-level top-level test (`make gates-test`) takes about 45 minutes
+  and is not part of CI. Tests that flip memory bits reach into the RTL's
+  hierarchy and cannot run on the netlist.
+- Mutant 66 (the saturated flag of a stripe aborted in the transform, in the
+  engine's wiring) survives the six tests of `test-top-mutants` and five more
+  top-level tests. The flag goes only into the record of a dropped stripe,
+  which is never published, but no test or proof shows it; it is listed in
+  `dv/mutants/known_survivors.txt`. Row 65 left the table because it does
+  not build, so the second draw holds 29 rows. The wiring rows run outside
+  CI.
 - When the two bus words of one packetizer buffer word go to two packets,
   both packets are flagged but only the first one's stripe is logged. A
   pass recorder point corrupted after its last check read and before the
   read that sends it goes out as read, with the cube flagged only.
-- The top-level memory test of the pass recorder flips check bits only, so
-  the hull cut at a bad point is tested in the lane bench alone. The single
-  and double flips of a memory test hit every word of the memory, and the
-  octree and staging tests accept an error log without a stripe.
-- The error tests of `tb_tests_errors.svh` compare the samples of every
-  lossless stripe they publish but do not check the number of stripes
-  compared.
+- An uncorrectable error in the cube loader's staging buffer, read while the
+  unpacker waits for a free lane buffer, is logged without a stripe and
+  flags no packet, although the word belongs to the cube at the head of the
+  unpacker (seen in `ecc_staging_buffer`, seeds 1 and 2). The interface
+  chapter allows it, so the octree and staging tests accept either outcome.
+- The report store test requires the flag from the first flagged cube to the
+  end of the stripe, not on one named packet, because which report is read
+  first after a flip cannot be seen at the ports.
+- No test reaches an overflow drop of a job's last stripe that carries no
+  tag (a stripe closed before its first beat, or the input FIFO full across
+  a stripe boundary). The engine's handling of it was corrected from a
+  reading of the RTL only.
 - STAT_TRUNCATED, STAT_OVERLONG and STAT_SATURATED are checked in the
   control testbench only. A saturated coefficient, which neither filter can
   produce, flags every packet of its stripe, not only its cube.
@@ -189,19 +187,7 @@ Each line is a missed target, a failing test or a feature not yet built.
   so they show the target is met but not the margin. back_to_back's drop
   depends on the lanes being slower than the sensor, so a much faster lane
   would make it fail.
-- back_to_back fails: IRQ_STATUS bit 1 is not set when its third job ends
-  with its only stripe dropped for want of a coefficient buffer (reason 1),
-  which the interface chapter requires. The control testbench covers the
-  rule for a last stripe dropped with a tag, and the untagged drop of this
-  test is not yet built. It is listed in `dv/top/known_failures.txt`.
-- CI is above its aim of half an hour, and the run of `.ci/run` on this
-  tree had not ended when work stopped. In that run lint, elab, every unit
-  test in both simulators and 46 proofs passed, and 41 of the 60 top-level
-  tests had ended, all passing but back_to_back (above). Its mutant step
-  failed because the mutant copies lacked the layout folder that the
-  Makefile includes. That is fixed, and the mutant rows rerun after the fix
-  are counted in the table above. The SECDED proofs of the eight widths
-  added afterwards were run on their own and pass.
+CI_TIME_ITEM
 
 ## Building and testing
 
