@@ -88,8 +88,8 @@ target named with each.
 | routed netlists of those 17 layouts against their RTL | equivalent, exit status 0 for each | `make equiv` |
 | engine netlist from unknown state through reset | every valid, ready, PREADY, PSLVERR and interrupt output known after reset, 2,815 checks | `make gates` |
 | formal proofs | 57 proved: 28 of the FIFOs, arbiters and LPDDR port (unbounded), SECDED at 26 widths and the CRC-32 row sets against the bit-serial step (no state, depth 1 covers every input), the CRC-32 unit against its row sets (k-induction, k = 6), 5/3 lifting with its inverse (unbounded) | `make formal` |
-MUTANT_ROW
-COVERAGE_ROW
+| mutation table, 58 deliberate one-line faults (29 rows of the first draws, 29 of the later one over the lifting, SECDED, rate allocator, CRC-32, ingest timeout and the engine's wiring) | 56 rows in CI: 52 killed, rows 57 and 58 proved equivalent by their own checks, rows 4 and 19 waived with reasons; of the two wiring rows run outside CI, row 64 killed and row 66 a listed survivor | `make mutants`, `make mutants MUTANT_UNITS=top` |
+| line and branch coverage of the RTL, unit and top-level tests | 98.2% of lines and 98.9% of branches (shared infrastructure, `rtl/common` and `rtl/top`, 83.2% of lines) | `make coverage` |
 | one top-level test on the engine netlist, four-state from unknown values | hot_pixel, 1011 passed, 0 failed, 345,241 clocks, every one of the 262,144 samples equal to the sensor's | `make gates-test` |
 
 The figures below were measured on earlier RTL, before the along-track
@@ -187,7 +187,12 @@ weakness found by reading.
   so they show the target is met but not the margin. back_to_back's drop
   depends on the lanes being slower than the sensor, so a much faster lane
   would make it fail.
-CI_TIME_ITEM
+- CI takes about an hour against its aim of half an hour. One `.ci/run` of
+  this tree ran 58 minutes on eight cores, with every step passing but the
+  coverage report, which stopped on an exclusion that no longer matched the
+  packet assembler's empty default arm as formatted. The exclusion was
+  corrected (same line, same reason) and the report, rerun on that run's own
+  data, passed.
 
 ## Building and testing
 
