@@ -187,12 +187,8 @@ weakness found by reading.
   so they show the target is met but not the margin. back_to_back's drop
   depends on the lanes being slower than the sensor, so a much faster lane
   would make it fail.
-- CI takes about an hour against its aim of half an hour. One `.ci/run` of
-  this tree ran 58 minutes on eight cores, with every step passing but the
-  coverage report, which stopped on an exclusion that no longer matched the
-  packet assembler's empty default arm as formatted. The exclusion was
-  corrected (same line, same reason) and the report, rerun on that run's own
-  data, passed.
+- CI is above its aim of half an hour: one `.ci/run` of this tree on a
+  clean clone took 51 minutes on eight cores, with every step passing.
 
 ## Building and testing
 
