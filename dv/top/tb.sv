@@ -1297,11 +1297,15 @@ module tb;
         int budget_per_band;
         string rate;
         bit lossless;
+        bit wide;
         rate = test_name.substr(test_name.len() - 4, test_name.len() - 1);
         lossless = rate == "less";
         budget_per_band = rate == "half" ? 1024 : rate == "_two" ? 4096 : 2048;
-        test_rate(test_name.substr(0, 6) == "rate192" ? 192 : 16,
-                  lossless ? JobLossless : JobFixedRate, 16, budget_per_band, lossless ? 50 : 100);
+        // a 192-band stripe takes about 10 million clocks at the target rate, so the 192-band
+        // runs are cut to 4 stripes at 1.0 bit per sample and 2 stripes otherwise
+        wide = test_name.substr(0, 6) == "rate192";
+        test_rate(wide ? 192 : 16, lossless ? JobLossless : JobFixedRate,
+                  !wide ? 16 : rate == "_one" ? 4 : 2, budget_per_band, lossless ? 50 : 100);
       end
       "main16_97_rate", "main16_97_quality", "main192_97_rate", "quality192_97": begin
         test_main_97(test_name.substr(0, 5) == "main16" ? 16 : 192,

@@ -92,7 +92,7 @@ test-top-rate: $(TOP_BUILD)/long-engine/tb
 	dv/top/run_tests.sh $(TOP_BUILD)/long-engine/tb $(TOP_BUILD)/rate $(TOP_SEED) $(TOP_JOBS) \
 	  "$(TOP_RATE_TESTS)" +max_cycles=400000000
 
-# 16 stripes of the flight configuration, 192 bands
+# the flight configuration, 192 bands: 4 stripes at 1.0 bit per sample, 2 for the others
 test-top-rate192: $(TOP_BUILD)/long-engine/tb
 	dv/top/run_tests.sh $(TOP_BUILD)/long-engine/tb $(TOP_BUILD)/rate192 $(TOP_SEED) $(TOP_JOBS) \
 	  "$(TOP_RATE192_TESTS)" +max_cycles=2000000000
