@@ -7,7 +7,7 @@ PNR_HOOKS := pnr/time_reset.tcl pnr/signoff_report.tcl pnr/macro_place.tcl
 PNR_CORES ?= 3
 EQUIV_WALL_S ?= 1800
 
-PNR_UNITS ?= ingest cube_loader cube_writer lpddr_port rate_alloc lane control packetizer
+PNR_UNITS ?= ingest cube_loader cube_writer lpddr_port rate_alloc lane stream_arbiter control packetizer
 
 # top, file lists and core utilization of each unit
 PNR_TOP_ingest := lmj_ingest
@@ -29,6 +29,10 @@ PNR_UTILIZATION_rate_alloc := 40
 PNR_TOP_lane := lmj_lane
 PNR_LISTS_lane := rtl/common/common.f rtl/lane/lane.f
 PNR_UTILIZATION_lane := 40
+PNR_TOP_stream_arbiter := lmj_stream_arbiter
+PNR_LISTS_stream_arbiter := rtl/common/common.f rtl/lane/lane.f
+# about 1,500 cells and 2,092 ports, whose pins need a die edge of 50 um
+PNR_UTILIZATION_stream_arbiter := 5
 PNR_TOP_control := lmj_control
 PNR_LISTS_control := rtl/common/common.f rtl/ctrl/ctrl.f
 PNR_UTILIZATION_control := 40
