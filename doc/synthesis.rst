@@ -122,32 +122,37 @@ make variable ``PNR_TOP``. The flow's steps are sized for the slow corner
 (WC) and every timing figure is read at both the slow and the fast corner
 (BC), from parasitics extracted off the routed layout.
 
-================ ===================== ========================================= ===========
-Unit             Top                   File lists                                Utilization
-================ ===================== ========================================= ===========
-``ingest``       ``lmj_ingest``        ``rtl/common/common.f``,                  40%
-                                       ``rtl/ingest/ingest.f``
-``lpddr_port``   ``lmj_lpddr_port``    ``rtl/common/common.f``,                  15%
-                                       ``rtl/cube/cube.f``
-``cube_loader``  ``lmj_cube_loader``   ``rtl/common/common.f``,                  40%
-                                       ``rtl/cube/cube.f``
-``cube_writer``  ``lmj_cube_writer``   ``rtl/common/common.f``,                  40%
-                                       ``rtl/cube/cube.f``
-``rate_alloc``   ``lmj_rate_alloc``    ``rtl/common/common.f``,                  40%
-                                       ``rtl/ctrl/ctrl.f``
-``lane``         ``lmj_lane``          ``rtl/common/common.f``,                  40%
-                                       ``rtl/lane/lane.f``
-``control``      ``lmj_control``       ``rtl/common/common.f``,                  40%
-                                       ``rtl/ctrl/ctrl.f``
-``packetizer``   ``lmj_packetizer``    ``rtl/common/common.f``,                  40%
-                                       ``rtl/ctrl/ctrl.f``
-``dwt_*N``       ``lmj_dwt_spectral``, ``rtl/common/common.f``,                  40%
-                 ``lmj_dwt_cross``,    ``rtl/dwt/dwt.f``, with ``Level=N``
-                 ``lmj_dwt_along``     for N of 1, 2 and 3
-================ ===================== ========================================= ===========
+================== ====================== ========================================= ===========
+Unit               Top                    File lists                                Utilization
+================== ====================== ========================================= ===========
+``ingest``         ``lmj_ingest``         ``rtl/common/common.f``,                  40%
+                                          ``rtl/ingest/ingest.f``
+``lpddr_port``     ``lmj_lpddr_port``     ``rtl/common/common.f``,                  15%
+                                          ``rtl/cube/cube.f``
+``cube_loader``    ``lmj_cube_loader``    ``rtl/common/common.f``,                  40%
+                                          ``rtl/cube/cube.f``
+``cube_writer``    ``lmj_cube_writer``    ``rtl/common/common.f``,                  40%
+                                          ``rtl/cube/cube.f``
+``rate_alloc``     ``lmj_rate_alloc``     ``rtl/common/common.f``,                  40%
+                                          ``rtl/ctrl/ctrl.f``
+``lane``           ``lmj_lane``           ``rtl/common/common.f``,                  40%
+                                          ``rtl/lane/lane.f``
+``stream_arbiter`` ``lmj_stream_arbiter`` ``rtl/common/common.f``,                  5%
+                                          ``rtl/lane/lane.f``
+``control``        ``lmj_control``        ``rtl/common/common.f``,                  40%
+                                          ``rtl/ctrl/ctrl.f``
+``packetizer``     ``lmj_packetizer``     ``rtl/common/common.f``,                  40%
+                                          ``rtl/ctrl/ctrl.f``
+``dwt_*N``         ``lmj_dwt_spectral``,  ``rtl/common/common.f``,                  40%
+                   ``lmj_dwt_cross``,     ``rtl/dwt/dwt.f``, with ``Level=N``
+                   ``lmj_dwt_along``      for N of 1, 2 and 3
+================== ====================== ========================================= ===========
 
 The LPDDR port has few cells and 2,098 ports, which need the longer die edge
-of a lower utilization. The memory macros and their views are those of
+of a lower utilization. The stream arbiter has 2,092 ports and about
+1,500 cells after synthesis. At 40% its die would be 22 um on a side, with
+room for only 844 pins, so it is laid out at 5%, which gives a die of 54 um
+on a side. The memory macros and their views are those of
 ``syn/asap7_macros.mk``, with a halo of 2 um. The control unit is laid out
 with its APB register file, which is built of flip-flops.
 
@@ -247,27 +252,28 @@ Slacks are the worst at each corner in ps, and every total negative slack was
 that ``make equiv-UNIT`` proved the same routed netlist equal to its RTL
 (exit status 0).
 
-================= =============== ======= ====== =============== === ============== ============== ===========
-Unit              Die (um)        Cells   Macros Routed nets     DRC WC setup, hold BC setup, hold Equivalence
-================= =============== ======= ====== =============== === ============== ============== ===========
-``ingest``        266.60 x 266.60 6,882   8      7,232/7,232     0   +536.1, +62.7  +1288.6, +21.7 passed
-``lpddr_port``    57.58 x 57.58   7,393   0      8,614/8,614     0   +1468.7, +66.7 +1638.6, +23.4 passed
-``cube_loader``   100.21 x 100.21 20,548  6      21,519/21,519   0   +1133.2, +67.1 +1763.4, +19.9 passed
-``cube_writer``   226.95 x 226.95 101,829 24     102,947/102,947 0   +1029.8, +55.6 +1735.7, +16.5 passed
-``rate_alloc``    114.48 x 114.48 16,506  12     17,973/17,973   0   +754.8, +65.5  +1633.1, +26.4 passed
-``lane``          502.32 x 502.32 60,904  42     63,640/63,640   0   +48.9, +40.8   +1316.4, +18.7 passed
-``control``       67.46 x 67.46   16,083  0      16,635/16,635   0   +433.9, +73.0  +1382.6, +26.9 passed
-``packetizer``    144.67 x 144.67 50,166  24     52,649/52,649   0   +324.3, +58.4  +1392.9, +12.5 passed
-``dwt_spectral1`` 143.82 x 143.82 16,945  2      18,505/18,505   0   +317.3, +55.8  +1364.5, +15.3 passed
-``dwt_cross1``    49.49 x 49.49   6,141   0      6,902/6,902     0   +486.9, +55.9  +1419.5, +24.6 passed
-``dwt_along1``    508.41 x 508.41 35,310  29     37,081/37,081   0   +556.0, +35.0  +1293.6, +25.5 passed
-``dwt_spectral2`` 116.79 x 116.79 16,598  8      18,164/18,164   0   +459.2, +52.6  +1390.6, +16.2 passed
-``dwt_cross2``    49.23 x 49.23   6,069   0      6,832/6,832     0   +494.1, +57.0  +1360.9, +23.8 passed
-``dwt_along2``    711.15 x 711.15 41,053  58     43,878/43,878   0   +467.2, +48.4  +1253.4, +22.6 passed
-``dwt_spectral3`` 98.54 x 98.54   16,364  19     17,899/17,899   0   +550.9, +51.7  +1402.0, +14.7 passed
-``dwt_cross3``    48.91 x 48.91   5,995   0      6,738/6,738     0   +491.2, +61.2  +1416.5, +27.3 passed
-``dwt_along3``    390.44 x 390.44 20,384  17     21,683/21,683   0   +561.9, +38.3  +1345.4, +18.4 passed
-================= =============== ======= ====== =============== === ============== ============== ===========
+================== =============== ======= ====== =============== === ============== ============== ===========
+Unit               Die (um)        Cells   Macros Routed nets     DRC WC setup, hold BC setup, hold Equivalence
+================== =============== ======= ====== =============== === ============== ============== ===========
+``ingest``         266.60 x 266.60 6,882   8      7,232/7,232     0   +536.1, +62.7  +1288.6, +21.7 passed
+``lpddr_port``     57.58 x 57.58   7,393   0      8,614/8,614     0   +1468.7, +66.7 +1638.6, +23.4 passed
+``cube_loader``    100.21 x 100.21 20,548  6      21,519/21,519   0   +1133.2, +67.1 +1763.4, +19.9 passed
+``cube_writer``    226.95 x 226.95 101,829 24     102,947/102,947 0   +1029.8, +55.6 +1735.7, +16.5 passed
+``rate_alloc``     114.48 x 114.48 16,506  12     17,973/17,973   0   +754.8, +65.5  +1633.1, +26.4 passed
+``lane``           502.32 x 502.32 60,904  42     63,640/63,640   0   +48.9, +40.8   +1316.4, +18.7 passed
+``stream_arbiter`` 54.12 x 54.12   2,788   0      3,620/3,620     0   +1515.1, +18.2 +1664.1, +9.6  passed
+``control``        67.46 x 67.46   16,083  0      16,635/16,635   0   +433.9, +73.0  +1382.6, +26.9 passed
+``packetizer``     144.67 x 144.67 50,166  24     52,649/52,649   0   +324.3, +58.4  +1392.9, +12.5 passed
+``dwt_spectral1``  143.82 x 143.82 16,945  2      18,505/18,505   0   +317.3, +55.8  +1364.5, +15.3 passed
+``dwt_cross1``     49.49 x 49.49   6,141   0      6,902/6,902     0   +486.9, +55.9  +1419.5, +24.6 passed
+``dwt_along1``     508.41 x 508.41 35,310  29     37,081/37,081   0   +556.0, +35.0  +1293.6, +25.5 passed
+``dwt_spectral2``  116.79 x 116.79 16,598  8      18,164/18,164   0   +459.2, +52.6  +1390.6, +16.2 passed
+``dwt_cross2``     49.23 x 49.23   6,069   0      6,832/6,832     0   +494.1, +57.0  +1360.9, +23.8 passed
+``dwt_along2``     711.15 x 711.15 41,053  58     43,878/43,878   0   +467.2, +48.4  +1253.4, +22.6 passed
+``dwt_spectral3``  98.54 x 98.54   16,364  19     17,899/17,899   0   +550.9, +51.7  +1402.0, +14.7 passed
+``dwt_cross3``     48.91 x 48.91   5,995   0      6,738/6,738     0   +491.2, +61.2  +1416.5, +27.3 passed
+``dwt_along3``     390.44 x 390.44 20,384  17     21,683/21,683   0   +561.9, +38.3  +1345.4, +18.4 passed
+================== =============== ======= ====== =============== === ============== ============== ===========
 
 Every unit meets its targets. The lane has the least setup slack at WC, on
 the path from its fill input to a leaf store macro, and its worst path
@@ -276,8 +282,13 @@ after its CRC unit was written as parity trees. Before that change its CRC
 state register had 262.0 ps to spare from itself to itself at WC, and the
 unit had +256.7 ps setup at WC and +9.5 ps hold at BC.
 
-Layouts of the 17 units took from 107 s (``ingest``) to 746 s
-(``cube_writer``) each, with two layouts at a time on a shared machine.
+The stream arbiter's worst setup path at WC runs from ``aw_ready`` of its
+bus port (``axi_rsp_i``) through the round-robin grant to ``aw_ready`` of a
+lane. Its worst hold path at BC is a bit of the write response ID, which is
+passed from the bus port to the lanes through buffers only.
+
+Layouts of the 18 units took from 44 s (``stream_arbiter``) to 746 s
+(``cube_writer``) each, with up to two layouts at a time on a shared machine.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
