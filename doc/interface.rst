@@ -359,8 +359,9 @@ fixed-quality stop at the quality plane and a fixed-rate stop at the cube
 cap end the stream itself and are not counted. A packet is overlong when the
 lane reported that its cube's stream overflowed the slot. Such a packet has
 header flag bit 3 set, which the packetizer also takes from bit 0 of the hull
-record's flags, written by the lane from the same overflow. Both counters step when the packet's descriptor is published, together with
-STAT_PACKETS, so an aborted packet is not counted.
+record's flags, written by the lane from the same overflow. Both counters
+step when the packet's descriptor is published, together with STAT_PACKETS,
+so an aborted packet is not counted.
 
 STAT_SATURATED counts every coefficient whose magnitude the cube writer
 clipped to 524,287, up to six in one clock (two for each level). Neither
@@ -393,10 +394,12 @@ chapter), so the counter stays at 0 in normal operation.
      - START refused, a lossless job with the 9/7 filter
 
 The error log keeps the last event. When several events arrive in one clock,
-the one kept is the first in the order 5, 4, 3, 8, 7, 6 or 9, and 1 or 2. For reasons 1 and 2 the stripe field is
-the stripe number ingest was assembling. For reason 8 the job and stripe are
-those of the stripe record named by the event's tag, and both fields are zero
-for an event without a tag.
+the one kept is the first in the order 5, 4, 3, 8, 7, 6 or 9, and 1 or 2.
+For reasons 1 and 2 the stripe field is the stripe number ingest was
+assembling. For reason 8 the job and stripe are those of the stripe record
+named by the event's tag, and both fields are zero for an event without a
+tag.
+
 Job control
 -----------
 
@@ -622,8 +625,8 @@ bus words leaves the buffer, so the event can name the packet that takes
 it, or without a tag when an abort clears the buffer first. Ten sources
 report to control: ingest, the spectral DWT (three levels merged), the
 along-track DWT (three levels merged), the cube writer, the cube loader,
-each of the four lanes and the packetizer. Events of different sources in one clock all
-count, and events of one source in one clock count once. When several
+each of the four lanes and the packetizer. Events of different sources in
+one clock all count, and events of one source in one clock count once. When several
 sources report an uncorrectable error in one clock, the error log takes the
 first of them in the order just given.
 
