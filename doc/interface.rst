@@ -118,10 +118,20 @@ rate. Dropped stripes produce no packets, and the next stripe starts clean.
 Registers
 ---------
 
-All registers are 32 bits wide. An access to an address not listed, or a
-write to a read-only register, completes with PSLVERR = 1 and has no effect.
-Writes to the job registers take effect at the next accepted START, which
-copies them into the job context. Reserved bits read 0.
+All registers are 32 bits wide. The APB4 slave answers with one wait state,
+writes the byte lanes that PSTRB selects and ignores PPROT. An access to an
+address not listed or not word aligned, or a write to a read-only register,
+completes with PSLVERR = 1 and has no effect. Reserved bits read 0. The low
+bits that an alignment rule requires to be zero are not stored, so COEF_BASE,
+STREAM_BASE and SLOT_BYTES keep bits 31:12 and DRING_BASE and DESC_BASE keep
+bits 31:4.
+
+The job registers, JOB_BANDS to SLOT_BYTES (0x010 to 0x02C), take effect at
+the next accepted START, which copies them into the job context. They can
+therefore be written for the next job while the previous one runs. Every
+other register acts as soon as it is written. The packetizer uses DRING_BASE,
+DRING_SIZE, DESC_BASE and DESC_COUNT as they stand, so these must be changed
+only while the engine is idle (STATUS bit 2) and both rings are empty.
 
 .. list-table::
    :header-rows: 1
@@ -150,8 +160,8 @@ copies them into the job context. Reserved bits read 0.
      - STATUS
      - RO
      - 0x6
-     - bit 0 job active, bit 1 ingest idle, bit 2 engine idle (nothing in
-       flight), bit 3 START refused since the last START, bit 4 job ended
+     - bit 0 a job in flight, bit 1 ingest idle, bit 2 engine idle (nothing
+       in flight), bit 3 the last START written was refused, bit 4 job ended
        with error
    * - 0x010
      - JOB_BANDS
@@ -163,8 +173,8 @@ copies them into the job context. Reserved bits read 0.
      - RW
      - 0x00080000
      - bits 1:0 mode (0 lossless, 1 fixed rate, 2 fixed quality), bit 4
-       filter (0 5/3, 1 9/7), bits 12:8 quality plane, bits 23:16 cube cap
-       in quarter shares
+       filter (0 5/3, 1 9/7), bits 12:8 quality plane (fixed quality), bits
+       23:16 cube cap in quarter shares (fixed rate)
    * - 0x018
      - JOB_STRIPES
      - RW
@@ -403,22 +413,47 @@ tag.
 Job control
 -----------
 
-START is accepted when no job is active in ingest and every transform stage
-has emitted the last stripe of the previous job, and when the job registers
-are valid: B a multiple of 16 from 16 to 256, mode 0 to 2, the 9/7 filter
-only in fixed-rate and fixed-quality mode, lossless only with SLOT_BYTES of
-at least 409,600, DRING_SIZE and DESC_COUNT powers of two, JOB_STRIPES at
-least 1. Otherwise it is refused: STATUS bit 3 and IRQ_STATUS bit 5 are set
-and the error log records reason 9 for a lossless job with the 9/7 filter
-and reason 6 for every other refusal. A START written while a job of the previous
-acquisition is still coding or being packetized is accepted, and the two
-jobs overlap, each with its own stripe records.
+START is accepted when no job is active in ingest, every transform stage
+has emitted the last stripe of the previous job and no abort is draining,
+and when the job registers are valid:
+
+* B a multiple of 16 from 16 to 256;
+* mode 0 to 2, and the 9/7 filter only in fixed-rate and fixed-quality mode;
+* SLOT_BYTES of at least 409,600 in a lossless job;
+* DRING_SIZE and DESC_COUNT powers of two in the ranges of the register
+  table;
+* JOB_STRIPES at least 1.
+
+No other register is checked. Otherwise START is refused. STATUS bit 3 and
+IRQ_STATUS bit 5 are set, and the error log records reason 9 for a lossless
+job with the 9/7 filter and reason 6 for every other refusal, with JOB_ID as
+the job. STATUS bit 3 shows the outcome to the next APB read, and a later
+accepted START clears it. A write that sets START and ABORT together is
+taken as an abort and a refused START.
+
+A START refused only because the previous job is still in ingest or in the
+transform can be written again until it is accepted. Reason 6 does not tell
+this case from invalid registers, and no STATUS bit shows when the transform
+is done. A START written while a job of the previous acquisition is still
+coding or being packetized is accepted, and the two jobs overlap, each with
+its own stripe records.
+
+In fixed-quality mode every cube is coded down to the quality plane. In
+fixed-rate mode every cube is coded up to a cap in bytes, derived from
+JOB_BUDGET, B and the cube cap, and the packets are then cut to the budget.
+Both rules are given in the section Modes and truncation of the algorithm
+chapter.
 
 ABORT ends the active job at once and drops every stripe of every job still
 in the engine. Ingest keeps tready high and discards samples, no new bus
 transaction is issued, every outstanding one completes, no descriptor is
 published for an unfinished packet, and the engine returns to idle (STATUS
-bit 2). A packet whose descriptor write is already issued completes.
+bit 2). A packet whose descriptor write is already issued completes. START
+is refused while the abort drains, and IRQ_STATUS bit 1 is set when it
+ends. Descriptors published up to then are consumed as usual. DRING_WR and
+DESC_PROD are cleared by reset only, and DRING_WR also counts the bytes of
+packets that were written but never published. The next packet starts at
+DRING_WR, so software must set DRING_RD to DRING_WR before the next job.
 
 LPDDR layout
 ------------
@@ -439,10 +474,11 @@ LPDDR layout
    * - coded stream
      - slot + 1,024, at most SLOT_BYTES - 1,024 bytes
 
-A slot is reused for a later stripe of the same parity only after the last
-packet of the earlier stripe has been written, and a lane starts a cube only
-then. Data in LPDDR is never read before the write response for it has
-returned.
+The three stripe buffers from COEF_BASE and the 512 slots from STREAM_BASE
+must not overlap. A slot is reused for a later stripe of the same parity only
+after the last packet of the earlier stripe has been written, and a lane
+starts a cube only then. Data in LPDDR is never read before the write
+response for it has returned.
 
 Hull record
 -----------
@@ -477,13 +513,15 @@ written.
 Packets
 -------
 
-Each cube becomes one packet in the data ring: a 32-byte header, the payload
-padded with zero bytes to a multiple of 16, and a 16-byte trailer. The packet
-length is 48 plus the padded payload. The payload is the whole stream in
-lossless and fixed-quality mode. In fixed-rate mode its length comes from
-the rate allocation in the algorithm chapter, and the packets of a stripe
-take at most the budget, with an empty payload in every packet when the
-budget is below 48 bytes per cube.
+A stripe has B cubes, and cube c = 16k + j holds segment k (bands 16k to
+16k + 15) and pixels 32j to 32j + 31. Each cube becomes one packet in the
+data ring: a 32-byte header, the payload padded with zero bytes to a multiple
+of 16, and a 16-byte trailer. The packet length is 48 plus the padded
+payload. Multi-byte fields of packets and descriptors are little endian.
+The payload is the whole stream in lossless and fixed-quality mode. In
+fixed-rate mode its length comes from the rate allocation in the algorithm
+chapter, and the packets of a stripe take at most the budget, with an empty
+payload in every packet when the budget is below 48 bytes per cube.
 
 .. list-table:: Header
    :header-rows: 1
@@ -561,6 +599,15 @@ has returned. The packetizer starts a packet only when
 DRING_SIZE - (DRING_WR - DRING_RD) is at least the packet length and
 DESC_COUNT - (DESC_PROD - DESC_CONS) is at least 1.
 
+Software takes the descriptors in order, from DESC_CONS up to DESC_PROD,
+reads each packet from its descriptor, and then writes DESC_CONS and DRING_RD
+with the counts taken. DRING_RD is then the first byte of the next packet. A
+packet longer than DRING_SIZE is never started and stops the packetizer, but
+a data ring of at least SLOT_BYTES holds any packet. While either ring is
+full the packetizer waits and the stripes behind it keep their coefficient
+buffers, so a consumer that falls behind causes stripes to be dropped with
+reason 1.
+
 .. list-table:: Descriptor (16 bytes at DESC_BASE + 16 x (DESC_PROD mod DESC_COUNT))
    :header-rows: 1
 
@@ -587,7 +634,9 @@ The descriptor is written after the packet's last write response, and
 DESC_PROD advances after the descriptor's own write response returns OKAY.
 If that response is an error, DESC_PROD is held, the job ends with an error
 (STATUS bit 4, IRQ_STATUS bit 2, reason 5) and no further packet is
-written. Packets of a stripe are written in cube order, and stripes in order.
+written. The packetizer then waits for ABORT, so software must write ABORT
+and wait for its drain before the next job. Packets of a stripe are written
+in cube order, and stripes in order.
 
 LPDDR errors
 ------------
@@ -626,9 +675,9 @@ it, or without a tag when an abort clears the buffer first. Ten sources
 report to control: ingest, the spectral DWT (three levels merged), the
 along-track DWT (three levels merged), the cube writer, the cube loader,
 each of the four lanes and the packetizer. Events of different sources in
-one clock all count, and events of one source in one clock count once. When several
-sources report an uncorrectable error in one clock, the error log takes the
-first of them in the order just given.
+one clock all count, and events of one source in one clock count once. When
+several sources report an uncorrectable error in one clock, the error log
+takes the first of them in the order just given.
 
 A stripe is flagged in its record, so trailer bit 1 is set in the packets of
 the stripe that start after the flag reaches control. Packets of the stripe
@@ -699,6 +748,10 @@ Interrupt
 ``irq_o`` is the OR of IRQ_STATUS AND IRQ_ENABLE. IRQ_STATUS bit 0 is set
 whenever DESC_PROD advances. Bit 1 (job done) is set when a job ends,
 whether its last stripe was published or dropped, and when an aborted job
-has drained. A job whose last stripe is dropped also sets bit 3, as every
-dropped stripe does. This holds for either drop reason (1 or 2), and for an
-overflow that closes the last stripe before its first beat.
+has drained. For a published last stripe it is set in the clock DESC_PROD
+advances past the descriptor with bit 2 (last packet of its job), so that
+descriptor can be read once bit 1 is seen. A job whose last stripe is
+dropped has no such descriptor and also sets bit 3, as every dropped stripe
+does. This holds for either drop reason (1 or 2), and for an overflow that
+closes the last stripe before its first beat. A descriptor error ends its job
+without bit 1, which is set only by the ABORT that follows.
