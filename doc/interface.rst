@@ -349,7 +349,8 @@ only while the engine is idle (STATUS bit 2) and both rings are empty.
      - STAT_OVERLONG
      - RO
      - 0
-     - overlong packets published
+     - overlong packets published, those with header flag bit 3 (slot
+       overflow)
    * - 0x0A0
      - STAT_SATURATED
      - RO
