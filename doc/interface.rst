@@ -756,3 +756,26 @@ dropped has no such descriptor and also sets bit 3, as every dropped stripe
 does. This holds for either drop reason (1 or 2), and for an overflow that
 closes the last stripe before its first beat. A descriptor error ends its job
 without bit 1, which is set only by the ABORT that follows.
+
+Software sequence
+-----------------
+
+After reset, software writes COEF_BASE, STREAM_BASE, the ring registers and
+IRQ_ENABLE. Both rings are empty, and DRING_RD and DESC_CONS are 0. For each
+job it writes the job registers, writes START and reads STATUS. While bit 3
+is set, START is written again a little later, or the registers are
+corrected. The sensor sends the job's first line only after START is
+accepted, because beats before it are discarded.
+
+On IRQ_STATUS bit 0, software clears the bit, reads DESC_PROD and takes the
+new descriptors and packets as described under Rings. The descriptor error
+bit and the header and trailer flags tell which packets are affected by an
+error. ERROR_LOG keeps only the last event and is not cleared by a read, so
+the statistics counters, read at START and at the end of the job, give the
+number of each kind of event. The job has ended when IRQ_STATUS bit 1 is
+set.
+
+After IRQ_STATUS bit 2 (descriptor error), or to stop a job, software clears
+IRQ_STATUS bit 1, writes ABORT and waits for the bit. It then takes the
+descriptors published up to the drain and sets DRING_RD to DRING_WR before
+the next START.
