@@ -228,4 +228,6 @@ versions and which one runs each step are listed in `tools/README.rst`.
 The specification is in `doc/`: `interface.rst` for everything seen at the
 ports and registers, `algorithm.rst` for the transform, the coded stream,
 rate allocation and the LPDDR layout, and one chapter per unit. The software
-register header is `include/lmj_regs.h`.
+register header is `include/lmj_regs.h`, and the interface chapter's last
+section gives the order in which software sets up the rings, starts a job,
+takes its packets and recovers from an abort.
