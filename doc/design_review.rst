@@ -4,7 +4,8 @@ Design review
 The plan was reviewed twice before design work, and the landed design was
 read once more afterwards. Each row gives the failing
 case, its severity, the fix now in the specification, and the test or run
-that covers it. "Not yet covered" means no test exercises the case yet.
+that covers it. "Not yet covered" means no test exercises the case yet, or
+that none fails on it.
 
 .. list-table:: First review
    :header-rows: 1
@@ -64,9 +65,13 @@ that covers it. "Not yet covered" means no test exercises the case yet.
      - Job registers are copied at START, each stripe carries its record,
        and every unit configures from that record.
      - ``test-control`` (job context copied at START, START refused while
-       ingest or the transform is busy), the stage tests with 9/7 and 5/3
-       stripes of other band counts in turn, and the top-level
-       ``back_to_back`` test, whose third job is a known failure
+       ingest or the transform is busy), the mixed cases of
+       ``test-dwt-spectral`` and ``test-dwt-cross`` and the ``l1_mix``,
+       ``l2_mix`` and ``l3_mix`` runs of ``test-dwt-along`` (9/7 and 5/3
+       stripes of other band counts in turn), and the top-level
+       ``back_to_back`` test (a START refused inside the first job's last
+       stripe, then a job of another band count and mode started while the
+       first is still coding)
    * - DR-6
      - At 256 bands and one sample per clock, a line store that reads three
        lines and rewrites two cannot keep up on single-port RAMs.
@@ -87,10 +92,11 @@ that covers it. "Not yet covered" means no test exercises the case yet.
        their tails the same way.
      - ``test-dwt-along`` runs ``l1_97``, ``l2_97`` and ``l3_97`` (two 9/7
        stripes at 256 bands back to back at one sample per clock, in_ready
-       never low) and the mixed runs; at the top level ``main16_97_rate``,
-       ``main16_97_quality`` and ``filter_switch`` (``make test-top``) and
-       ``main192_97_rate`` (``make test-top-long``) send two 9/7 stripes at
-       one sample per clock
+       never low) and the mixed runs. At the top level ``main16_97_rate``
+       (``make test-top``) sends two 9/7 stripes at one sample per clock, and
+       so does ``quality192_97`` at 192 bands (``make test-top-long``, not yet
+       run to the end). ``main16_97_quality``, ``filter_switch`` and
+       ``main192_97_rate`` send their 9/7 stripes at the flight rate.
    * - DR-8
      - The threshold is found after the early cubes' pass recorders are
        reused, and stripes mix in one histogram.
@@ -106,8 +112,10 @@ that covers it. "Not yet covered" means no test exercises the case yet.
        needs 11,500 accesses for 6,000 decisions.
      - moderate
      - The size-1 and size-4 queues alternate between two banks each pass.
-     - ``test-sequencer`` and ``test-lane`` measure decisions per clock on
-       dense and sparse cubes
+     - Not yet covered. ``test-sequencer`` and ``test-lane`` print the
+       decisions per clock of a dense and a sparse cube, but neither has a
+       lower bound, so a queue schedule that slowed the lane would still
+       pass. A bound on both rates is missing.
    * - DR-10
      - A descriptor write error advances the producer index and software
        reads a stale descriptor with a good CRC.
@@ -131,9 +139,10 @@ that covers it. "Not yet covered" means no test exercises the case yet.
      - moderate
      - The budget counts check bits and wide words, and every RAM wrapper
        stores SECDED.
-     - ``make synth`` reports the macro bits per unit with check bits. The
-       engine holds 54.8 Mbit against the specification's budget of about
-       37 Mbit, a known issue
+     - ``make synth`` (outside CI) prints the macro bits of every unit and
+       of each budget group, check bits included, beside the specification's
+       budget. It does not fail above the budget. The figures of this tree
+       are given under CR-sram.
 
 .. list-table:: Second review
    :header-rows: 1
@@ -181,7 +190,9 @@ that covers it. "Not yet covered" means no test exercises the case yet.
      - START is accepted only when every transform stage is idle, and every
        stage drains its tail without further input.
      - ``test-control``: START refused while a transform stage is busy; the
-       tail drain is covered by the stage tests; top-level
+       tail drain by the mixed cases of ``test-dwt-spectral``,
+       ``test-dwt-cross`` and ``test-dwt-along``, whose last stripe must
+       drain with no further input; top-level
        ``filter_switch`` runs a 9/7 job and a 5/3 job with another band
        count one after the other, in both orders
    * - SR-5
@@ -242,9 +253,10 @@ that covers it. "Not yet covered" means no test exercises the case yet.
    * - LR-5
      - ``lmj_dwt_spectral.sv`` was 715 lines.
      - minor
-     - Split into a front, a store port, the lifting and the top, each
-       under 500 lines.
-     - ``test-dwt-spectral``
+     - Split into a front, a store port, the lifting and the top. The top
+       has since grown to 505 lines.
+     - ``test-dwt-spectral`` for the behaviour of the split stage. No
+       target checks the length of a file.
    * - LR-6
      - The top level decoded ingest's drop reason by a number and left its
        log event unread.
@@ -273,7 +285,10 @@ that covers it. "Not yet covered" means no test exercises the case yet.
      - moderate
      - One build per testbench and simulator, runs in parallel across the
        cores, repeated runs dropped.
-     - the measured CI time in the README
+     - Not yet covered. The top-level tests run from one build, but the
+       CI time last measured in the README, 51 minutes on eight cores, is
+       above the 42 minutes of the failing case and is a known issue. No
+       run checks the time.
    * - LR-10
      - The lane's runs were judged by their closing line alone, so an
        assertion or a crash after it passed.
@@ -296,7 +311,8 @@ that covers it. "Not yet covered" means no test exercises the case yet.
      - The testbench gave the reset no edge. The engine now also holds
        every control output low while either reset is low, and clears
        WLAST in reset, which came from unreset queue storage.
-     - top-level ``random_start``; the along-track stage's random-start run
+     - top-level ``random_start``; ``test-dwt-along-sim-random``, the
+       along-track stage from a random start state
    * - LR-13
      - Every 9/7 lifting step rounds to an integer, and the fixed point
        lost up to 0.113 dB against double precision at 1.0 bit per sample.
@@ -318,7 +334,12 @@ that covers it. "Not yet covered" means no test exercises the case yet.
      - minor
      - Saturation stays out of the hull record and flags every packet of
        its stripe, in the specification, the packetizer and the model.
-     - ``test-model``, ``test-packetizer``
+     - ``test-model`` (the hull record of a cube with a loading error and
+       saturation carries the loading error alone) and ``test-packetizer``
+       (random hull record flag bytes, of which only the slot overflow and
+       loading error reach the packet). No test sends a saturated stripe
+       through the packetizer, so header bit 2 on every packet of the
+       stripe is not yet covered.
    * - LR-16
      - The pass recorder's point RAM and the packetizer's buffers and
        report store corrected errors without reporting them.
@@ -348,7 +369,12 @@ that covers it. "Not yet covered" means no test exercises the case yet.
        trailer bit 1 and the descriptor error bit, the event names the
        stripe of the packet that takes the first word, and the CRC and
        trailer are formed behind the packet buffer.
-     - ``test-packetizer``: two flipped check bits in each buffer
+     - ``test-packetizer``: one and then two flipped check bits in each
+       buffer, and two flipped data bits in the packet buffer. Every packet
+       that takes a word of a RAM word read with two flipped bits must carry
+       trailer bit 1 and the descriptor error bit, every event must name the
+       stripe, and the corrupted words must go out under a matching CRC.
+       Top-level ``ecc_read_buffer`` and ``ecc_packet_buffer``.
    * - CR-client
      - The LPDDR port reported which client saw an error response, and the
        engine dropped it, since no register holds it.
@@ -371,7 +397,9 @@ that covers it. "Not yet covered" means no test exercises the case yet.
      - minor
      - One generator per process, and shared state written between clock
        edges or by non-blocking assignment.
-     - ``test-packetizer``, equal counts in both simulators
+     - Not yet covered. ``test-packetizer`` runs each seed in Verilator and
+       in the simulator, but no target compares the check counts of the two
+       runs. A comparison of the closing lines is missing.
    * - CR-share
      - The share unit still computed a limit and an over-budget flag that
        nothing read once the rate allocator cut the cubes.
@@ -394,8 +422,10 @@ that covers it. "Not yet covered" means no test exercises the case yet.
        distortion sum in 16-bit chunks with owed carries, settles a new
        point over four clocks before its write and registers the candidate
        compare.
-     - ``synth-lane`` (paths report), ``test-coder`` recorder bench,
-       ``test-lane`` decisions per clock
+     - ``make synth-lane`` (outside CI), which fails when the lane misses
+       3.0 ns in the estimate and reports its latest path; ``test-coder``
+       recorder bench; ``test-lane`` (hull records bit-exact with the model,
+       decisions per clock printed with no bound)
    * - CR-points
      - Two flipped data bits in a stored pass recorder point entered the
        hull as read and fired the slope unit's ordering assertion, so the
@@ -415,7 +445,10 @@ that covers it. "Not yet covered" means no test exercises the case yet.
      - The selects were unknown only before the testbench's first reset.
        Both decodes are qualified by the valid or open-cube condition their
        results are used under.
-     - top-level ``registers`` test in the simulator, with no such report
+     - Not confirmed. The top-level ``registers`` test runs in the
+       simulator under ``make test-top`` and is judged by its exit status and
+       closing line only. No target looks for the report in its log, and
+       whether the simulator fails the run on it was not confirmed.
    * - CR-eccall
      - Top-level injection reached only three kinds of memory, so an
        uncorrectable error in the ingest FIFO, the spectral stores, the
@@ -498,8 +531,11 @@ that covers it. "Not yet covered" means no test exercises the case yet.
      - The engine passes a drop as tagged only when ingest sets the stripe's
        dropped flag in the same clock. Control asserts that a tagged drop
        names a live record.
-     - Found by reading the RTL. No test reaches an untagged overflow drop of
-       a last stripe yet.
+     - Not yet covered. The fix was made from a reading of the RTL, and no
+       test reaches an untagged overflow drop of a last stripe.
+       ``test-control`` drives untagged last-stripe drops into control
+       directly, which covers the job end but not the engine's choice of
+       tag.
    * - CR-stagingtag
      - An uncorrectable error in a staging word read while the unpacker
        waits for a free lane buffer is logged without job or stripe and flags
@@ -532,4 +568,5 @@ that covers it. "Not yet covered" means no test exercises the case yet.
      - minor
      - Single flips that no write has overwritten are put back before the
        double phase.
-     - every top-level ``ecc_*`` memory test
+     - the 13 top-level memory tests from ``ecc_ingest_fifo`` to
+       ``ecc_report_store``, which flip single and then double bits
