@@ -63,6 +63,11 @@ module lmj_lane_coder #(
   logic write_error;
   logic recorder_double;
   logic ecc_error_q;
+  logic decision_valid_q;
+  ac_decision_t decision_q;
+  logic intake_open_q;
+  logic load;
+  logic handoff;
 
   // the stream area follows the hull record
   assign capacity = job_i.slot_bytes - RecordAreaBytes;
@@ -95,10 +100,36 @@ module lmj_lane_coder #(
   end
 
   // the hull copy can trail the done report when the allocator is slow
-  assign busy_o = busy_q || recorder_busy;
+  assign busy_o = busy_q || recorder_busy || decision_valid_q;
 
-  // a stopped coder drains the sequencer until the cube is reported
-  assign dec_ready_o = coder_ready && busy_q;
+  // decision register in front of the coder
+  assign handoff = decision_valid_q && coder_ready;
+
+  // A stopped coder drains the sequencer until the cube is reported. The register takes a new
+  // decision in the clock that the coder takes the held one, and none after the cube end.
+  assign dec_ready_o = busy_q && (stop_o || (intake_open_q && (!decision_valid_q || coder_ready)));
+  assign load = dec_valid_i && dec_ready_o && !stop_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      decision_valid_q <= 1'b0;
+      decision_q <= '0;
+      intake_open_q <= 1'b0;
+    end else if (start_i) begin
+      decision_valid_q <= 1'b0;
+      intake_open_q <= 1'b1;
+    end else if (stop_o) begin
+      decision_valid_q <= 1'b0;
+    end else if (load) begin
+      decision_valid_q <= 1'b1;
+      decision_q <= decision;
+      if (decision.kind == lmj_pkg::DecCubeEnd) begin
+        intake_open_q <= 1'b0;
+      end
+    end else if (handoff) begin
+      decision_valid_q <= 1'b0;
+    end
+  end
 
   lmj_ac_coder #(
       .Cfg       (Cfg),
@@ -112,9 +143,9 @@ module lmj_lane_coder #(
       .mode_i       (job_i.mode),
       .cap_bytes_i  (job_i.cap_bytes),
       .capacity_i   (capacity),
-      .dec_valid_i  (dec_valid_i),
+      .dec_valid_i  (decision_valid_q),
       .dec_ready_o  (coder_ready),
-      .dec_i        (decision),
+      .dec_i        (decision_q),
       .stop_o       (stop_o),
       .event_valid_o(event_valid),
       .event_o      (coder_event),
@@ -217,6 +248,42 @@ module lmj_lane_coder #(
   assert_decision_only_busy :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dec_ready_o |-> busy_q)
   else $error("coder took a decision outside a cube");
+
+  // decision register
+  assert_register_in_cube :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) decision_valid_q |-> busy_q)
+  else $error("decision held outside a cube");
+
+  assert_register_loads :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    load |=> decision_valid_q && decision_q == $past(
+      decision
+  ))
+  else $error("accepted decision not held");
+
+  assert_register_room :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) load |-> !decision_valid_q || handoff)
+  else $error("decision accepted over a held one");
+
+  assert_register_holds :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    decision_valid_q && !coder_ready && !stop_o && !start_i |=> decision_valid_q && $stable(
+      decision_q
+  ))
+  else $error("held decision changed before the coder took it");
+
+  assert_register_empties :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) handoff && !load |=> !decision_valid_q)
+  else $error("decision held after the coder took it");
+
+  assert_register_stop_drops :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) stop_o || start_i |=> !decision_valid_q)
+  else $error("decision held across a stop or a start");
+
+  assert_register_after_end :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    decision_valid_q && decision_q.kind == lmj_pkg::DecCubeEnd |-> !intake_open_q)
+  else $error("decision register open after the cube end");
 `endif
 
 endmodule
