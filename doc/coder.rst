@@ -57,7 +57,7 @@ Ports of lmj_lane_coder
    * - dec_valid_i, dec_ready_o, dec_i
      - in
      - decision_t
-     - decisions from the sequencer
+     - decisions from the sequencer, into the decision register
    * - stop_o
      - out
      - logic
@@ -81,6 +81,36 @@ Ports of lmj_lane_coder
      - from start_i until done_o is taken and the hull record has left for
        the rate allocator
 
+Decision register
+-----------------
+
+``lmj_lane_coder`` holds each decision from the sequencer in a register
+(``decision_q``) in front of the coder, so the sequencer's output FIFO drives
+only that register and the coder's context read starts from a flip-flop. The
+register takes a new decision in the clock that the coder takes the held
+one, so the coder still takes one decision per clock and a cube takes one
+clock longer. dec_ready_o is formed from registers only. The credit check
+on the token queue is made when the coder takes the decision from the
+register, so the register adds no item in flight.
+
+After it has taken DecCubeEnd the register accepts nothing until the next
+start_i. It is emptied in the clock after start_i and after every clock in
+which stop_o is high. A held decision keeps busy_o high. Concurrent
+assertions at the end of ``lmj_lane_coder`` check that an accepted decision
+is held unchanged until the coder takes it, that the register is empty after
+a stop or a start, and that it holds nothing outside a cube.
+
+The paths around the register were timed on the netlist written by ``make
+synth-lane``, as written, with an ideal clock and unbuffered nets.
+
+=============================================================== ===========
+Path                                                            Slack
+=============================================================== ===========
+read pointer of the sequencer's output FIFO into the register   +2,261.8 ps
+register into stage 1                                           +663.9 ps
+read pointer into stage 1, RTL without the register             -502.6 ps
+=============================================================== ===========
+
 Arithmetic coder
 ----------------
 
@@ -92,9 +122,10 @@ The coder is a four-stage pipeline that takes one decision per clock.
    * - Stage
      - Work
    * - 0
-     - accepts the decision and reads its context state, forwarding the state
-       written by stage 1 when the same context follows itself, then looks up
-       Qe, the renormalized Qe, its shift and both next states
+     - takes the decision from the decision register and reads its context
+       state, forwarding the state written by stage 1 when the same context
+       follows itself, then looks up Qe, the renormalized Qe, its shift and
+       both next states
    * - 1
      - updates the interval register A and the context state
    * - 2
@@ -127,7 +158,8 @@ above the cap in fixed-rate mode, and when a byte brings E to the capacity
 C = slot_bytes - 1,024. The two early ends raise stop_o, drop every item
 already in the pipeline and inject the flush. While stop_o is high the coder
 accepts and discards decisions until the cube is reported, so a sequencer
-that still offers one is drained. A pass end whose byte brings E to C is not
+that still offers one is drained. A decision held in the decision register
+at the stop is dropped with them. A pass end whose byte brings E to C is not
 recorded and flags the slot overflow. The check on E does not apply to the
 byte of the flush itself, because coding has ended by then.
 

@@ -52,10 +52,11 @@ Results
 ============================================ ================================ ================
 Figure                                       Result                           Target
 ============================================ ================================ ================
-lane cells, registers                        44,066 and 11,957                ``make synth-lane``
-lane area, macros included                   98,233.2 um²                     ``make synth-lane``
-lane worst slack, estimate                   0 ps                             ``make synth-lane``
-lane interval loop, netlist as written       +629.2 ps                        ``make synth-lane``
+lane cells, registers                        44,202 and 11,981                ``make synth-lane``
+lane area, macros included                   98,249.1 um²                     ``make synth-lane``
+lane worst slack, estimate                   +14 ps                           ``make synth-lane``
+lane latest path, netlist as written         +668.7 ps                        ``make synth-lane``
+lane interval loop, netlist as written       +662.4 ps                        ``make synth-lane``
 lifting step 0, step 1 and scaling, estimate +16, +20 and +1 ps               ``make synth-lift``
 engine cells, registers                      454,932 and 122,930              ``make synth``
 engine area, macros included                 1,515,019.9 um²                  ``make synth``
@@ -64,9 +65,11 @@ engine worst slack, estimate                 +19 ps                           ``
 engine interval loop of the four lanes       +599.3 ps                        ``make synth``
 ============================================ ================================ ================
 
-The lane's latest path in the estimate runs from the read pointer of the
-sequencer's output FIFO into the first stage of the coder, and meets the
-clock with no time to spare.
+The lane's latest path in the estimate runs from the read-valid register of
+an octree store in ``u_store`` to the fill response output (``fill_rsp_o``).
+The coder takes its decisions through a register of its own (Lane coder,
+section Decision register), so the sequencer's output FIFO no longer feeds
+the coder's first stage in the same clock.
 
 The engine meets the clock in the estimate. Its latest path runs from the
 second lifting step of the level 2 along-track datapath into its low-band
@@ -80,10 +83,11 @@ lifting step of an along-track stage instead, missed by 8 to 65 ps, although
 the same paths have 5 to 400 ps to spare on the netlist as written. A run
 whose CRC unit chose between its two state shares with a multiplexer rather
 than with gates put it in step 0 of the level 1 spectral lifting unit,
-missed by 61 ps, with 73.5 ps to spare on the netlist as written. The
-lane's latest path, from the sequencer's output FIFO into the coder's first
-stage, misses by 502.6 ps on the netlist as written, with ideal clocks and
-unbuffered nets. In an earlier run the scaling unit missed by 52 ps that
+missed by 61 ps, with 73.5 ps to spare on the netlist as written. Before the
+lane coder had its decision register, the lane's latest path ran from the
+sequencer's output FIFO into the coder's first stage and missed by 502.6 ps
+on the netlist as written, with ideal clocks and unbuffered nets. In an
+earlier run the scaling unit missed by 52 ps that
 way, and steps 0 and 1 of the lifting unit met it by 60.9 and 24.3 ps. These are not
 the figures that decide the targets. The layouts of the lane, the lifting
 stages and the packetizer meet the clock at both corners (Layout, below).
@@ -255,7 +259,7 @@ Unit              Die (um)        Cells   Macros Routed nets     DRC WC setup, h
 ``cube_loader``   100.21 x 100.21 20,548  6      21,519/21,519   0   +1133.2, +67.1 +1763.4, +19.9 passed
 ``cube_writer``   226.95 x 226.95 101,829 24     102,947/102,947 0   +1029.8, +55.6 +1735.7, +16.5 passed
 ``rate_alloc``    114.48 x 114.48 16,506  12     17,973/17,973   0   +754.8, +65.5  +1633.1, +26.4 passed
-``lane``          502.32 x 502.32 60,904  42     63,640/63,640   0   +48.9, +40.8   +1316.4, +18.7 passed
+``lane``          502.36 x 502.36 63,329  42     66,066/66,066   0   +233.1, +48.6  +1381.6, +17.2 passed
 ``control``       67.46 x 67.46   16,083  0      16,635/16,635   0   +433.9, +73.0  +1382.6, +26.9 passed
 ``packetizer``    144.67 x 144.67 50,166  24     52,649/52,649   0   +324.3, +58.4  +1392.9, +12.5 passed
 ``dwt_spectral1`` 143.82 x 143.82 16,945  2      18,505/18,505   0   +317.3, +55.8  +1364.5, +15.3 passed
@@ -270,8 +274,11 @@ Unit              Die (um)        Cells   Macros Routed nets     DRC WC setup, h
 ================= =============== ======= ====== =============== === ============== ============== ===========
 
 Every unit meets its targets. The lane has the least setup slack at WC, on
-the path from its fill input to a leaf store macro, and its worst path
-between registers has 559.3 ps to spare. The packetizer was laid out again
+the path from its AXI response input to the stream writer's count of
+outstanding bursts. Timed again at WC on the routed layout of ``make
+pnr-lane``, its worst path between registers has 555.5 ps to spare, and its
+decision register reaches the coder's first stage with 1,578.4 ps to spare.
+The packetizer was laid out again
 after its CRC unit was written as parity trees. Before that change its CRC
 state register had 262.0 ps to spare from itself to itself at WC, and the
 unit had +256.7 ps setup at WC and +9.5 ps hold at BC.
