@@ -22,11 +22,12 @@ TOP_VERILATOR_FLAGS := --binary --timing --assert -j $(TOP_BUILD_JOBS) --top-mod
   --coverage-line --coverage-user --x-assign unique --x-initial unique \
   --output-split-cfuncs 1000 -CFLAGS -std=c++17 -o tb
 
-# the long runs have a build of their own, without coverage and on several threads
-TOP_LONG_THREADS ?= 4
-TOP_LONG_FLAGS := --binary --timing --assert --threads $(TOP_LONG_THREADS) -j $(TOP_BUILD_JOBS) \
+# The long runs have a build of their own, without coverage, compiled at -O2 and on one
+# thread. Several threads of one run spin on each other once the machine is loaded, and a
+# single-threaded run at -O2 took about 11,000 clocks a second, so runs go side by side.
+TOP_LONG_FLAGS := --binary --timing --assert -j $(TOP_BUILD_JOBS) \
   --top-module tb --x-assign unique --x-initial unique --output-split-cfuncs 1000 \
-  -CFLAGS -std=c++17 -o tb
+  -CFLAGS -std=c++17 -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 -o tb
 
 TOP_CI_TESTS := registers main16_lossless main16_rate main64_lossless zero_region hot_pixel \
   tiny_budget back_to_back random_start slow_response payload_error descriptor_error ring_full \

@@ -217,8 +217,8 @@ The rows over the engine's own wiring (`rtl/top`) each rebuild the
 top-level testbench and run six top-level tests (`test-top-mutants`), so
 they run outside CI with `make mutants MUTANT_UNITS=top`.
 Outside CI, `make test-top-long`, `make test-top-rate` and `make
-test-top-rate192` run the long top-level jobs from a build of their own on
-several threads, `make synth` and `make synth-lane` synthesize the engine
+test-top-rate192` run the long top-level jobs side by side, one thread
+each, from a build of their own, `make synth` and `make synth-lane` synthesize the engine
 and the lane, `make pnr` and `make equiv` lay out units and check their
 routed netlists (`doc/synthesis.rst`), `make gates` runs the engine netlist
 through reset and `make gates-test` runs one top-level test on it.
