@@ -83,9 +83,9 @@ target named with each.
 | engine at 3.0 ns, slow corner (synthesis estimate) | +19 ps, met | `make synth` |
 | engine size | 454,932 cells, 578 macros holding 34.5 Mbit | `make synth` |
 | macro bits by group against the specification's budget | along-track 24.5 of 28.4, lanes 8.7 of 7.7, other 1.3 of 0.5, total 34.5 of 37 Mbit | `make synth` |
-| lane alone at 3.0 ns (synthesis estimate) | 0 ps worst slack, interval loop +629.2 ps | `make synth-lane` |
-| layout of every engine unit (ingest, LPDDR port, cube loader, cube writer, rate allocator, lane, control, packetizer) and of the spectral, cross-track and along-track stages of all three levels, level-1 along-track at 32 bands, at 3.0 ns, WC and BC | 17 layouts, every net routed, no router DRC violation, worst setup +48.9 ps (lane, WC) and worst hold +12.5 ps (packetizer, BC) | `make pnr` |
-| routed netlists of those 17 layouts against their RTL | equivalent, exit status 0 for each | `make equiv` |
+| lane alone at 3.0 ns (synthesis estimate) | +14 ps worst slack, interval loop +662.4 ps | `make synth-lane` |
+| layout of every engine unit (ingest, LPDDR port, cube loader, cube writer, rate allocator, lane, stream arbiter, control, packetizer) and of the spectral, cross-track and along-track stages of all three levels, level-1 along-track at 32 bands, at 3.0 ns, WC and BC | 18 layouts, every net routed, no router DRC violation, worst setup +233.1 ps (lane, WC) and worst hold +9.6 ps (stream arbiter, BC) | `make pnr` |
+| routed netlists of those 18 layouts against their RTL | equivalent, exit status 0 for each | `make equiv` |
 | engine netlist from unknown state through reset | every valid, ready, PREADY, PSLVERR and interrupt output known after reset, 2,815 checks | `make gates` |
 | formal proofs | 57 proved: 28 of the FIFOs, arbiters and LPDDR port (unbounded), SECDED at 26 widths and the CRC-32 row sets against the bit-serial step (no state, depth 1 covers every input), the CRC-32 unit against its row sets (k-induction, k = 6), 5/3 lifting with its inverse (unbounded) | `make formal` |
 | mutation table, 58 deliberate one-line faults (29 rows of the first draws, 29 of the later one over the lifting, SECDED, rate allocator, CRC-32, ingest timeout and the engine's wiring) | 56 rows in CI: 52 killed, rows 57 and 58 proved equivalent by their own checks, rows 4 and 19 waived with reasons; of the two wiring rows run outside CI, row 64 killed and row 66 a listed survivor | `make mutants`, `make mutants MUTANT_UNITS=top` |
@@ -119,10 +119,11 @@ weakness found by reading.
   synth`), and the estimate moves with small changes far from its latest
   path: a variant of the CRC unit with the same logic put the latest path in
   the level-1 spectral lifting step and missed by 61 ps.
-- In `make synth-lane` the lane meets the estimate with 0 ps to spare, and
-  its latest path, from the sequencer's output FIFO into the coder's first
-  stage, has -502.6 ps on the netlist as written. The lane's layout meets
-  the clock at both corners (+48.9 ps setup at WC).
+- The lane's netlist as written, timed whole, misses the clock by 3,516.5 ps
+  on the coder's stop net, which fans out unbuffered from the coder into the
+  write data of the sequencer's queue RAMs. The estimate of `make
+  synth-lane` does not time that net, and the layout's repair closes it
+  (+233.1 ps setup at WC in `make pnr-lane`).
 - The lossless throughput target (50 Msamples/s, rate_lossless of `make
   test-top-rate`) has not been measured to the end on this tree. On earlier
   RTL the best figure is 51.9 Msamples/s taken with no drop over 9 of 16
@@ -148,9 +149,10 @@ weakness found by reading.
   because the specification's limit of 16 writes outstanding bounds it. With
   the 2 to 81 clocks of the top-level LPDDR model it sustains 999
   (`make test-cube-writer`).
-- The engine is laid out unit by unit, never whole. Its own glue and the
-  stream arbiter have no layout, and the level-1 along-track stage was laid
-  out at 32 bands, not at the default 256.
+- The engine is laid out unit by unit, never whole. Its own glue has no
+  layout, and the level-1 along-track stage was laid out at 32 bands, not at
+  the default 256. The stream arbiter, with 2,092 ports and about 1,500
+  cells, is laid out at 5% utilization so that its pins fit the die edge.
 - The gate-level top-level test (`make gates-test`) takes about 45 minutes
   and is not part of CI. Tests that flip memory bits reach into the RTL's
   hierarchy and cannot run on the netlist.
