@@ -181,7 +181,16 @@ weakness found by reading.
   reading of the RTL only.
 - STAT_TRUNCATED, STAT_OVERLONG and STAT_SATURATED are checked in the
   control testbench only. A saturated coefficient, which neither filter can
-  produce, flags every packet of its stripe, not only its cube.
+  produce, flags every packet of its stripe, not only its cube. No test
+  sends a saturated stripe through the packetizer, so header bit 2 on the
+  packets of such a stripe is untested.
+- `make test-lane` and `make test-sequencer` print the decisions per clock
+  of a dense and a sparse cube but hold them to no bound, so a slower queue
+  schedule would still pass those targets (it would show in the rate runs).
+- The packetizer and CRC benches run each seed in both simulators, but no
+  target compares the check counts of the two runs. Whether the
+  four-state simulator fails the top-level `registers` run on a violated
+  unique or priority case has not been confirmed.
 - flush_cut reaches a cut inside a cube's flush only at a cube cap of one
   share. At the default cap every final pass falls below the threshold, and
   only two-byte flushes cut after their first byte were found.
