@@ -361,7 +361,9 @@ Every statistics register is a 32-bit counter. It saturates at 2^32 - 1,
 is cleared by reset only, and counts every event of a clock, so several
 events in one clock (bus errors on both masters, cubes of several lanes,
 memory errors of several units) add their number. STAT_BUS_ERRORS is the sum
-of STAT_LPDDR_ERRORS and STAT_MASS_ERRORS while neither saturates.
+of STAT_LPDDR_ERRORS and STAT_MASS_ERRORS while neither saturates. The events
+of a clock are registered in control before they are added, so a counter
+shows them two clocks after they reach control.
 
 A packet is truncated when its payload length (header bytes 20 to 23) is
 less than its stream length (bytes 24 to 27). Only a fixed-rate cut does

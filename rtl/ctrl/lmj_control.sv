@@ -432,6 +432,7 @@ module lmj_control #(
 
   // statistics, saturating
   logic [Stats-1:0][CounterWidth-1:0] stat_step;
+  logic [Stats-1:0][CounterWidth-1:0] stat_step_q;
   stats_t stats_q;
   logic [LengthWidth-1:0] dring_wr_q;
 
@@ -457,15 +458,19 @@ module lmj_control #(
     stat_step[StatSaturated] = CounterWidth'(saturated_i);
   end
 
+  // The steps are registered before the adders, because some come straight from the mass
+  // memory response port and the add and saturation take most of a clock.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       stats_q <= '0;
+      stat_step_q <= '0;
       dring_wr_q <= '0;
     end else begin
       dring_wr_q <= dring_wr_i;
+      stat_step_q <= stat_step;
       for (int unsigned stat = 0; stat < Stats; stat++) begin
         logic [CounterWidth:0] sum;
-        sum = {1'b0, stats_q[stat]} + {1'b0, stat_step[stat]};
+        sum = {1'b0, stats_q[stat]} + {1'b0, stat_step_q[stat]};
         stats_q[stat] <= sum[CounterWidth] ? '1 : sum[CounterWidth-1:0];
       end
     end
