@@ -80,8 +80,8 @@ target named with each.
 | largest 9/7 coefficient (samples tripled), fixed point | bound 448,051 for any input, below the 524,287 limit; 439,932 reached by the worst-case input | `make test-dwt-ref` |
 | rate allocator search, a stripe alone | 398 clocks | `make test-rate-alloc` |
 | lossless stripes reconstructed sample by sample at the top level | every stripe published whole and unflagged, 262,144 samples per 16-band stripe | lossless tests of `make test` |
-| engine at 3.0 ns, slow corner (synthesis estimate) | +19 ps, met | `make synth` |
-| engine size | 454,932 cells, 578 macros holding 34.5 Mbit | `make synth` |
+| engine at 3.0 ns, slow corner (synthesis estimate) | +53 ps, met | `make synth` |
+| engine size | 455,789 cells, 578 macros holding 34.5 Mbit | `make synth` |
 | macro bits by group against the specification's budget | along-track 24.5 of 28.4, lanes 8.7 of 7.7, other 1.3 of 0.5, total 34.5 of 37 Mbit | `make synth` |
 | lane alone at 3.0 ns (synthesis estimate) | +14 ps worst slack, interval loop +662.4 ps | `make synth-lane` |
 | layout of every engine unit (ingest, LPDDR port, cube loader, cube writer, rate allocator, lane, stream arbiter, control, packetizer) and of the spectral, cross-track and along-track stages of all three levels, level-1 along-track at 32 bands, at 3.0 ns, WC and BC | 18 layouts, every net routed, no router DRC violation, worst setup +233.1 ps (lane, WC) and worst hold +9.6 ps (stream arbiter, BC) | `make pnr` |
@@ -115,10 +115,12 @@ gate-level runs.
 Each line is a missed target, a failing test, a feature not yet built or a
 weakness found by reading.
 
-- The engine meets 3.0 ns in the synthesis estimate by 19 ps only (`make
-  synth`), and the estimate moves with small changes far from its latest
-  path: a variant of the CRC unit with the same logic put the latest path in
-  the level-1 spectral lifting step and missed by 61 ps.
+- The engine meets 3.0 ns in the synthesis estimate by 53 ps only (`make
+  synth`), with its latest path in the level-1 along-track datapath, and the
+  estimate moves with small changes far from its latest path. With the
+  coder's decision register alone it missed by 74 ps, on a path from the
+  mass memory response port into a statistics counter (-703.7 ps on the
+  netlist as written), which control now registers.
 - The lane's netlist as written, timed whole, misses the clock by 3,516.5 ps
   on the coder's stop net, which fans out unbuffered from the coder into the
   write data of the sequencer's queue RAMs. The estimate of `make
