@@ -172,7 +172,8 @@ package lmj_pkg;
     tag_t tag;
   } tag_event_t;
 
-  // memory errors of one unit, with the stripe tag where the unit knows it
+  // Memory errors of one unit, with the stripe tag where the unit knows it. A tag without double
+  // names one more stripe of an error already counted, which is logged and flagged but not counted.
   typedef struct packed {
     logic single;
     logic double;

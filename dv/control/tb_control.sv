@@ -834,7 +834,9 @@ module tb;
     // the packetizer is the tenth source, last in the log order, and its tag flags the stripe
     begin
       tag_t packet_tag;
+      tag_t second_tag;
       logic [1:0] packet_buffer;
+      logic [1:0] second_buffer;
       start_stripe(3, 1'b0, ModeLossless, 0, 16, 8'd4, packet_tag, packet_buffer);
       check(!records[packet_tag].flags.ecc_error, "fresh record has no memory error");
       ecc[EccLaneFirst+1] <= '{single: 1'b0, double: 1'b1, has_tag: 1'b0, tag: '0};
@@ -854,15 +856,33 @@ module tb;
       expect_reg(12'h078, 32'd7, "packetizer error counted");
       read_reg(12'h050, value);
       check(value[4], "packetizer error raises the memory error interrupt");
+
+      // the second stripe of a split buffer word comes as a tag without double
+      start_stripe(5, 1'b0, ModeLossless, 0, 16, 8'd4, second_tag, second_buffer);
+      write_reg(12'h050, 32'h10);
+      ecc[EccPacketizer] <= '{single: 1'b0, double: 1'b0, has_tag: 1'b1, tag: second_tag};
+      @(posedge clk_i);
+      ecc <= '0;
+      @(posedge clk_i);
+      check(records[second_tag].flags.ecc_error, "second stripe of a split word flagged");
+      expect_reg(12'h058, {8'h5a, 16'd5, 8'd8}, "second stripe of a split word logged");
+      expect_reg(12'h078, 32'd7, "second stripe of a split word not counted again");
+      read_reg(12'h050, value);
+      check(value[4], "second stripe of a split word raises the memory error interrupt");
+
       drop_valid <= 1'b1;
       drop_tagged <= 1'b1;
       drop_tag <= packet_tag;
       @(posedge clk_i);
+      drop_tag <= second_tag;
+      @(posedge clk_i);
       drop_valid <= 1'b0;
       drop_tagged <= 1'b0;
       finish_coefficients(packet_tag);
+      finish_coefficients(second_tag);
       repeat (50) @(posedge clk_i);
-      check(!records[packet_tag].valid, "stripe of the packetizer test freed");
+      check(!records[packet_tag].valid && !records[second_tag].valid,
+            "stripes of the packetizer test freed");
     end
 
     // job end by the last packet and by a dropped last stripe

@@ -431,6 +431,7 @@ module tb;
   logic [127:0] corrupted_word[string];
   int unsigned unknown_owners = 0;
   int unsigned ecc_flags_seen = 0;
+  int expected_logs[$];
   int unsigned corrupted_seen = 0;
   logic [ReadWidth-1:0] stored_pair[2][FifoWords];
 
@@ -447,6 +448,7 @@ module tb;
 
   // both entries of a ram word read with an uncorrectable error flag their packets
   function automatic void flag_owners(input int unsigned buffer, input int unsigned word);
+    int owners[2];
     for (int unsigned half = 0; half < 2; half++) begin
       logic [127:0] value;
       string name;
@@ -466,6 +468,12 @@ module tb;
       if (owner >= 0) ecc_flagged[owner] = 1'b1;
       else if (owner == -1) ecc_unsure[$sformatf("%032h", value)] = 1'b1;
       else unknown_owners++;
+      owners[half] = owner;
+    end
+    // one log entry for the stripe of each packet that took the word, in the order they leave
+    if (owners[0] >= 0 && owners[1] >= 0) begin
+      expected_logs.push_back(owners[0] >> 8);
+      if (owners[1] >> 8 != owners[0] >> 8) expected_logs.push_back(owners[1] >> 8);
     end
   endfunction
 
@@ -539,16 +547,98 @@ module tb;
     end
   endtask
 
-  // memory error events of the packetizer
+  // Split words: a RAM word of one buffer whose two entries belong to two packets, seen at its
+  // write while a split phase is armed. The first word split between two stripes and the first
+  // split between two packets of one stripe each get two flipped bits, data bits in the packet
+  // buffer and check bits in the read buffer. At least three older words stay ahead of it in
+  // the RAM, and the mass memory is held while the bits flip, so the word is not read before.
+  int split_buffer = -1;
+  bit split_stripes_taken;
+  bit split_packets_taken;
+  int unsigned split_words[$];
+
+  always @(posedge clk_i) begin
+    if (rst_ni && split_buffer >= 0) begin
+      logic write;
+      logic [ReadWidth-1:0] pair;
+      int unsigned older_words;
+      int unsigned address;
+      int owners[2];
+      if (split_buffer == 0) begin
+        write = dut.u_read_buffer.u_ram.req_i && dut.u_read_buffer.u_ram.we_i;
+        pair = ReadWidth'(dut.u_read_buffer.u_ram.wdata_i);
+        older_words = 32'(dut.u_read_buffer.ram_words_q);
+        address = 32'(dut.u_read_buffer.u_ram.addr_i);
+      end else begin
+        write = dut.u_word_buffer.u_ram.req_i && dut.u_word_buffer.u_ram.we_i;
+        pair = ReadWidth'(dut.u_word_buffer.u_ram.wdata_i);
+        older_words = 32'(dut.u_word_buffer.ram_words_q);
+        address = 32'(dut.u_word_buffer.u_ram.addr_i);
+      end
+      if (write) begin
+        for (int unsigned half = 0; half < 2; half++) begin
+          string name;
+          if (split_buffer == 0) begin
+            name = $sformatf("%032h", pair[half*ReadWidth/2+1+:128]);
+            owners[half] = read_owner.exists(name) ? read_owner[name] : -2;
+          end else begin
+            name = $sformatf("%032h", pair[half*PacketWidth/2+:128]);
+            owners[half] = word_owner.exists(name) ? word_owner[name] : -2;
+          end
+        end
+        if (owners[0] >= 0 && owners[1] >= 0 && owners[0] != owners[1]) begin
+          if (owners[0] >> 8 != owners[1] >> 8 && !split_stripes_taken) begin
+            split_stripes_taken = 1'b1;
+            split_words.push_back(address);
+          end else if (owners[0] >> 8 == owners[1] >> 8 && !split_packets_taken) begin
+            split_packets_taken = 1'b1;
+            split_words.push_back(address);
+          end
+        end
+      end
+    end
+  end
+
+  generator split_rng;
+
+  initial begin
+    forever begin
+      @(negedge clk_i);
+      if (split_words.size() != 0) begin
+        int unsigned word;
+        int unsigned held;
+        word = split_words.pop_front();
+        held = mass_ready_percent;
+        mass_ready_percent = 0;
+        if (split_buffer == 1) begin
+          flip_one(1, word, split_rng.below(PacketWidth / 2));
+          flip_one(1, word, PacketWidth / 2 + split_rng.below(PacketWidth / 2));
+        end else begin
+          int unsigned first;
+          first = split_rng.below(ReadCode - ReadWidth);
+          flip_one(0, word, ReadWidth + first);
+          flip_one(0, word, ReadWidth + (first + 1 + split_rng.below(ReadCode - ReadWidth - 1))
+                   % (ReadCode - ReadWidth));
+        end
+        mass_ready_percent = held;
+      end
+    end
+  end
+
+  // memory error events of the packetizer, and the stripe each tagged event logs
   int unsigned ecc_singles = 0;
   int unsigned ecc_doubles = 0;
   tag_t ecc_tags[$];
+  int logged_stripes[$];
 
   always @(posedge clk_i) begin
     if (rst_ni) begin
       if (ecc_event.single) ecc_singles++;
       if (ecc_event.double) ecc_doubles++;
       if (ecc_event.double && ecc_event.has_tag) ecc_tags.push_back(ecc_event.tag);
+      if (ecc_event.has_tag) begin
+        logged_stripes.push_back(int'({records[ecc_event.tag].job, records[ecc_event.tag].stripe}));
+      end
     end
   end
 
@@ -796,6 +886,7 @@ module tb;
   // stripe generation
   int unsigned stripe_count = 0;
   int unsigned min_stream = 0;
+  int unsigned max_stream = MaxStream;
 
   function automatic void put_bytes(ref bytes_t data, input int unsigned at,
                                     input logic [31:0] value, input int unsigned count);
@@ -896,6 +987,9 @@ module tb;
       endcase
       if (stream_length < min_stream) begin
         stream_length = min_stream + rng.below(MaxStream - min_stream + 1);
+      end
+      if (stream_length > max_stream) begin
+        stream_length = min_stream + rng.below(max_stream - min_stream + 1);
       end
       top = rng.below(20);
       passes = rng.below(40);
@@ -1082,6 +1176,7 @@ module tb;
     lpddr_rng = new(seed ^ 32'h5bd1_e995);
     mass_rng = new(seed ^ 32'h1b87_3593);
     alloc_rng = new(seed ^ 32'hcc9e_2d51);
+    split_rng = new(seed ^ 32'he654_6b64);
     abort = 1'b0;
     records = '0;
     order_valid = 1'b0;
@@ -1319,6 +1414,76 @@ module tb;
       end
     end
 
+    // Words split between two packets: lossless stripes pass a slow mass memory until a word
+    // split between two stripes and one split within a stripe have been flipped in the packet
+    // buffer, then in the read buffer. Each word read is counted once, both of its packets are
+    // flagged, and the stripe of each is logged once, in the order the packets leave.
+    set_rings(32'h2000_0000, 32'h10_0000, 64);
+    consume_delay <= 0;
+    // every stripe made so far is over, so two stripes, one per stream area, may now overlap
+    stripes_offset = stripe_count - stripes_ended;
+    for (int buffer = 1; buffer >= 0; buffer--) begin
+      int unsigned doubles_before;
+      int unsigned flags_before;
+      int unsigned stripes;
+      flip_reads = '{default: 0};
+      doubles_before = ecc_doubles;
+      flags_before = ecc_flags_seen;
+      read_owner.delete();
+      word_owner.delete();
+      ecc_flagged.delete();
+      ecc_unsure.delete();
+      corrupted_word.delete();
+      expected_logs.delete();
+      logged_stripes.delete();
+      unknown_owners = 0;
+      split_stripes_taken = 1'b0;
+      split_packets_taken = 1'b0;
+      split_buffer = buffer;
+      // the read buffer backs up only behind a full packet buffer, so its packets are longer
+      min_stream = (buffer == 1) ? 128 : 512;
+      max_stream = 2 * min_stream;
+      mass_ready_percent = (buffer == 1) ? 5 : 10;
+      stripes = 0;
+      while (stripes < 16 && !(split_stripes_taken && split_packets_taken)) begin
+        make_stripe(12 + buffer, stripes, 16, ModeLossless, 0, 1'b0, '0, 0, 0, 0, 20);
+        stripes++;
+      end
+      wait_drained($sformatf("split words in buffer %0d", buffer));
+      split_buffer = -1;
+      min_stream = 0;
+      max_stream = MaxStream;
+      mass_ready_percent = 75;
+      check(split_stripes_taken, $sformatf(
+            "buffer %0d: a word split between two stripes was flipped", buffer));
+      check(split_packets_taken, $sformatf(
+            "buffer %0d: a word split between two packets of one stripe was flipped", buffer));
+      check(flip_reads[buffer][2] == 2 && flip_reads[buffer][1] == 0, $sformatf(
+            "buffer %0d: both split words read with two flipped bits, %0d and %0d reads",
+            buffer,
+            flip_reads[buffer][2],
+            flip_reads[buffer][1]
+            ));
+      check(ecc_doubles - doubles_before == flip_reads[buffer][2], $sformatf(
+            "buffer %0d: %0d uncorrectable events for %0d reads of split words",
+            buffer,
+            ecc_doubles - doubles_before,
+            flip_reads[buffer][2]
+            ));
+      check(expected_logs.size() == 3 && logged_stripes == expected_logs, $sformatf(
+            "buffer %0d: stripes logged %p, expected %p", buffer, logged_stripes, expected_logs));
+      check(unknown_owners == 0 && ecc_flagged.size() == 0, $sformatf(
+            "buffer %0d: both packets of each split word checked for their flag", buffer));
+      check(ecc_flags_seen - flags_before == 4, $sformatf(
+            "buffer %0d: %0d packets flagged for two split words", buffer,
+            ecc_flags_seen - flags_before));
+      for (int unsigned word = 0; word < FifoWords; word++) begin
+        for (int unsigned position = 0; position < ReadCode; position++) begin
+          if (flip_mask[buffer][word][position]) flip_one(buffer, word, position);
+        end
+      end
+    end
+
     $display("run took %0d clocks", cycle);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("packetizer test failed");
@@ -1326,7 +1491,7 @@ module tb;
   end
 
   // watchdogs
-  // Passing seeds end within 168,000 clocks and publish a packet at least every 4,600 clocks.
+  // Passing seeds end within 287,000 clocks and publish a packet at least every 4,600 clocks.
   localparam longint unsigned RunClocks = 1_000_000;
   localparam longint unsigned StallClocks = 50_000;
 

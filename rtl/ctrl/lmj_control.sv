@@ -251,12 +251,12 @@ module lmj_control #(
     for (int unsigned unit = 0; unit < EccUnits; unit++) begin
       ecc_single[unit] = ecc_i[unit].single;
       ecc_double[unit] = ecc_i[unit].double;
-      ecc_error[unit] = '{valid: ecc_i[unit].double && ecc_i[unit].has_tag, tag: ecc_i[unit].tag};
+      ecc_error[unit]  = '{valid: ecc_i[unit].has_tag, tag: ecc_i[unit].tag};
     end
 
     // the lowest unit with an error names the logged stripe
     for (int unit = EccUnits - 1; unit >= 0; unit--) begin
-      if (ecc_i[unit].double) begin
+      if (ecc_i[unit].double || ecc_i[unit].has_tag) begin
         ecc_log = 1'b1;
         ecc_log_tag = ecc_i[unit].tag;
         ecc_log_tagged = ecc_i[unit].has_tag;
@@ -367,7 +367,7 @@ module lmj_control #(
     irq_set[IrqJobDone] = job_end || drained;
     irq_set[IrqJobError] = desc_error_i;
     irq_set[IrqDropped] = drop_valid_i;
-    irq_set[IrqEcc] = |ecc_double;
+    irq_set[IrqEcc] = ecc_log;
     irq_set[IrqRefused] = start_refuse;
   end
 

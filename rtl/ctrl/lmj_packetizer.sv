@@ -307,6 +307,32 @@ module lmj_packetizer #(
 
   assign read_ecc_taken = read_pop && read_ecc_first && !flush_q;
 
+  // A RAM word whose newer entry goes to a packet of another stripe is logged once more for that
+  // stripe when the entry leaves. The event carries the tag without double, so it is not counted.
+  tag_t read_ecc_tag_q;
+  tag_t word_ecc_tag_q;
+  logic read_ecc_second;
+  logic word_ecc_second;
+
+  assign read_ecc_second = read_pop && read_ecc_error && !read_ecc_first && !flush_q
+                         && (assembler_tag != read_ecc_tag_q);
+  assign word_ecc_second = buffer_pop && word_ecc_error && !word_ecc_first
+                         && (writer_ecc_tag != word_ecc_tag_q);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_ecc_tag_q <= '0;
+      word_ecc_tag_q <= '0;
+    end else begin
+      if (read_ecc_taken) begin
+        read_ecc_tag_q <= assembler_tag;
+      end
+      if (writer_ecc_double) begin
+        word_ecc_tag_q <= writer_ecc_tag;
+      end
+    end
+  end
+
   always_comb begin
     ecc_d = '{
         single: read_ecc_single || word_ecc_single || report_ecc.single,
@@ -330,6 +356,12 @@ module lmj_packetizer #(
       ecc_d.has_tag = 1'b1;
       ecc_d.tag = assembler_tag;
     end else if (writer_ecc_double) begin
+      ecc_d.has_tag = 1'b1;
+      ecc_d.tag = writer_ecc_tag;
+    end else if (!ecc_d.double && read_ecc_second) begin
+      ecc_d.has_tag = 1'b1;
+      ecc_d.tag = assembler_tag;
+    end else if (!ecc_d.double && word_ecc_second) begin
       ecc_d.has_tag = 1'b1;
       ecc_d.tag = writer_ecc_tag;
     end
