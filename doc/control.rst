@@ -208,7 +208,11 @@ multiplier is used.
        to ``EccPacketizer``), each with ``single``, ``double``, ``has_tag`` and
        ``tag``. Every asserted ``single`` adds one to STAT_ECC_CORRECTED and
        every asserted ``double`` one to STAT_ECC_UNCORRECTED. Any ``double``
-       sets IRQ_STATUS bit 4 and logs reason 8.
+       sets IRQ_STATUS bit 4 and logs reason 8, and ``has_tag`` flags the
+       named record. An event with ``has_tag`` and without ``double`` names
+       one more stripe of an error already counted (only the packetizer
+       sends one). It is logged, flags its record and sets IRQ_STATUS bit 4,
+       but is not counted.
    * - records_o
      - out
      - record table
@@ -294,9 +298,16 @@ word. When a RAM word is read with an uncorrectable error, the FIFO marks
 both of its entries and lets the older one carry the event. The assembler
 sets trailer bit 1 for a marked entry of the read buffer, and the writer
 for a marked entry of the packet buffer. The event goes to control with the
-tag of the packet that takes the older entry. Corrected errors are counted
-at the RAM read, as in the other units. An abort that clears a marked entry
-before it left reports the error without a tag.
+tag of the packet that takes the older entry, and that tag is kept in a
+register for each buffer. When the newer entry leaves with a packet of
+another tag, the packetizer sends a second event with that tag, ``has_tag``
+set and ``double`` clear, so control logs and flags the second stripe
+without counting the error again. Two stripes in a buffer at the same time
+never share a tag, because a record slot is freed only after the last
+packet of its stripe is published. Packets of one stripe share their tag,
+so a word split within a stripe gives one event. Corrected errors are
+counted at the RAM read, as in the other units. An abort that clears a
+marked entry before it left reports the error without a tag.
 
 All writes use ID 0, so responses return in order. After
 the last response of a packet, DRING_WR advances by the packet length and
@@ -365,7 +376,9 @@ published, and the next packet starts at DRING_WR.
      - out
      - memory errors of the read buffer, the packet buffer and the report
        store, registered. An uncorrectable error carries the tag of the
-       report store's stripe, or of the packet that takes the buffer word
+       report store's stripe, or of the packet that takes the older buffer
+       word. A newer buffer word that goes to another stripe gives one more
+       event with that stripe's tag and without ``double``
 
 Verification
 ------------
@@ -419,11 +432,28 @@ a CRC over the bytes written, which after data-bit flips hold the corrupted
 words. A word whose contents two packets share lets
 either packet carry the flag.
 
+A last pass flips split RAM words, whose two bus words belong to two
+packets. Lossless stripes with streams of 128 to 256 bytes a cube pass a
+mass memory that is ready in a twentieth of the clocks, two stripes at a
+time. The first packet buffer word split between two stripes and the first
+split between two packets of one stripe are caught at their RAM write, with
+at least three older words ahead of them, and each gets one flipped data
+bit in each bus word while the mass memory is held. The read buffer follows
+with streams of 512 to 1,024 bytes, a mass memory ready in a tenth of the
+clocks, and two flipped check bits. Up to 16 stripes are made until both
+words are found. For each buffer the testbench expects two uncorrectable
+events and four flagged packets (in the packet buffer case with the
+corrupted words under a matching CRC). It also expects the stripes named by
+the tagged events, in order, to be the stripe of each first bus word,
+followed by the stripe of the second bus word where that is another stripe.
+
 Each process of the testbench draws from its own generator, and state that
 the stimulus shares with the bus and lane models is written between clock
 edges, so both simulators run the same checks for a seed.
 
 The control testbench also checks the packetizer as the tenth memory error
 source (its tag flags the record, and a lane's error in the same clock is
-logged ahead of it), the three counters after STAT_MASS_ERRORS, and their
+logged ahead of it) and its event with a tag and without ``double``, which
+must flag and log its stripe and set IRQ_STATUS bit 4 without a count. It
+then checks the three counters after STAT_MASS_ERRORS, and their
 saturation at 2^32 - 1 from a forced value near it.

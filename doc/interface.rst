@@ -634,11 +634,20 @@ read buffer and packet buffer also flag the packet that takes the word.
 
 A two-bit error in a word of the packetizer's read buffer or packet buffer
 flags every packet that takes a bus word of that RAM word. Trailer bit 1 and
-the descriptor error bit of such a packet are set, the error is logged with
-reason 8 and the job and stripe of the packet that takes the first of the
-two bus words, and the packet is written with a CRC that matches the bytes
-written. The trailer itself is formed after the packet buffer and cannot be
-hit.
+the descriptor error bit of each such packet are set, and the packet is
+written with a CRC that matches the bytes written. The trailer itself is
+formed after the packet buffer and cannot be hit.
+
+Such an error is counted once, and the stripe of each packet that takes one
+of the two bus words is logged with reason 8, in the order the words leave
+the buffer. The stripe of the first bus word is logged when that word
+leaves. When the second bus word goes to a packet of another stripe, that
+stripe is logged when the second word leaves. This entry also flags the
+stripe's record and sets IRQ_STATUS bit 4, but STAT_ECC_UNCORRECTED does not
+step again. When both packets belong to one stripe, one entry is written.
+Because the error log keeps the last event, ERROR_LOG then names the second
+stripe until a later event replaces it. A second entry that meets another
+uncorrectable error of the packetizer in the same clock is not written.
 
 .. list-table:: Stripe flagged on an uncorrectable error
    :header-rows: 1
@@ -683,12 +692,12 @@ hit.
        read
    * - read buffer (payload and hull record header words)
      - packetizer
-     - the stripe of the packet that takes the word, and trailer bit 1 of
-       that packet
+     - the stripe of each packet that takes a bus word of the RAM word, and
+       trailer bit 1 of each such packet
    * - packet buffer (header and payload words)
      - packetizer
-     - the stripe of the packet that takes the word, and trailer bit 1 of
-       that packet
+     - the stripe of each packet that takes a bus word of the RAM word, and
+       trailer bit 1 of each such packet
 
 Interrupt
 ---------
