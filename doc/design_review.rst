@@ -533,3 +533,19 @@ that covers it. "Not yet covered" means no test exercises the case yet.
      - Single flips that no write has overwritten are put back before the
        double phase.
      - every top-level ``ecc_*`` memory test
+   * - CR-splitlog
+     - A packet buffer word holds the last word of one stripe's last packet
+       and the first header word of the next stripe's first packet, and is
+       read with two flipped bits. Both packets are flagged, but only the
+       first stripe is logged, so software reading the error log does not
+       learn that the second stripe was hit. The read buffer has the same
+       case between a payload word and the next hull record header.
+     - moderate
+     - The packetizer keeps the tag of the packet that took the older bus
+       word. When the newer one leaves with another tag, it sends that tag
+       without ``double``, and control logs the stripe with reason 8, flags
+       its record and sets IRQ_STATUS bit 4 without a count. A word split
+       between two packets of one stripe gives one entry.
+     - ``test-packetizer`` split-word pass (each buffer, a word split
+       between stripes and one within a stripe), ``test-control`` (a tag
+       without ``double``)
