@@ -575,7 +575,7 @@ module tb;
         older_words = 32'(dut.u_word_buffer.ram_words_q);
         address = 32'(dut.u_word_buffer.u_ram.addr_i);
       end
-      if (write) begin
+      if (write && older_words >= 3) begin
         for (int unsigned half = 0; half < 2; half++) begin
           string name;
           if (split_buffer == 0) begin
