@@ -308,11 +308,14 @@ module lmj_packetizer #(
   assign read_ecc_taken = read_pop && read_ecc_first && !flush_q;
 
   // A RAM word whose newer entry goes to a packet of another stripe is logged once more for that
-  // stripe when the entry leaves. The event carries the tag without double, so it is not counted.
+  // stripe, a clock after the entry leaves. The event carries the tag without double, so it is
+  // not counted.
   tag_t read_ecc_tag_q;
   tag_t word_ecc_tag_q;
   logic read_ecc_second;
   logic word_ecc_second;
+  logic second_stripe_q;
+  tag_t second_stripe_tag_q;
 
   assign read_ecc_second = read_pop && read_ecc_error && !read_ecc_first && !flush_q
                          && (assembler_tag != read_ecc_tag_q);
@@ -323,6 +326,8 @@ module lmj_packetizer #(
     if (!rst_ni) begin
       read_ecc_tag_q <= '0;
       word_ecc_tag_q <= '0;
+      second_stripe_q <= 1'b0;
+      second_stripe_tag_q <= '0;
     end else begin
       if (read_ecc_taken) begin
         read_ecc_tag_q <= assembler_tag;
@@ -330,6 +335,8 @@ module lmj_packetizer #(
       if (writer_ecc_double) begin
         word_ecc_tag_q <= writer_ecc_tag;
       end
+      second_stripe_q <= read_ecc_second || word_ecc_second;
+      second_stripe_tag_q <= read_ecc_second ? assembler_tag : writer_ecc_tag;
     end
   end
 
@@ -358,12 +365,9 @@ module lmj_packetizer #(
     end else if (writer_ecc_double) begin
       ecc_d.has_tag = 1'b1;
       ecc_d.tag = writer_ecc_tag;
-    end else if (!ecc_d.double && read_ecc_second) begin
+    end else if (!ecc_d.double && second_stripe_q) begin
       ecc_d.has_tag = 1'b1;
-      ecc_d.tag = assembler_tag;
-    end else if (!ecc_d.double && word_ecc_second) begin
-      ecc_d.has_tag = 1'b1;
-      ecc_d.tag = writer_ecc_tag;
+      ecc_d.tag = second_stripe_tag_q;
     end
   end
 
