@@ -256,8 +256,8 @@ Unit              Die (um)        Cells   Macros Routed nets     DRC WC setup, h
 ``cube_writer``   226.95 x 226.95 101,829 24     102,947/102,947 0   +1029.8, +55.6 +1735.7, +16.5 passed
 ``rate_alloc``    114.48 x 114.48 16,506  12     17,973/17,973   0   +754.8, +65.5  +1633.1, +26.4 passed
 ``lane``          502.32 x 502.32 60,904  42     63,640/63,640   0   +48.9, +40.8   +1316.4, +18.7 passed
-``control``       67.46 x 67.46   16,083  0      16,635/16,635   0   +433.9, +73.0  +1382.6, +26.9 passed
-``packetizer``    144.67 x 144.67 50,166  24     52,649/52,649   0   +324.3, +58.4  +1392.9, +12.5 passed
+``control``       67.48 x 67.48   15,991  0      16,543/16,543   0   +214.5, +70.4  +1337.7, +24.8 passed
+``packetizer``    144.72 x 144.72 50,422  24     52,905/52,905   0   +292.7, +56.4  +1401.4, +13.4 passed
 ``dwt_spectral1`` 143.82 x 143.82 16,945  2      18,505/18,505   0   +317.3, +55.8  +1364.5, +15.3 passed
 ``dwt_cross1``    49.49 x 49.49   6,141   0      6,902/6,902     0   +486.9, +55.9  +1419.5, +24.6 passed
 ``dwt_along1``    508.41 x 508.41 35,310  29     37,081/37,081   0   +556.0, +35.0  +1293.6, +25.5 passed
@@ -274,7 +274,12 @@ the path from its fill input to a leaf store macro, and its worst path
 between registers has 559.3 ps to spare. The packetizer was laid out again
 after its CRC unit was written as parity trees. Before that change its CRC
 state register had 262.0 ps to spare from itself to itself at WC, and the
-unit had +256.7 ps setup at WC and +9.5 ps hold at BC.
+unit had +256.7 ps setup at WC and +9.5 ps hold at BC. The packetizer and
+control were laid out again once the second stripe of a split buffer word
+was logged. A first packetizer layout, with the tag comparison feeding the
+event register directly, left 13 router violations (4 shorts on M4), and
+the comparison was registered. The control row's worst setup path starts at
+``rst_ni``, and its worst path between registers has 662.3 ps to spare.
 
 Layouts of the 17 units took from 107 s (``ingest``) to 746 s
 (``cube_writer``) each, with two layouts at a time on a shared machine.
