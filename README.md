@@ -84,7 +84,7 @@ target named with each.
 | engine size | 454,932 cells, 578 macros holding 34.5 Mbit | `make synth` |
 | macro bits by group against the specification's budget | along-track 24.5 of 28.4, lanes 8.7 of 7.7, other 1.3 of 0.5, total 34.5 of 37 Mbit | `make synth` |
 | lane alone at 3.0 ns (synthesis estimate) | 0 ps worst slack, interval loop +629.2 ps | `make synth-lane` |
-| layout of every engine unit (ingest, LPDDR port, cube loader, cube writer, rate allocator, lane, control, packetizer) and of the spectral, cross-track and along-track stages of all three levels, level-1 along-track at 32 bands, at 3.0 ns, WC and BC | 17 layouts, every net routed, no router DRC violation, worst setup +48.9 ps (lane, WC) and worst hold +12.5 ps (packetizer, BC) | `make pnr` |
+| layout of every engine unit (ingest, LPDDR port, cube loader, cube writer, rate allocator, lane, control, packetizer) and of the spectral, cross-track and along-track stages of all three levels, level-1 along-track at 32 bands, at 3.0 ns, WC and BC | 17 layouts, every net routed, no router DRC violation, worst setup +48.9 ps (lane, WC) and worst hold +13.4 ps (packetizer, BC) | `make pnr` |
 | routed netlists of those 17 layouts against their RTL | equivalent, exit status 0 for each | `make equiv` |
 | engine netlist from unknown state through reset | every valid, ready, PREADY, PSLVERR and interrupt output known after reset, 2,815 checks | `make gates` |
 | formal proofs | 57 proved: 28 of the FIFOs, arbiters and LPDDR port (unbounded), SECDED at 26 widths and the CRC-32 row sets against the bit-serial step (no state, depth 1 covers every input), the CRC-32 unit against its row sets (k-induction, k = 6), 5/3 lifting with its inverse (unbounded) | `make formal` |
@@ -161,9 +161,7 @@ weakness found by reading.
   `dv/mutants/known_survivors.txt`. Row 65 left the table because it does
   not build, so the second draw holds 29 rows. The wiring rows run outside
   CI.
-- When the two bus words of one packetizer buffer word go to two packets,
-  both packets are flagged but only the first one's stripe is logged. A
-  pass recorder point corrupted after its last check read and before the
+- A pass recorder point corrupted after its last check read and before the
   read that sends it goes out as read, with the cube flagged only.
 - An uncorrectable error in the cube loader's staging buffer, read while the
   unpacker waits for a free lane buffer, is logged without a stripe and
