@@ -300,14 +300,15 @@ sets trailer bit 1 for a marked entry of the read buffer, and the writer
 for a marked entry of the packet buffer. The event goes to control with the
 tag of the packet that takes the older entry, and that tag is kept in a
 register for each buffer. When the newer entry leaves with a packet of
-another tag, the packetizer sends a second event with that tag, ``has_tag``
-set and ``double`` clear, so control logs and flags the second stripe
-without counting the error again. Two stripes in a buffer at the same time
-never share a tag, because a record slot is freed only after the last
-packet of its stripe is published. Packets of one stripe share their tag,
-so a word split within a stripe gives one event. Corrected errors are
-counted at the RAM read, as in the other units. An abort that clears a
-marked entry before it left reports the error without a tag.
+another tag, the packetizer registers that tag and sends it a clock later in
+a second event, with ``has_tag`` set and ``double`` clear, so control logs
+and flags the second stripe without counting the error again. Two stripes
+in a buffer at the same time never share a tag, because a record slot is
+freed only after the last packet of its stripe is published. Packets of one
+stripe share their tag, so a word split within a stripe gives one event.
+Corrected errors are counted at the RAM read, as in the other units. An
+abort that clears a marked entry before it left reports the error without a
+tag.
 
 All writes use ID 0, so responses return in order. After
 the last response of a packet, DRING_WR advances by the packet length and
