@@ -640,9 +640,9 @@ formed after the packet buffer and cannot be hit.
 
 Such an error is counted once, and the stripe of each packet that takes one
 of the two bus words is logged with reason 8, in the order the words leave
-the buffer. The stripe of the first bus word is logged when that word
+the buffer. The stripe of the first bus word is logged after that word
 leaves. When the second bus word goes to a packet of another stripe, that
-stripe is logged when the second word leaves. This entry also flags the
+stripe is logged after the second word leaves. This entry also flags the
 stripe's record and sets IRQ_STATUS bit 4, but STAT_ECC_UNCORRECTED does not
 step again. When both packets belong to one stripe, one entry is written.
 Because the error log keeps the last event, ERROR_LOG then names the second
