@@ -6,8 +6,9 @@ SEQUENCER_SEEDS ?= 1 2 3
 SEQUENCER_BUILD := $(BUILD)/sequencer
 SEQUENCER_FILES := dv/sequencer/files.f
 SEQUENCER_SOURCES := $(filter %.sv,$(shell cat $(SEQUENCER_FILES))) $(shell cat rtl/macros/macros.f)
-STORE_SOURCES := rtl/common/lmj_ram_pkg.sv rtl/common/lmj_ram_macro.sv rtl/common/lmj_ram_sp.sv \
-  $(shell cat rtl/macros/macros.f) rtl/lane/lmj_lane_store.sv
+STORE_SOURCES := rtl/common/lmj_secded_pkg.sv rtl/common/lmj_ram_pkg.sv rtl/common/lmj_ram_macro.sv \
+  rtl/common/lmj_secded_enc.sv rtl/common/lmj_secded_dec.sv rtl/common/lmj_ram_check.sv \
+  rtl/common/lmj_ram_sp.sv $(shell cat rtl/macros/macros.f) rtl/lane/lmj_lane_store.sv
 
 UNIT_TESTS += test-sequencer
 COVERAGE_DATA += $(foreach seed,$(SEQUENCER_SEEDS),$(SEQUENCER_BUILD)/coverage$(seed).dat)
