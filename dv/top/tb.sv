@@ -1141,6 +1141,114 @@ module tb;
     check_samples(job, job.stripes - 1);
   endtask
 
+  // LPDDR is held from before the first beat of a two-stripe job until after its last beat, so
+  // the input FIFO overflows inside stripe 0 and is still full when stripe 1 begins. Stripe 1
+  // then closes before its first beat and its drop carries no tag, which must end the job.
+  task automatic test_overflow_last_stripe();
+    job_t dropped_job;
+    job_t next_job;
+    logic [31:0] data;
+    logic [31:0] status;
+    int unsigned ready_percent;
+    int unsigned ar_ready_percent;
+    int unsigned writes_before;
+    int unsigned reads_before;
+    longint unsigned stripe_beats;
+    longint unsigned released;
+    longint unsigned deadline;
+    bit idle;
+    program_rings(32'h0100_0000, 1024);
+    dropped_job = make_job(0, PatternScene, 16, 2, JobLossless, 86);
+    next_job = make_job(1, PatternScene, 16, 1, JobLossless, 87);
+    prepare(dropped_job);
+    stripe_beats = longint'(StripeLines) * dropped_job.bands * Pixels;
+    consumer_on = 1'b1;
+
+    // hold every LPDDR transfer across both stripes
+    ready_percent = u_lpddr.ready_percent;
+    ar_ready_percent = u_lpddr.ar_ready_percent;
+    u_lpddr.ready_percent = 0;
+    u_lpddr.ar_ready_percent = 0;
+    wait_cycles(2);
+    writes_before = u_lpddr.writes_accepted;
+    reads_before  = u_lpddr.reads_accepted;
+    program_job(dropped_job);
+    start_when_accepted(dropped_job, 100000);
+    u_sensor.rate_permille = 1000;
+    u_sensor.send_lines(dropped_job.slot, 0, dropped_job.stripes * StripeLines, dropped_job.bands);
+    wait_cycles(2000);
+    tb_check(u_lpddr.writes_accepted == writes_before && u_lpddr.reads_accepted == reads_before,
+             $sformatf(
+             "LPDDR took %0d writes and %0d reads during the hold",
+             u_lpddr.writes_accepted - writes_before,
+             u_lpddr.reads_accepted - reads_before
+             ));
+
+    // The abort entry cannot enter the full FIFO while LPDDR is held, so no drop is logged yet.
+    // A drop seen here means the FIFO drained during the hold and stripe 1 may have started.
+    reg_read(RegStatDropped, data);
+    reg_read(RegStatus, status);
+    $display("hold ends at clock %0d: STAT_DROPPED %0d, STATUS %08x", cycle, data, status);
+    tb_check(data == 0 && status[StatusActive], $sformatf(
+             "FIFO drained during the hold: STAT_DROPPED %0d, STATUS %08x", data, status));
+
+    // release, then the job must end at the drop of stripe 1
+    u_lpddr.ready_percent = ready_percent;
+    u_lpddr.ar_ready_percent = ar_ready_percent;
+    released = cycle;
+    deadline = cycle + job_timeout(dropped_job);
+    do begin
+      reg_read(RegStatus, status);
+    end while (status[StatusActive] && cycle < deadline);
+    $display("job %0d ended %0d clocks after the release, STATUS %08x", dropped_job.job_id,
+             cycle - released, status);
+    tb_check(
+        !status[StatusActive], $sformatf(
+        "job %0d still active %0d clocks after the release", dropped_job.job_id, cycle - released));
+    tb_check(!status[StatusError], $sformatf("STATUS %08x with the job error bit", status));
+
+    // An untagged drop ends the job while stripe 0 still holds its record slot, because that
+    // slot is freed only when the stripe's abort marker has left the transform.
+    tb_check(!status[StatusEngineIdle], $sformatf(
+             "STATUS %08x: the job ended on an idle engine, as after a tagged drop", status));
+
+    // stripe 0 with its tag, then stripe 1 without one, the last entry of the log
+    reg_read(RegErrorLog, data);
+    $display("ERROR_LOG %08x: reason %0d, job %0d, stripe %0d", data, data[7:0], data[31:24],
+             data[23:8]);
+    tb_check(data == {8'(dropped_job.job_id), 16'd1, 8'(ReasonOverflow)}, $sformatf(
+             "ERROR_LOG %08x, expected reason %0d for stripe 1 of job %0d",
+             data,
+             ReasonOverflow,
+             dropped_job.job_id
+             ));
+    expect_reg(RegStatDropped, '1, 2, "STAT_DROPPED after both stripes");
+    reg_read(RegIrqStatus, data);
+    tb_check(data[IrqJobDone] && data[IrqDropped] && !data[IrqDescriptor] && !data[IrqJobError],
+             $sformatf("IRQ_STATUS %08x after the dropped job", data));
+    tb_check(irq, "irq_o low with job done pending and enabled");
+
+    wait_idle(job_timeout(dropped_job), idle);
+    tb_check(idle, "engine not idle after the dropped job");
+    tb_drop_stripe(dropped_job.job_id, 0);
+    tb_drop_stripe(dropped_job.job_id, 1);
+    tb_check(tb_stripe_published(dropped_job.job_id, 0) == 0 && tb_stripe_published(
+             dropped_job.job_id, 1) == 0, "packets published from a dropped stripe");
+    void'(tb_missing(dropped_job.job_id, 1));
+    expect_reg(RegStatPackets, '1, 0, "STAT_PACKETS after the dropped job");
+    expect_reg(RegStatStripes, '1, 0, "STAT_STRIPES after the dropped job");
+    expect_reg(RegStatDiscarded, '1, 0, "STAT_DISCARDED after the dropped job");
+    expect_reg(RegStatSamples, '1, 32'(2 * stripe_beats), "STAT_SAMPLES after the dropped job");
+    expect_reg(RegDescProd, '1, 0, "DESC_PROD after the dropped job");
+    reg_write(RegIrqStatus, '1);
+
+    // the next job runs clean
+    run_job(next_job, 1000);
+    expect_reg(RegStatDropped, '1, 2, "STAT_DROPPED after the next job");
+    expect_reg(RegStatPackets, '1, next_job.packets, "STAT_PACKETS after the next job");
+    expect_reg(RegStatStripes, '1, next_job.stripes, "STAT_STRIPES after the next job");
+  endtask
+
   // counters of a long job, printed while it runs, to show which unit holds the rate back
   task automatic report_progress();
     logic [31:0] cubes;
@@ -1277,6 +1385,7 @@ module tb;
       end
       "missing96_192", "missing191_192":
       test_missing_burst(test_name == "missing96_192" ? 96 : 191);
+      "overflow_last_stripe": test_overflow_last_stripe();
       "quality_top", "quality_middle", "quality_zero", "quality192_middle": begin
         test_quality(test_name == "quality192_middle" ? 192 : 16,
                      test_name == "quality_top" ? 0 : test_name == "quality_zero" ? 2 : 1);

@@ -40,7 +40,7 @@ TOP_CI_TESTS := registers main16_lossless main16_rate main64_lossless zero_regio
   ecc_read_buffer ecc_packet_buffer ecc_report_store \
   lpddr_error_cube_writer_decerr lpddr_error_stream_writer_decerr lpddr_error_cube_loader_decerr \
   lpddr_error_packetizer_decerr payload_error_decerr descriptor_error_decerr \
-  main16_97_rate main16_97_quality filter_switch flush_cut
+  main16_97_rate main16_97_quality filter_switch flush_cut overflow_last_stripe
 TOP_LONG_TESTS := main192_lossless main192_rate quality192_middle missing96_192 missing191_192 \
   main192_97_rate quality192_97
 TOP_RATE_TESTS := rate_fixed_half rate_fixed_one rate_fixed_two rate_lossless
