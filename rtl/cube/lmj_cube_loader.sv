@@ -185,7 +185,7 @@ module lmj_cube_loader
       .ecc_double_o(staging_ecc_double)
   );
 
-  // memory errors, tagged with the cube being unpacked
+  // memory errors, tagged with the cube that took the word
   ecc_event_t ecc_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -195,8 +195,8 @@ module lmj_cube_loader
       ecc_q <= '{
           single: staging_ecc_single,
           double: staging_ecc_double,
-          has_tag: staging_ecc_double && unpack_valid,
-          tag: unpack_job.tag
+          has_tag: staging_ecc_double,
+          tag: handoff_job.tag
       };
     end
   end
@@ -285,25 +285,26 @@ module lmj_cube_loader
   lmj_cube_loader_unpack #(
       .Cfg(Cfg)
   ) u_unpack (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .job_valid_i   (unpack_valid),
-      .job_ready_o   (unpack_ready),
-      .job_i         (unpack_job),
-      .lane_ready_i  (lane_ready),
-      .room_o        (unpack_room),
-      .beat_request_i(staging_read),
-      .beat_valid_i  (staging_valid_q),
-      .beat_i        (staging_rdata[AxiDataWidth-1:0]),
-      .beat_error_i  (staging_rdata[AxiDataWidth]),
-      .fill_valid_o  (unpack_fill_valid),
-      .fill_o        (unpack_fill),
-      .lane_o        (unpack_lane),
-      .done_valid_o  (handoff_valid),
-      .done_ready_i  (handoff_ready),
-      .done_job_o    (handoff_job),
-      .done_error_o  (handoff_error),
-      .idle_o        (unpack_idle)
+      .clk_i               (clk_i),
+      .rst_ni              (rst_ni),
+      .job_valid_i         (unpack_valid),
+      .job_ready_o         (unpack_ready),
+      .job_i               (unpack_job),
+      .lane_ready_i        (lane_ready),
+      .room_o              (unpack_room),
+      .beat_request_i      (staging_read),
+      .beat_valid_i        (staging_valid_q),
+      .beat_i              (staging_rdata[AxiDataWidth-1:0]),
+      .beat_error_i        (staging_rdata[AxiDataWidth]),
+      .beat_uncorrectable_i(staging_ecc_double),
+      .fill_valid_o        (unpack_fill_valid),
+      .fill_o              (unpack_fill),
+      .lane_o              (unpack_lane),
+      .done_valid_o        (handoff_valid),
+      .done_ready_i        (handoff_ready),
+      .done_job_o          (handoff_job),
+      .done_error_o        (handoff_error),
+      .idle_o              (unpack_idle)
   );
 
   // octree sweep of the filled buffer

@@ -14,6 +14,7 @@ module lmj_cube_loader_unpack
     input  logic                          beat_valid_i,
     input  logic      [ AxiDataWidth-1:0] beat_i,
     input  logic                          beat_error_i,
+    input  logic                          beat_uncorrectable_i,
     output logic                          fill_valid_o,
     output fill_req_t                     fill_o,
     output logic      [    LaneWidth-1:0] lane_o,
@@ -250,6 +251,8 @@ module lmj_cube_loader_unpack
         end
         StateActive: begin
           if (beat_valid_i && beat_error_i) error_q <= 1'b1;
+          // the staging check reports a word a clock after its data
+          if (beat_uncorrectable_i) error_q <= 1'b1;
           if (row_finish && last_row_q) state_q <= StateFinish;
         end
         StateFinish: begin
@@ -277,6 +280,11 @@ module lmj_cube_loader_unpack
   assert_beat_expected :
   assert property (@(posedge clk_i) disable iff (!rst_ni) beat_valid_i |-> state_q == StateActive)
   else $error("staging beat outside a cube");
+
+  assert_uncorrectable_owned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    beat_uncorrectable_i |-> state_q == StateActive)
+  else $error("staging word check outside the cube that took it");
 
   assert_cube_aligned :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
