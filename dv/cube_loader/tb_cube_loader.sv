@@ -55,11 +55,24 @@ module tb;
       .ecc_o           (ecc_event)
   );
 
-  // nothing flips a stored bit here, so no memory error may be reported
-  assert_no_ecc_event :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ecc_event.single === 1'b0 && ecc_event.double === 1'b0)
-  else $error("memory error reported");
+  assert_ecc_known :
+  assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(ecc_event))
+  else $error("memory error event unknown");
+
+  // memory error reports
+  int unsigned single_events = 0;
+  int unsigned double_events = 0;
+  bit double_tagged;
+  tag_t double_tag;
+
+  always @(posedge clk) begin
+    if (rst_n && ecc_event.single) single_events++;
+    if (rst_n && ecc_event.double) begin
+      double_events++;
+      double_tagged = ecc_event.has_tag;
+      double_tag = ecc_event.tag;
+    end
+  end
 
   int unsigned passed = 0;
   int unsigned failed = 0;
@@ -264,6 +277,54 @@ module tb;
     end
   end
 
+  // staging words, 256 of 138 code bits in two rows of three 128x64 regfile columns
+  localparam int unsigned StagingBeats = Cfg.lpddr_max_reads * 16;
+  localparam int unsigned CubeBeats = CubeBytes / 16;
+
+  int flip_index = -1;
+  int unsigned flip_beat;
+  bit flip_due = 1'b0;
+  int unsigned flip_slot;
+  int unsigned flips_done = 0;
+  bit flip_unpacker_idle;
+  bit flip_head_valid;
+  tag_t flip_head_tag;
+
+  // code bits 129 and 130 are Hamming bits 0 and 1, so the data read stays exact
+  task automatic flip_staging(input int unsigned slot);
+    if (slot < 128) begin
+      dut.u_staging.gen_regfiles.gen_row[0].gen_column[2].u_macro.gen_macro.u_macro.flip_bit(
+          7'(slot), 6'd1);
+      dut.u_staging.gen_regfiles.gen_row[0].gen_column[2].u_macro.gen_macro.u_macro.flip_bit(
+          7'(slot), 6'd2);
+    end else begin
+      dut.u_staging.gen_regfiles.gen_row[1].gen_column[2].u_macro.gen_macro.u_macro.flip_bit(
+          7'(slot - 128), 6'd1);
+      dut.u_staging.gen_regfiles.gen_row[1].gen_column[2].u_macro.gen_macro.u_macro.flip_bit(
+          7'(slot - 128), 6'd2);
+    end
+  endtask
+
+  function automatic void note_staged(input int unsigned index, input int unsigned beat);
+    if (int'(index) == flip_index && beat == flip_beat) begin
+      flip_slot  = staged_slot;
+      flip_due   = 1'b1;
+      flip_index = -1;
+    end
+  endfunction
+
+  // the word is flipped before the clock edge that can first read it
+  always @(negedge clk) begin
+    if (flip_due) begin
+      flip_staging(flip_slot);
+      flip_due = 1'b0;
+      flips_done++;
+      flip_unpacker_idle = dut.unpack_idle;
+      flip_head_valid = dut.unpack_valid;
+      flip_head_tag = dut.unpack_job.tag;
+    end
+  end
+
   // lpddr slave, responses in order, a share of r slots lost to another reader
   typedef struct {
     logic [31:0] addr;
@@ -273,6 +334,7 @@ module tb;
 
   read_t ar_queue[$];
   longint unsigned cycle = 0;
+  int unsigned staged_slot = 0;
   longint unsigned last_due = 0;
   int unsigned r_beat = 0;
   int unsigned burst_serial = 0;
@@ -304,6 +366,9 @@ module tb;
         if (ar_queue.size() > max_outstanding) max_outstanding = ar_queue.size();
       end
       if (axi_rsp.r_valid) begin
+        note_staged((ar_queue[0].addr + 16 * r_beat - CubeBase) / 32'h10000,
+                    ((ar_queue[0].addr + 16 * r_beat - CubeBase) % 32'h10000) / 16);
+        staged_slot = (staged_slot + 1) % StagingBeats;
         if (axi_rsp.r.last) begin
           void'(ar_queue.pop_front());
           r_beat = 0;
@@ -475,7 +540,8 @@ module tb;
     end
   end
 
-  task automatic send_job(input int unsigned index, input int unsigned lane, input bit error);
+  task automatic send_job(input int unsigned index, input int unsigned lane, input bit error,
+                          input tag_t tag = 3'd3);
     expect_t expected;
     bit accepted;
     expected.index = index;
@@ -483,7 +549,7 @@ module tb;
     expected.error = error;
     expected_jobs.push_back(expected);
     job = '0;
-    job.tag = 3'd3;
+    job.tag = tag;
     job.cube = CubeWidth'(10 + index);
     job.lane = LaneWidth'(lane);
     job.coef_addr = CubeBase + 32'h10000 * index;
@@ -561,6 +627,67 @@ module tb;
     check(filled_while_taken == 0, $sformatf(
           "%0d fill requests to a lane whose buffer was taken", filled_while_taken));
     for (int unsigned lane = 0; lane < Lanes; lane++) free_at[lane] = 0;
+    repeat (5) @(posedge clk);
+    check(single_events == 0 && double_events == 0, $sformatf(
+          "%0d corrected and %0d uncorrectable errors reported before any flip",
+          single_events,
+          double_events
+          ));
+
+    // two flipped bits in the last word of cube 0, read while the unpacker holds it and cube 1
+    // waits behind it
+    hold_min = 0;
+    records[4].valid = 1'b1;
+    records[4].bands = 9'd32;
+    records[5].valid = 1'b1;
+    records[5].bands = 9'd32;
+    records[6].valid = 1'b1;
+    records[6].bands = 9'd32;
+    flip_beat = CubeBeats - 1;
+    flip_index = 0;
+    @(negedge clk);
+    send_job(0, 0, 1'b1, 3'd4);
+    send_job(1, 1, 1'b0, 3'd5);
+    wait_loaded(2 * Jobs + 2);
+    check(flips_done == 1 && !flip_unpacker_idle && flip_head_valid && flip_head_tag == 3'd5,
+          "word of cube 0 flipped while the unpacker held it with cube 1 at its head");
+    check(loaded_count == 2 * Jobs + 2, "cubes 0 and 1 loaded after the flip");
+    check(double_events == 1 && single_events == 0, $sformatf(
+          "%0d uncorrectable and %0d corrected errors for one word", double_events, single_events));
+    check(double_tagged && double_tag == 3'd4, $sformatf(
+          "error logged with tag %0d (tagged %0d), expected the tag of cube 0",
+          double_tag,
+          double_tagged
+          ));
+
+    // two flipped bits in the first word of cube 2, staged while the unpacker waits for lane 2
+    @(negedge clk);
+    buffer_free[2] = 1'b0;
+    free_at[2] = '1;
+    flip_beat = 0;
+    flip_index = 2;
+    send_job(2, 2, 1'b1, 3'd6);
+    send_job(3, 3, 1'b0, 3'd5);
+    while (flips_done < 2 && cycle < 600000) @(posedge clk);
+    repeat (2000) @(posedge clk);
+    check(flips_done == 2 && flip_unpacker_idle && flip_head_valid && flip_head_tag == 3'd6,
+          "word of cube 2 flipped while the unpacker waited for its lane buffer");
+    check(double_events == 1 && loaded_count == 2 * Jobs + 2,
+          "nothing read or loaded while lane 2 is taken");
+    free_at[2] = 0;
+    wait_loaded(2 * Jobs + 4);
+    check(loaded_count == 2 * Jobs + 4, "cubes 2 and 3 loaded after the lane was freed");
+    check(double_events == 2 && single_events == 0, $sformatf(
+          "%0d uncorrectable and %0d corrected errors for two words", double_events, single_events
+          ));
+    check(double_tagged && double_tag == 3'd6, $sformatf(
+          "error logged with tag %0d (tagged %0d), expected the tag of cube 2",
+          double_tag,
+          double_tagged
+          ));
+    check(read_done_count == 2 * Jobs + 4 && release_count == 2,
+          "read completions and no release for the tagged cubes");
+
     repeat (5) @(posedge clk);
     check(idle, "idle at the end");
     check(idle_busy == 0, $sformatf("%0d clocks idle while holding work", idle_busy));
