@@ -213,6 +213,10 @@ while the current one is swept.
      - out
      - no job held, no read outstanding, no beat staged, nothing being
        unpacked, swept or reported
+   * - ecc_o
+     - out
+     - staging buffer errors (``ecc_event_t``), an uncorrectable one tagged
+       with the cube that took the word
 
 A job that names a lane whose ``buffer_free`` is low waits at the head of
 the unpacker, and the jobs behind it wait too, because cubes are unpacked in
@@ -221,3 +225,14 @@ job order. Reads of the waiting cube go on until the staging ring is full.
 With read latencies of 40 to 300 clocks in order and 30 % of R slots taken
 by another reader, the testbench measures 8,949 clocks from the first job to
 the first loaded cube and 4,682 clocks per cube after it.
+
+A beat that returns with SLVERR or DECERR is staged with a flag bit beside
+its 128 data bits, and the unpacker ORs the flag of every beat of a cube into
+the cube's load error (``lpddr_error`` of ``loaded_cube_t``). An
+uncorrectable error in a staging word sets the same load error. The check
+reports the word one clock after its data, while the unpacker still holds
+the cube that took it, and the event on ``ecc_o`` carries that cube's tag.
+Words are read only by an active unpacker, so every uncorrectable event of
+the loader is tagged, and a word staged while its cube waits for a lane
+buffer is checked after the cube has started. A corrected error is reported
+on ``ecc_o`` and has no other effect.

@@ -533,7 +533,8 @@ budget is below 48 bytes per cube.
        uncorrectable ECC error flagged on the stripe before the packet was
        started, in the cube's own stored lane report, or in a word of the
        packetizer's read buffer or packet buffer that the packet took, bit 2
-       LPDDR error while the cube was loaded or written
+       LPDDR error while the cube was loaded or written, or an uncorrectable
+       error in a loader staging word that the cube took
    * - 1 to 3
      - zero
    * - 4 to 7
@@ -661,8 +662,10 @@ hit.
      - the stripe of the run read
    * - staging buffer
      - cube loader
-     - the stripe of the cube being unpacked, or none when no cube is
-       being unpacked
+     - the stripe of the cube that takes the word. The error also sets that
+       cube's load error, as an LPDDR error response does, so its packet has
+       trailer bits 1 and 2 and descriptor bit 0, and later packets of the
+       stripe can carry bit 2 as well
    * - leaf and octree stores of the buffer being coded, LIS queues,
        significance list
      - each lane
