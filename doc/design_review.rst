@@ -501,15 +501,26 @@ that covers it. "Not yet covered" means no test exercises the case yet.
      - Found by reading the RTL. No test reaches an untagged overflow drop of
        a last stripe yet.
    * - CR-stagingtag
-     - An uncorrectable error in a staging word read while the unpacker
-       waits for a free lane buffer is logged without job or stripe and flags
-       no packet, although the word belongs to the cube at the head of the
-       unpacker.
+     - An uncorrectable error in a staging word was logged with the tag of
+       the cube waiting at the head of the unpacker's queue, or without job
+       or stripe when none waited, and set no flag on the cube that took the
+       word, so that cube could be published unflagged. The top-level
+       ``ecc_staging_buffer`` test saw the log without a stripe and no
+       flagged packet with seeds 1 and 2.
      - moderate
-     - None yet. The interface chapter allows the log without a stripe, and
-       the case is a known issue.
-     - top-level ``ecc_staging_buffer`` (log 0x00000008 and no flagged
-       packet with seeds 1 and 2)
+     - The uncorrectable flag goes into the unpacker with the word and sets
+       the load error of the cube that takes it, as an LPDDR error response
+       does, and the event carries the tag of the cube the unpacker holds.
+       That cube's packet has trailer bits 1 and 2.
+     - ``test-cube-loader`` in both simulators: two flipped check bits in
+       the last word of a cube read while the next cube waits at the head of
+       the unpacker, and in the first word of a cube staged while it waits
+       for its lane buffer. Exactly that cube is flagged and its tag logged.
+       Top-level ``ecc_staging_buffer`` with seeds 1 and 2 logs 0x82000108
+       (job 130, stripe 1) and flags all 16 packets of stripe 1, those of
+       cubes 2 to 15 with trailer bits 1 and 2. The test as it stands
+       accepts bit 1 alone, so it reports those 14 packets as failures
+       until it takes bit 2 as well.
    * - CR-pointtop
      - The rule that two flipped data bits in a pass recorder point cut the
        hull and flag the cube was checked in the lane testbench only.

@@ -165,11 +165,9 @@ weakness found by reading.
   both packets are flagged but only the first one's stripe is logged. A
   pass recorder point corrupted after its last check read and before the
   read that sends it goes out as read, with the cube flagged only.
-- An uncorrectable error in the cube loader's staging buffer, read while the
-  unpacker waits for a free lane buffer, is logged without a stripe and
-  flags no packet, although the word belongs to the cube at the head of the
-  unpacker (seen in `ecc_staging_buffer`, seeds 1 and 2). The interface
-  chapter allows it, so the octree and staging tests accept either outcome.
+- An uncorrectable error in a lane store of the buffer being loaded is
+  logged without a stripe, as the interface chapter allows, so the octree
+  store test accepts either outcome.
 - The report store test requires the flag from the first flagged cube to the
   end of the stripe, not on one named packet, because which report is read
   first after a flip cannot be seen at the ports.
