@@ -14,6 +14,13 @@
     input int unsigned address,
     input int cut
   );
+  import "DPI-C" function int tb_packet_word(
+    input int job_id,
+    input int stripe,
+    input int cube,
+    input int index,
+    output bit [127:0] word
+  );
 
   localparam int ReasonLpddr = 3;
   localparam int ReasonEcc = 8;
@@ -334,6 +341,8 @@
 
   // LPDDR traffic seen at the port
   int unsigned coef_reads = 0;
+  int unsigned last_coef_read = 0;
+  int unsigned flip_coef_read = 0;
   int unsigned error_lo = 0;
   int unsigned error_hi = 0;
   bit error_on_write = 1'b0;
@@ -347,6 +356,7 @@
     if (rst_n && lpddr_req.ar_valid && lpddr_rsp.ar_ready) begin
       if (lpddr_req.ar.addr >= CoefBase && lpddr_req.ar.addr < StreamBase) begin
         coef_reads <= coef_reads + 1;
+        last_coef_read <= lpddr_req.ar.addr;
       end
       if (!error_on_write && error_id < 0 &&
           overlaps(lpddr_req.ar.addr, (int'(lpddr_req.ar.len) + 1) * 16)) begin
@@ -585,6 +595,7 @@
     flips = 0;
     do begin
       @(negedge clk);
+      flip_coef_read = last_coef_read;
       ->flip_request;
       flips++;
       wait_cycles(97);
@@ -650,13 +661,119 @@
     expect_rise(RegStatEccUncorrected, previous, 40000, "double flips in the held packet");
   endtask
 
+  // packet buffer words written and not yet read, as seen at the RAM port of the FIFO
+  localparam int unsigned PacketBufferWords = 64;
+  logic [255:0] packet_buffer_word[PacketBufferWords];
+  bit packet_buffer_held[PacketBufferWords];
+
+  always @(posedge clk) begin
+    if (rst_n && u_dut.u_packetizer.u_word_buffer.u_ram.req_i) begin
+      int address;
+      address = int'(u_dut.u_packetizer.u_word_buffer.u_ram.addr_i);
+      if (u_dut.u_packetizer.u_word_buffer.u_ram.we_i) begin
+        packet_buffer_word[address] <= u_dut.u_packetizer.u_word_buffer.u_ram.wdata_i;
+        packet_buffer_held[address] <= 1'b1;
+      end else begin
+        packet_buffer_held[address] <= 1'b0;
+      end
+    end
+  end
+
+  // held packet buffer word that holds the given bus word in either half, or -1
+  function automatic int packet_buffer_find(input logic [127:0] word);
+    for (int address = 0; address < PacketBufferWords; address++) begin
+      if (packet_buffer_held[address] && (packet_buffer_word[address][127:0] == word ||
+                                          packet_buffer_word[address][255:128] == word)) begin
+        return address;
+      end
+    end
+    return -1;
+  endfunction
+
+  // The mass memory is held at the last burst of a stripe's last packet until the first words
+  // of the next stripe's first packet are in the packet buffer RAM. When one RAM word holds the
+  // last bus word of the one packet and the first of the other, that word alone gets two flipped
+  // Hamming bits. Whether the FIFO pairs them depends on its fill, so a boundary may have no such
+  // word, and split is then 0.
+  task automatic flip_at_stripe_boundary(input job_t job, input int stripe,
+                                         input longint unsigned deadline, output bit split);
+    int unsigned cubes;
+    int unsigned offset;
+    int unsigned length;
+    int unsigned ready;
+    int address;
+    bit [127:0] last_word;
+    bit [127:0] next_words[4];
+    bit found;
+    logic [31:0] previous;
+    cubes = job.packets / job.stripes;
+    offset = tb_packet_offset(job.job_id, stripe, cubes - 1);
+    length = tb_packet_offset(job.job_id, stripe + 1, 0) - offset;
+    split = 1'b0;
+    found = tb_packet_word(job.job_id, stripe, cubes - 1, length / 16 - 2, last_word) != 0;
+    for (int index = 0; index < 4; index++) begin
+      found &= tb_packet_word(job.job_id, stripe + 1, 0, index, next_words[index]) != 0;
+    end
+    tb_check(found, $sformatf("no model words for the packets around stripe %0d", stripe));
+    if (!found) return;
+
+    // hold from a burst that starts in the last 256 bytes of the packet
+    ready = u_mass.ready_percent;
+    hold_seen = 1'b0;
+    hold_lo = DringBase + offset + length - 256;
+    hold_hi = DringBase + offset + length;
+    while (!hold_seen && cycle < deadline) wait_cycles(1);
+    hold_hi = 0;
+    found = 1'b0;
+    while (!found && cycle < deadline) begin
+      wait_cycles(20);
+      foreach (next_words[index]) found |= packet_buffer_find(next_words[index]) >= 0;
+    end
+    tb_check(hold_seen && found, $sformatf(
+             "stripe %0d: mass memory held %0b, next stripe's words in the packet buffer %0b",
+             stripe + 1, hold_seen, found));
+
+    address = packet_buffer_find(next_words[0]);
+    split = address >= 0 && (packet_buffer_word[address][127:0] == last_word ||
+                             packet_buffer_word[address][255:128] == last_word);
+    $display("stripe %0d to %0d: packet buffer word %0d %s, clock %0d", stripe, stripe + 1, address,
+             split ? "split over both packets" : "not split", cycle);
+    if (split) begin
+      // both packets carry the flag, and the next stripe's record takes it for its later packets
+      tb_expect_flags(job.job_id, stripe, cubes - 1, TrailerEcc, 3);
+      tb_expect_flags(job.job_id, stripe + 1, -1, TrailerEcc, 1);
+      tb_expect_flags(job.job_id, stripe + 1, 0, TrailerEcc, 3);
+      tb_expect_flags(job.job_id, stripe + 1, cubes - 1, TrailerEcc, 3);
+      reg_read(RegStatEccUncorrected, previous);
+      @(negedge clk);
+      u_dut.u_packetizer.u_word_buffer.u_ram.gen_macros.gen_row[0].gen_column[9].u_macro.gen_macro.
+          u_macro.flip_bit(6'(address), 5'(4));
+      u_dut.u_packetizer.u_word_buffer.u_ram.gen_macros.gen_row[0].gen_column[9].u_macro.gen_macro.
+          u_macro.flip_bit(6'(address), 5'(5));
+      tb_check(packet_buffer_held[address], $sformatf(
+               "packet buffer word %0d read before its flip", address));
+    end
+    u_mass.ready_percent = ready;
+    if (!split) return;
+
+    // one read of the word, so one count, although two stripes are logged
+    expect_rise(RegStatEccUncorrected, previous, 40000, "double flips in the split word");
+    wait_cycles(2000);
+    expect_reg(RegStatEccUncorrected, '1, previous + 1,
+               "STAT_ECC_UNCORRECTED after the split word");
+  endtask
+
   // Single flips while stripe 0 is in the memory, then double flips of Hamming bits while stripe 1
   // is. Stripe 0 must be exact and unflagged. Stripe 1 must be exact apart from trailer bit 1,
   // which a tagged memory sets from some cube to the stripe's end and an untagged one never sets.
-  // The read and packet buffers are flipped once while they hold only cube 4's packet, which must
-  // be the first flagged. A recorder error ends the cube's hull early, so the data of the flagged
-  // packets of a fixed-rate stripe is not compared.
+  // A staging error must also set bit 2 on the cube that takes the word, one of the cubes staged
+  // between the last flip round and the rise of the count. The read and packet buffers are
+  // flipped once while they hold only cube 4's packet, which must be the first flagged. The
+  // packet buffer test runs four stripes and then flips one word split over the last packet of
+  // stripe 1 or 2 and the first of the next stripe. A recorder error ends the cube's hull early,
+  // so the data of the flagged packets of a fixed-rate stripe is not compared.
   task automatic test_ecc_memory(input int memory);
+    localparam int MaxStripes = 4;
     job_t job;
     logic [31:0] data;
     logic [31:0] corrected;
@@ -667,25 +784,37 @@
     bit stripe_tagged;
     bit either_log;
     bit packet_named;
-    int first_flagged[2];
-    int flagged[2];
-    bit gap[2];
+    bit split;
+    int split_stripe;
+    int staging_first;
+    int staging_last;
+    int staging_taken;
+    int first_flagged[MaxStripes];
+    int flagged[MaxStripes];
+    bit gap[MaxStripes];
+    int clean_stripes;
     int cubes;
     program_rings(32'h0100_0000, 1024);
-    job = make_job(0, PatternScene, 16, 2,
+    job = make_job(0, PatternScene, 16, memory == FlipPacketBuffer ? MaxStripes : 2,
                    memory == FlipPoints || memory == FlipReportStore ? JobFixedRate : JobLossless,
                    120 + memory);
     prepare(job);
     cubes = job.packets / job.stripes;
     stripe_tagged = memory != FlipIngestFifo;
-    // the octree store of the buffer being loaded, and the staging buffer read while no cube is
-    // unpacked, report without a tag
-    either_log = memory == FlipOctree || memory == FlipStaging;
+    // the octree store of the buffer being loaded reports without a tag
+    either_log = memory == FlipOctree;
     packet_named = memory == FlipReadBuffer || memory == FlipPacketBuffer;
+    split_stripe = -1;
+    staging_first = -1;
+    staging_last = -1;
+    staging_taken = -1;
     if (packet_named) begin
       for (int cube = NamedCube; cube < cubes; cube++) begin
         tb_expect_flags(job.job_id, 1, cube, TrailerEcc, 3);
       end
+    end else if (memory == FlipStaging) begin
+      // the load error of the cube that takes the word adds bit 2, and later cubes may carry it
+      tb_expect_flags(job.job_id, 1, -1, TrailerEcc | TrailerLpddrCube, 1);
     end else if (stripe_tagged) begin
       tb_expect_flags(job.job_id, 1, -1, TrailerEcc, memory == FlipPoints ? 2 : 1);
     end
@@ -721,6 +850,17 @@
         end else begin
           wait_memory_stripe(memory, 1, job, first_beat, deadline);
           flip_until_counted(memory, 1'b1, job, deadline);
+          if (memory == FlipStaging) begin
+            staging_first = int'(((flip_coef_read - CoefBase) % CoefBufferBytes) / CubeBytes) - 1;
+            staging_last = int'(((last_coef_read - CoefBase) % CoefBufferBytes) / CubeBytes);
+          end
+        end
+        if (memory == FlipPacketBuffer) begin
+          for (int stripe = 1; stripe < job.stripes - 1 && split_stripe < 0; stripe++) begin
+            flip_at_stripe_boundary(job, stripe, deadline, split);
+            if (split) split_stripe = stripe;
+          end
+          tb_check(split_stripe >= 0, "no packet buffer word split over two stripes");
         end
       end
     join
@@ -738,11 +878,18 @@
     expected_log = stripe_tagged ? (job.job_id << 24) | (1 << 8) | ReasonEcc : ReasonEcc;
     reg_read(RegErrorLog, data);
     $display("ERROR_LOG %08x", data);
-    tb_check(data == expected_log || (either_log && data == ReasonEcc), $sformatf(
-             "ERROR_LOG %08x, expected %08x", data, expected_log));
+    if (split_stripe >= 0) begin
+      // the split word logs both stripes in the order its bus words leave, the later one last
+      tb_check(data == ((job.job_id << 24) | ((split_stripe + 1) << 8) | ReasonEcc), $sformatf(
+               "ERROR_LOG %08x, expected reason %0d for stripe %0d", data, ReasonEcc,
+               split_stripe + 1));
+    end else begin
+      tb_check(data == expected_log || (either_log && data == ReasonEcc), $sformatf(
+               "ERROR_LOG %08x, expected %08x", data, expected_log));
+    end
 
     // error bits of the descriptors, in publication order
-    for (int stripe = 0; stripe < 2; stripe++) begin
+    for (int stripe = 0; stripe < MaxStripes; stripe++) begin
       first_flagged[stripe] = -1;
       flagged[stripe] = 0;
       gap[stripe] = 1'b0;
@@ -752,7 +899,7 @@
       int stripe;
       tb_mem_read(MemMass, DescBase + 16 * index, descriptor);
       stripe = int'(descriptor[72+:16]);
-      if (descriptor[64+:8] != 8'(job.job_id) || stripe > 1) begin
+      if (descriptor[64+:8] != 8'(job.job_id) || stripe >= job.stripes) begin
         tb_check(0, $sformatf("descriptor %0d names job %0d stripe %0d", index, descriptor[64+:8],
                               stripe));
         continue;
@@ -763,9 +910,25 @@
       end else if (first_flagged[stripe] >= 0) begin
         gap[stripe] = 1'b1;
       end
+
+      // trailer flags of a staging run, at the packet's last 16 bytes in the ring
+      if (memory == FlipStaging && stripe == 1) begin
+        bit [127:0] trailer;
+        int cube;
+        cube = int'(descriptor[88+:8]);
+        tb_mem_read(MemMass, DringBase + (descriptor[31:0] + descriptor[63:32] - 16) % dring_size,
+                    trailer);
+        $display("stripe 1 cube %0d: trailer flags %02x", cube, trailer[7:0]);
+        if (trailer[7:0] == 8'(TrailerEcc | TrailerLpddrCube) && cube >= staging_first &&
+            cube <= staging_last && staging_taken < 0) begin
+          staging_taken = cube;
+        end
+      end
     end
-    $display("flagged packets: %0d in stripe 0, %0d in stripe 1 from cube %0d", flagged[0],
-             flagged[1], first_flagged[1]);
+    for (int stripe = 0; stripe < job.stripes; stripe++) begin
+      $display("flagged packets: %0d in stripe %0d, from cube %0d", flagged[stripe], stripe,
+               first_flagged[stripe]);
+    end
     tb_check(flagged[0] == 0, $sformatf("%0d packets of stripe 0 flagged", flagged[0]));
     if (!stripe_tagged) begin
       tb_check(flagged[1] == 0, $sformatf("%0d packets of stripe 1 flagged by an untagged error",
@@ -782,11 +945,30 @@
                  first_flagged[1], NamedCube));
       end
     end
-    tb_check(tb_stripe_published(job.job_id, 0) == job.bands, "stripe 0 not whole");
-    tb_check(tb_stripe_published(job.job_id, 1) == job.bands, "stripe 1 not whole");
-    if (job.mode == JobLossless) begin
-      check_samples(job, !stripe_tagged || (either_log && flagged[1] == 0) ? 2 : 1);
+    if (memory == FlipStaging) begin
+      // the word was staged at the last flip round and read by the time the count rose
+      $display("staging error taken by a cube from %0d to %0d of stripe 1", staging_first,
+               staging_last);
+      tb_check(staging_taken >= 0, $sformatf(
+               "no packet of cubes %0d to %0d of stripe 1 with trailer bits 1 and 2",
+               staging_first, staging_last));
     end
+
+    // later stripes stay clean, apart from the two packets of the split word and the stripe
+    // after it, whose flags the rules require
+    for (int stripe = 2; stripe < job.stripes; stripe++) begin
+      if (stripe != split_stripe + 1) begin
+        tb_check(flagged[stripe] == 0 || (stripe == split_stripe && flagged[stripe] == 1),
+                 $sformatf("%0d packets of stripe %0d flagged", flagged[stripe], stripe));
+      end
+    end
+    clean_stripes = 0;
+    for (int stripe = 0; stripe < job.stripes; stripe++) begin
+      tb_check(tb_stripe_published(job.job_id, stripe) == cubes, $sformatf(
+               "stripe %0d not whole", stripe));
+      if (flagged[stripe] == 0) clean_stripes++;
+    end
+    if (job.mode == JobLossless) check_samples(job, clean_stripes);
   endtask
 
   // Two data bits of every point word of one lane, flipped once while the lane codes a cube of

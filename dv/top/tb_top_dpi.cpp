@@ -394,8 +394,8 @@ void check_flagged(const Expected &e, const std::vector<uint8_t> &d, const std::
 
   // an optional flag over undefined data is judged as a required one when it is set
   if (rule.optional && (flags == 0 || rule.exact)) {
-    check(flags == 0 || flags == rule.flags,
-          id + ": trailer flags " + hex(flags) + ", expected 0 or " + hex(rule.flags));
+    check((flags & ~rule.flags) == 0,
+          id + ": trailer flags " + hex(flags) + ", expected none or some of " + hex(rule.flags));
     check(content, id + ": packet differs from the model" + (flags ? std::string(" with trailer flags added") : ""));
     check(seen_desc == want_desc, id + ": descriptor differs from the model");
     if (flags == 0 && content) check_decoding(e, packet);
@@ -718,8 +718,8 @@ int tb_consume(unsigned desc_base, unsigned desc_count, unsigned desc_index, uns
 }
 
 // trailer flags that the packets of a stripe (cube -1) or of one cube must carry (optional 0), may
-// carry over the model's data (1), may carry over undefined data (2), or must carry over the
-// model's data (3)
+// carry in part or whole over the model's data (1), may carry over undefined data (2), or must
+// carry over the model's data (3)
 void tb_expect_flags(int job_id, int stripe, int cube, int flags, int optional) {
   const uint32_t which = cube < 0 ? kWholeStripe : uint32_t(cube);
   flag_rules[rule_key(uint32_t(job_id), uint32_t(stripe), which)] =
@@ -826,6 +826,18 @@ int tb_packet_offset(int job_id, int stripe, int cube) {
         (e.stripe < uint32_t(stripe) || (e.stripe == uint32_t(stripe) && e.cube < uint32_t(cube))))
       bytes += (long long)e.packet.size();
   return int(bytes);
+}
+
+// bus word (16 bytes, address order from bit 0) of an expected packet, or 0 past its end
+int tb_packet_word(int job_id, int stripe, int cube, int index, svBitVecVal *word) {
+  for (int w = 0; w < 4; w++) word[w] = 0;
+  auto found = expected_index.find(key_of(uint32_t(job_id), uint32_t(stripe), uint32_t(cube)));
+  if (found == expected_index.end() || index < 0) return 0;
+  const std::vector<uint8_t> &packet = expected[found->second].packet;
+  const size_t first = size_t(index) * 16;
+  if (first + 16 > packet.size()) return 0;
+  for (size_t i = 0; i < 16; i++) word[i / 4] |= uint32_t(packet[first + i]) << (8 * (i % 4));
+  return 1;
 }
 
 // after an abort the ring continues at DRING_WR, past packets that were never published
