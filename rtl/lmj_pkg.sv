@@ -238,6 +238,7 @@ package lmj_pkg;
 
   typedef struct packed {
     logic [LeafWordWidth-1:0] rdata;
+    logic uncorrectable;
     logic buffer_free;
   } fill_rsp_t;
 

@@ -97,6 +97,8 @@ module lmj_cube_loader
   logic [LaneWidth-1:0] sweep_lane;
   logic sweep_busy;
   logic sweep_loaded_valid;
+  logic sweep_ecc_double;
+  tag_t sweep_ecc_tag;
   logic reporting;
   logic unused_rsp;
   logic [1:0] unused_count;
@@ -188,15 +190,16 @@ module lmj_cube_loader
   // memory errors, tagged with the cube that took the word
   ecc_event_t ecc_q;
 
+  // Errors of one clock count once, so a staging word's tag goes ahead of a swept leaf's.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ecc_q <= '0;
     end else begin
       ecc_q <= '{
           single: staging_ecc_single,
-          double: staging_ecc_double,
-          has_tag: staging_ecc_double,
-          tag: handoff_job.tag
+          double: staging_ecc_double || sweep_ecc_double,
+          has_tag: staging_ecc_double || sweep_ecc_double,
+          tag: staging_ecc_double ? handoff_job.tag : sweep_ecc_tag
       };
     end
   end
@@ -309,19 +312,22 @@ module lmj_cube_loader
 
   // octree sweep of the filled buffer
   lmj_cube_loader_sweep u_sweep (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .start_valid_i (handoff_valid),
-      .start_ready_o (handoff_ready),
-      .start_job_i   (handoff_job),
-      .start_error_i (handoff_error),
-      .fill_valid_o  (sweep_fill_valid),
-      .fill_o        (sweep_fill),
-      .lane_o        (sweep_lane),
-      .busy_o        (sweep_busy),
-      .rdata_i       (fill_rsp_i[sweep_lane].rdata),
-      .loaded_valid_o(sweep_loaded_valid),
-      .loaded_o      (loaded_o)
+      .clk_i                (clk_i),
+      .rst_ni               (rst_ni),
+      .start_valid_i        (handoff_valid),
+      .start_ready_o        (handoff_ready),
+      .start_job_i          (handoff_job),
+      .start_error_i        (handoff_error),
+      .fill_valid_o         (sweep_fill_valid),
+      .fill_o               (sweep_fill),
+      .lane_o               (sweep_lane),
+      .busy_o               (sweep_busy),
+      .rdata_i              (fill_rsp_i[sweep_lane].rdata),
+      .rdata_uncorrectable_i(fill_rsp_i[sweep_lane].uncorrectable),
+      .loaded_valid_o       (sweep_loaded_valid),
+      .loaded_o             (loaded_o),
+      .ecc_double_o         (sweep_ecc_double),
+      .ecc_tag_o            (sweep_ecc_tag)
   );
 
   // lane ports
@@ -384,6 +390,13 @@ module lmj_cube_loader
   assert_idle_unpack :
   assert property (@(posedge clk_i) disable iff (!rst_ni) unpack_idle |-> !unpack_fill_valid)
   else $error("idle unpacker wrote a leaf");
+
+  for (genvar lane = 0; lane < Lanes; lane++) begin : gen_lane_check
+    assert_uncorrectable_swept :
+    assert property (@(posedge clk_i) disable iff (!rst_ni)
+      fill_rsp_i[lane].uncorrectable |-> sweep_busy && sweep_lane == LaneWidth'(lane))
+    else $error("uncorrectable read of lane %0d outside its sweep", lane);
+  end
 `endif
 
 endmodule

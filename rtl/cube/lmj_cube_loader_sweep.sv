@@ -12,8 +12,11 @@ module lmj_cube_loader_sweep
     output logic         [    LaneWidth-1:0] lane_o,
     output logic                             busy_o,
     input  logic         [LeafWordWidth-1:0] rdata_i,
+    input  logic                             rdata_uncorrectable_i,
     output logic                             loaded_valid_o,
-    output loaded_cube_t                     loaded_o
+    output loaded_cube_t                     loaded_o,
+    output logic                             ecc_double_o,
+    output tag_t                             ecc_tag_o
 );
 
   localparam int unsigned ReadCountWidth = LeafAddrWidth + 1;
@@ -254,6 +257,9 @@ module lmj_cube_loader_sweep
           end
         end
         StateSweep: begin
+          // The last leaf closes three sets, so their octree writes hold the sweep here until the
+          // check of that leaf has come back, three clocks after the read.
+          if (rdata_uncorrectable_i) error_q <= 1'b1;
           if ((read_count_q == AllReads) && !read_valid_q && !out_pending) state_q <= StateDone;
         end
         StateDone: state_q <= StateIdle;
@@ -261,6 +267,10 @@ module lmj_cube_loader_sweep
       endcase
     end
   end
+
+  // uncorrectable leaf reads, tagged with the cube being swept
+  assign ecc_double_o = rdata_uncorrectable_i;
+  assign ecc_tag_o = job_q.tag;
 
   // report after FillDone
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -289,6 +299,13 @@ module lmj_cube_loader_sweep
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     done256 |-> !out256_q.valid && !out2048_q.valid)
   else $error("parent octree word overwritten");
+
+  assert_uncorrectable_in_sweep :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rdata_uncorrectable_i |-> state_q == StateSweep && $past(
+      read_valid_q, 2
+  ))
+  else $error("uncorrectable leaf read reported outside its sweep");
 
   assert_octree_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

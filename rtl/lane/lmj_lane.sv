@@ -41,7 +41,6 @@ module lmj_lane #(
   logic store_active_single;
   logic store_active_double;
   logic store_idle_single;
-  logic store_idle_double;
   logic coder_busy;
   logic recorder_single;
   logic recorder_double;
@@ -69,25 +68,24 @@ module lmj_lane #(
   lmj_lane_store #(
       .Cfg(Cfg)
   ) u_store (
-      .clk_i         (clk_i),
-      .rst_ni        (rst_ni),
-      .fill_i        (fill_i),
-      .fill_rsp_o    (fill_rsp_o),
-      .loaded_valid_i(loaded_valid_i),
-      .loaded_i      (loaded_i),
-      .pending_o     (pending),
-      .pending_cube_o(pending_cube),
-      .swap_i        (swap),
-      .leaf_req_i    (leaf_req),
-      .leaf_addr_i   (leaf_addr),
-      .leaf_rdata_o  (leaf_rdata),
-      .octree_req_i  (octree_req),
-      .octree_addr_i (octree_addr),
-      .octree_rdata_o(octree_rdata),
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .fill_i             (fill_i),
+      .fill_rsp_o         (fill_rsp_o),
+      .loaded_valid_i     (loaded_valid_i),
+      .loaded_i           (loaded_i),
+      .pending_o          (pending),
+      .pending_cube_o     (pending_cube),
+      .swap_i             (swap),
+      .leaf_req_i         (leaf_req),
+      .leaf_addr_i        (leaf_addr),
+      .leaf_rdata_o       (leaf_rdata),
+      .octree_req_i       (octree_req),
+      .octree_addr_i      (octree_addr),
+      .octree_rdata_o     (octree_rdata),
       .ecc_active_single_o(store_active_single),
       .ecc_active_double_o(store_active_double),
-      .ecc_idle_single_o(store_idle_single),
-      .ecc_idle_double_o(store_idle_double)
+      .ecc_idle_single_o  (store_idle_single)
   );
 
   lmj_sequencer #(
@@ -151,7 +149,8 @@ module lmj_lane #(
   logic coding_double;
 
   // The recorder keeps the lane busy until its record is out, so its reads still carry the tag of
-  // the cube being coded.
+  // the cube being coded. An uncorrectable read of the buffer being loaded goes back to the loader,
+  // which logs it with the tag of the cube it sweeps.
   assign coding_single = store_active_single || sequencer_ecc_single || recorder_single;
   assign coding_double = store_active_double || sequencer_ecc_double || recorder_double;
 
@@ -165,7 +164,7 @@ module lmj_lane #(
       end
       ecc_q <= '{
           single: coding_single || store_idle_single,
-          double: coding_double || store_idle_double,
+          double: coding_double,
           has_tag: coding_double,
           tag: coding_tag_q
       };
@@ -182,6 +181,12 @@ module lmj_lane #(
   assert_decision_in_cube :
   assert property (@(posedge clk_i) disable iff (!rst_ni) dec_valid && dec_ready |-> coder_busy)
   else $error("coder took a decision outside a cube");
+
+  // a store read is tagged three clocks later, so no cube may start in between
+  assert_read_tag_kept :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    leaf_req || octree_req |-> !start ##1 !start ##1 !start)
+  else $error("cube started before a store read was checked");
 
   assert_swap_sequencer_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) swap |-> !sequencer_busy && !start)

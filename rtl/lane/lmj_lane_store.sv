@@ -21,8 +21,7 @@ module lmj_lane_store #(
     output logic         [lmj_pkg::OctreeWordWidth-1:0] octree_rdata_o,
     output logic                                        ecc_active_single_o,
     output logic                                        ecc_active_double_o,
-    output logic                                        ecc_idle_single_o,
-    output logic                                        ecc_idle_double_o
+    output logic                                        ecc_idle_single_o
 );
 
   localparam int unsigned Buffers = 2;
@@ -134,38 +133,47 @@ module lmj_lane_store #(
   assign leaf_rdata_o = leaf_rdata[active_q];
   assign octree_rdata_o = octree_rdata[active_q];
 
-  always_comb begin
-    fill_rsp_o = '0;
-    fill_rsp_o.rdata = fill_octree_q
-                     ? LeafWordWidth'(octree_rdata[fill_read_buffer_q])
-                     : leaf_rdata[fill_read_buffer_q];
-    fill_rsp_o.buffer_free = !idle_loaded_q;
-  end
-
   // memory errors by buffer role
+  logic read_active_q;
+  logic check_active_q;
   logic ecc_active_single_q;
   logic ecc_active_double_q;
   logic ecc_idle_single_q;
   logic ecc_idle_double_q;
 
+  // A check reports its read two clocks late, after a swap may have changed the roles, so each
+  // read is classed by the buffer that was active when it was issued.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      read_active_q <= 1'b0;
+      check_active_q <= 1'b0;
       ecc_active_single_q <= 1'b0;
       ecc_active_double_q <= 1'b0;
       ecc_idle_single_q <= 1'b0;
       ecc_idle_double_q <= 1'b0;
     end else begin
-      ecc_active_single_q <= ecc_single[active_q];
-      ecc_active_double_q <= ecc_double[active_q];
-      ecc_idle_single_q <= ecc_single[!active_q];
-      ecc_idle_double_q <= ecc_double[!active_q];
+      read_active_q <= active_q;
+      check_active_q <= read_active_q;
+      ecc_active_single_q <= ecc_single[check_active_q];
+      ecc_active_double_q <= ecc_double[check_active_q];
+      ecc_idle_single_q <= ecc_single[!check_active_q];
+      ecc_idle_double_q <= ecc_double[!check_active_q];
     end
   end
 
   assign ecc_active_single_o = ecc_active_single_q;
   assign ecc_active_double_o = ecc_active_double_q;
-  assign ecc_idle_single_o = ecc_idle_single_q;
-  assign ecc_idle_double_o = ecc_idle_double_q;
+  assign ecc_idle_single_o   = ecc_idle_single_q;
+
+  // an uncorrectable fill read goes back to the loader two clocks after its data
+  always_comb begin
+    fill_rsp_o = '0;
+    fill_rsp_o.rdata = fill_octree_q
+                     ? LeafWordWidth'(octree_rdata[fill_read_buffer_q])
+                     : leaf_rdata[fill_read_buffer_q];
+    fill_rsp_o.uncorrectable = ecc_idle_double_q;
+    fill_rsp_o.buffer_free = !idle_loaded_q;
+  end
 
   logic unused_status;
   assign unused_status = ^{Cfg};
@@ -191,6 +199,10 @@ module lmj_lane_store #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     fill_octree |-> fill_i.addr < lmj_pkg::LeafAddrWidth'(lmj_pkg::OctreeWords))
   else $error("octree fill address %0d past the octree", fill_i.addr);
+
+  assert_idle_reads_filled :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ecc_idle_double_q |-> $past(fill_read, 3))
+  else $error("uncorrectable idle buffer read that the fill port did not make");
 
   assert_fill_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(fill_i.valid))
