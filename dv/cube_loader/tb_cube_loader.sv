@@ -268,11 +268,51 @@ module tb;
     end
   end
 
+  // Two check bits of one leaf word are flipped just after its write, so the word reads back
+  // exact with an uncorrectable error. As in the lane store, the error is reported three clocks
+  // after the read request, and the next write of the word clears it.
+  int leaf_flip_lane = -1;
+  int unsigned leaf_flip_address;
+  int unsigned leaf_flips_done = 0;
+  int unsigned leaf_flip_reads = 0;
+  bit leaf_flip_swept;
+  tag_t leaf_flip_sweep_tag;
+  bit leaf_flip_head_valid;
+  tag_t leaf_flip_head_tag;
+  bit leaf_double[Lanes][LeafWords];
+  logic [2:0] leaf_check[Lanes];
+
+  always @(posedge clk) begin
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      bit double_read;
+      double_read = rst_n && fill[lane].valid && fill[lane].kind == FillLeaf && !fill[lane].we
+          && leaf_double[lane][fill[lane].addr];
+      leaf_check[lane] <= rst_n ? {leaf_check[lane][1:0], double_read} : '0;
+      if (double_read) begin
+        leaf_flip_reads++;
+        leaf_flip_swept = dut.sweep_busy && dut.sweep_lane == LaneWidth'(lane);
+        leaf_flip_sweep_tag = dut.u_sweep.job_q.tag;
+        leaf_flip_head_valid = dut.unpack_valid;
+        leaf_flip_head_tag = dut.unpack_job.tag;
+      end
+      if (rst_n && fill[lane].valid && fill[lane].kind == FillLeaf && fill[lane].we) begin
+        leaf_double[lane][fill[lane].addr] = 1'b0;
+        if (int'(lane) == leaf_flip_lane && fill[lane].addr == LeafAddrWidth'(leaf_flip_address))
+        begin
+          leaf_double[lane][fill[lane].addr] = 1'b1;
+          leaf_flip_lane = -1;
+          leaf_flips_done++;
+        end
+      end
+    end
+  end
+
   bit buffer_free[Lanes];
 
   always_comb begin
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
       fill_rsp[lane].rdata = read_data[lane];
+      fill_rsp[lane].uncorrectable = leaf_check[lane][2];
       fill_rsp[lane].buffer_free = buffer_free[lane];
     end
   end
@@ -687,6 +727,52 @@ module tb;
           ));
     check(read_done_count == 2 * Jobs + 4 && release_count == 2,
           "read completions and no release for the tagged cubes");
+
+    // two flipped bits in the last leaf word of cube 4, swept on lane 0 while cube 5 is unpacked
+    // into lane 1 and cube 1 waits behind it
+    @(negedge clk);
+    leaf_flip_address = LeafWords - 1;
+    leaf_flip_lane = 0;
+    send_job(4, 0, 1'b1, 3'd4);
+    send_job(5, 1, 1'b0, 3'd5);
+    send_job(1, 2, 1'b0, 3'd6);
+    wait_loaded(2 * Jobs + 7);
+    check(leaf_flips_done == 1 && leaf_flip_reads == 1, $sformatf(
+          "%0d leaf words flipped and %0d of them read", leaf_flips_done, leaf_flip_reads));
+    check(
+        leaf_flip_swept && leaf_flip_sweep_tag == 3'd4 && leaf_flip_head_valid
+          && leaf_flip_head_tag != 3'd4,
+        "last leaf of cube 4 read by its sweep with another cube at the unpacker");
+    check(loaded_count == 2 * Jobs + 7, "cubes 4, 5 and 1 loaded after the leaf flip");
+    check(double_events == 3 && single_events == 0, $sformatf(
+          "%0d uncorrectable and %0d corrected errors for three words", double_events, single_events
+          ));
+    check(double_tagged && double_tag == 3'd4, $sformatf(
+          "leaf error logged with tag %0d (tagged %0d), expected the tag of cube 4",
+          double_tag,
+          double_tagged
+          ));
+
+    // two flipped bits in the first leaf word of cube 3, swept on lane 3 behind cube 0 on lane 0
+    @(negedge clk);
+    leaf_flip_address = 0;
+    leaf_flip_lane = 3;
+    send_job(0, 0, 1'b0, 3'd5);
+    send_job(3, 3, 1'b1, 3'd6);
+    send_job(2, 1, 1'b0, 3'd4);
+    wait_loaded(2 * Jobs + 10);
+    check(leaf_flips_done == 2 && leaf_flip_reads == 2, $sformatf(
+          "%0d leaf words flipped and %0d of them read", leaf_flips_done, leaf_flip_reads));
+    check(leaf_flip_swept && leaf_flip_sweep_tag == 3'd6, "first leaf of cube 3 read by its sweep");
+    check(loaded_count == 2 * Jobs + 10, "cubes 0, 3 and 2 loaded after the leaf flip");
+    check(double_events == 4 && single_events == 0, $sformatf(
+          "%0d uncorrectable and %0d corrected errors for four words", double_events, single_events
+          ));
+    check(double_tagged && double_tag == 3'd6, $sformatf(
+          "leaf error logged with tag %0d (tagged %0d), expected the tag of cube 3",
+          double_tag,
+          double_tagged
+          ));
 
     repeat (5) @(posedge clk);
     check(idle, "idle at the end");

@@ -432,6 +432,9 @@ module tb_lane;
 
     // read a few leaf words back, data one clock after the read
     for (int i = 0; i < 8; i++) read_words[i] = int'(draw(load_random, LeafWords));
+`ifndef LMJ_TB_CODER
+    flip_leaf(read_words[3]);
+`endif
     for (int i = 0; i <= 8; i++) begin
       if (i < 8) begin
         fill.valid <= 1'b1;
@@ -454,6 +457,10 @@ module tb_lane;
               "%s: leaf word %0d reads back", c.name, read_words[i-1]));
       end
     end
+
+`ifndef LMJ_TB_CODER
+    flip_leaf(read_words[3]);
+`endif
 
     fill.valid <= 1'b1;
     fill.kind <= FillDone;
@@ -587,7 +594,62 @@ module tb_lane;
 `endif
 
 `ifndef LMJ_TB_CODER
-  // Bits are flipped only in the pass recorder's point RAM. Every few hundred clocks one
+  // Two check bits of one leaf word of the buffer being loaded are flipped for the read-back and
+  // put back after it. The read must return exact data, the lane must not report it, and the
+  // uncorrectable flag must come back on the fill port three clocks after the read.
+  localparam int unsigned LeafCode = LeafWordWidth + lmj_secded_pkg::check_bits(LeafWordWidth);
+  localparam int unsigned LeafMacro = lmj_ram_pkg::sp_macro_select(LeafWords, LeafCode);
+  localparam int unsigned LeafMacroWidth = lmj_ram_pkg::SpWidth[LeafMacro];
+  localparam int unsigned LeafMacroDepth = lmj_ram_pkg::SpDepth[LeafMacro];
+  localparam int unsigned LeafRows = (LeafWords + LeafMacroDepth - 1) / LeafMacroDepth;
+  localparam int unsigned LeafAddrBits = $clog2(LeafMacroDepth);
+  localparam int unsigned LeafIndexBits = $clog2(LeafMacroWidth);
+
+  int unsigned leaf_flip_serial = 0;
+  int unsigned leaf_flip_word;
+  bit leaf_flipped = 1'b0;
+
+  for (genvar buffer = 0; buffer < 2; buffer++) begin : gen_leaf_flip
+    for (genvar row = 0; row < LeafRows; row++) begin : gen_row
+      for (genvar check_bit = 0; check_bit < 2; check_bit++) begin : gen_check_bit
+        localparam int unsigned CodeBit = LeafWordWidth + check_bit;
+        always @(leaf_flip_serial) begin
+          if (dut.u_store.active_q != 1'(buffer) && leaf_flip_word / LeafMacroDepth == row) begin
+            dut.u_store.gen_buffer[buffer].u_leaf.gen_macros.gen_row[row]
+                .gen_column[CodeBit/LeafMacroWidth].u_macro.gen_macro.u_macro.flip_bit(
+                LeafAddrBits'(leaf_flip_word % LeafMacroDepth),
+                LeafIndexBits'(CodeBit % LeafMacroWidth));
+          end
+        end
+      end
+    end
+  end
+
+  // the second call puts the bits back
+  task automatic flip_leaf(input int unsigned word);
+    leaf_flip_word = word;
+    leaf_flipped   = !leaf_flipped;
+    leaf_flip_serial++;
+  endtask
+
+  logic [2:0] flipped_read_q = '0;
+  int unsigned flipped_reads = 0;
+  int unsigned uncorrectable_flags = 0;
+  int unsigned misplaced_flags = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      bit flipped_read;
+      flipped_read = leaf_flipped && fill.valid && fill.kind == FillLeaf && !fill.we
+          && int'(fill.addr) == int'(leaf_flip_word);
+      if (flipped_read) flipped_reads++;
+      if (fill_rsp.uncorrectable) uncorrectable_flags++;
+      if (fill_rsp.uncorrectable != flipped_read_q[2]) misplaced_flags++;
+      flipped_read_q <= {flipped_read_q[1:0], flipped_read};
+    end
+  end
+
+  // Bits are flipped in the pass recorder's point RAM. Every few hundred clocks one
   // random bit of a clean word is flipped, which must be corrected with the data unchanged.
   // Cases with point flips also get one or two data bits flipped in a chosen point right
   // after it is written, so the hull reads it before any rewrite. One bit must leave the
@@ -1073,6 +1135,14 @@ module tb_lane;
           "%0d uncorrectable events for %0d reads of two-bit errors", doubles_seen, flip_reads[2]));
     check(tag_errors == 0, $sformatf(
           "%0d uncorrectable events without the tag of the cube being coded", tag_errors));
+    check(flipped_reads >= cases.size() && uncorrectable_flags == flipped_reads, $sformatf(
+          "%0d uncorrectable fill flags for %0d read-backs of a flipped leaf word in %0d cubes",
+          uncorrectable_flags,
+          flipped_reads,
+          cases.size()
+          ));
+    check(misplaced_flags == 0, $sformatf(
+          "%0d clocks with a fill flag not three clocks after a flipped read", misplaced_flags));
 `endif
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
