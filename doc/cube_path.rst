@@ -199,7 +199,8 @@ while the current one is swept.
      - read-only AXI4 client (aw_valid and w_valid low, r_ready high)
    * - fill_o, fill_rsp_i
      - out, in
-     - one ``fill_req_t`` and ``fill_rsp_t`` per lane
+     - one ``fill_req_t`` and ``fill_rsp_t`` per lane, with read data one
+       clock and the uncorrectable flag three clocks after a leaf read
    * - loaded_valid_o, loaded_o
      - out
      - per-lane valid with ``loaded_cube_t``
@@ -215,8 +216,9 @@ while the current one is swept.
        unpacked, swept or reported
    * - ecc_o
      - out
-     - staging buffer errors (``ecc_event_t``), an uncorrectable one tagged
-       with the cube that took the word
+     - staging buffer errors and uncorrectable leaf reads of the sweep
+       (``ecc_event_t``), each uncorrectable one tagged with the cube that
+       took or swept the word
 
 A job that names a lane whose ``buffer_free`` is low waits at the head of
 the unpacker, and the jobs behind it wait too, because cubes are unpacked in
@@ -236,3 +238,13 @@ Words are read only by an active unpacker, so every uncorrectable event of
 the loader is tagged, and a word staged while its cube waits for a lane
 buffer is checked after the cube has started. A corrected error is reported
 on ``ecc_o`` and has no other effect.
+
+The sweep sets the same load error when the lane flags a leaf read as
+uncorrectable (``uncorrectable`` of ``fill_rsp_t``), and the event on
+``ecc_o`` carries the tag of the cube being swept. The flag comes three
+clocks after the read. The last leaf completes three sets, and their octree
+writes keep the sweep running until that leaf's flag is back, so no flag
+arrives after FillDone. Octree words of the buffer being loaded are only
+written, never read. When a staging word and a leaf read are uncorrectable
+in the same clock, both cubes take the load error, and the single event
+carries the staging word's tag.

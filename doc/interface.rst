@@ -534,7 +534,8 @@ budget is below 48 bytes per cube.
        started, in the cube's own stored lane report, or in a word of the
        packetizer's read buffer or packet buffer that the packet took, bit 2
        LPDDR error while the cube was loaded or written, or an uncorrectable
-       error in a loader staging word that the cube took
+       error in a loader staging word that the cube took or in a leaf word
+       of the cube read by the loader's sweep
    * - 1 to 3
      - zero
    * - 4 to 7
@@ -623,7 +624,9 @@ bus words leaves the buffer, so the event can name the packet that takes
 it, or without a tag when an abort clears the buffer first. Ten sources
 report to control: ingest, the spectral DWT (three levels merged), the
 along-track DWT (three levels merged), the cube writer, the cube loader,
-each of the four lanes and the packetizer. Events of different sources in one clock all
+each of the four lanes and the packetizer. A lane store word that the
+loader's sweep reads with an uncorrectable error is reported by the cube
+loader, and a corrected one by the lane. Events of different sources in one clock all
 count, and events of one source in one clock count once. When several
 sources report an uncorrectable error in one clock, the error log takes the
 first of them in the order just given.
@@ -671,8 +674,11 @@ hit.
      - each lane
      - the stripe of the cube being coded
    * - leaf and octree stores of the buffer being loaded
-     - each lane
-     - none
+     - cube loader (read by its sweep)
+     - the stripe of the cube being loaded. The error also sets that cube's
+       load error, as for the staging buffer, so its packet has trailer
+       bits 1 and 2 and descriptor bit 0, and later packets of the stripe
+       can carry bit 2 as well
    * - pass recorder point RAM
      - each lane
      - the stripe of the cube being coded. The cube's hull ends at the last

@@ -242,6 +242,15 @@ sequencer reads the active one. ``FillDone`` has no effect in the store.
 ``loaded_valid_i`` latches the cube descriptor and marks the idle buffer loaded,
 which drops ``buffer_free``.
 
+Each RAM check reports its read two clocks later, after a swap may have
+changed the roles, so the store classes every check by the buffer that was
+active when the read was made. Errors of reads of the active buffer are
+reported on the lane's ``ecc_o`` with the tag of the cube being coded. A
+corrected fill read is reported there without a tag. An uncorrectable fill
+read is left to the loader, which knows the cube it belongs to, and is
+returned as ``uncorrectable`` of ``fill_rsp_t`` three clocks after the read
+(two clocks after its data).
+
 The lane swaps the buffers as soon as the sequencer is not busy and the idle
 buffer is loaded, which frees the old buffer for the loader at once. It starts
 the swapped cube (``start_i`` of sequencer and coder with the latched job) when
