@@ -544,3 +544,28 @@ that covers it. "Not yet covered" means no test exercises the case yet.
      - Single flips that no write has overwritten are put back before the
        double phase.
      - every top-level ``ecc_*`` memory test
+   * - CR-sweeptag
+     - An uncorrectable error in a leaf word of the buffer being loaded, read
+       by the loader's sweep, was logged by the lane without job or stripe
+       and set no flag, although the word feeds the octree counts of the
+       cube being loaded, so that cube could be published unflagged. The
+       store also classed a read by the buffer active when its check
+       reported, two clocks later, so a read made just before a swap could
+       count with the other buffer and be logged without a tag. That case
+       was found by reading, and no test showed it.
+     - moderate
+     - The store classes every check by the buffer active at its read. The
+       uncorrectable flag of a fill read returns to the loader on
+       ``fill_rsp_t`` three clocks after the read, and the sweep sets the
+       load error of the cube it sweeps and logs the error with that cube's
+       tag. That cube's packet has trailer bits 1 and 2.
+     - ``test-cube-loader`` in both simulators: two flipped check bits in
+       the last leaf word of a cube swept while another cube is unpacked,
+       and in the first leaf word of a cube. Exactly that cube is flagged
+       and its tag logged. The lane testbench in both simulators: the fill
+       flag exactly three clocks after every read-back of a flipped leaf
+       word, with exact data and no lane event. Top-level ``ecc_octree_store``
+       with seeds 1 and 2 logs 0x83000108 (job 131, stripe 1) and flags the
+       15 packets of stripe 1 from cube 1 with trailer bit 1.
+       ``ecc_double_cube_store`` with seeds 1 and 2 passes, but neither
+       flips a leaf word between its load and its sweep read.

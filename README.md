@@ -165,9 +165,15 @@ weakness found by reading.
   both packets are flagged but only the first one's stripe is logged. A
   pass recorder point corrupted after its last check read and before the
   read that sends it goes out as read, with the cube flagged only.
-- An uncorrectable error in a lane store of the buffer being loaded is
-  logged without a stripe, as the interface chapter allows, so the octree
-  store test accepts either outcome.
+- The octree store test still accepts an error log without a stripe,
+  which the engine no longer gives (seeds 1 and 2 log job and stripe). No
+  top-level run has flipped a leaf word between its load and the sweep's
+  read, so the load error set by a swept leaf is shown in the loader and
+  lane testbenches only.
+- When a staging word and a swept leaf word of the cube loader are both
+  uncorrectable in one clock, both cubes take the load error, but the event
+  carries only the staging word's tag. The swept cube's stripe is then not
+  logged, and its packets carry trailer bit 2 without bit 1.
 - The report store test requires the flag from the first flagged cube to the
   end of the stripe, not on one named packet, because which report is read
   first after a flip cannot be seen at the ports.
