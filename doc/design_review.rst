@@ -531,11 +531,13 @@ that none fails on it.
      - The engine passes a drop as tagged only when ingest sets the stripe's
        dropped flag in the same clock. Control asserts that a tagged drop
        names a live record.
-     - Not yet covered. The fix was made from a reading of the RTL, and no
-       test reaches an untagged overflow drop of a last stripe.
-       ``test-control`` drives untagged last-stripe drops into control
-       directly, which covers the job end but not the engine's choice of
-       tag.
+     - Top-level ``overflow_last_stripe`` (seeds 1 and 2): with every LPDDR
+       transfer held, the input FIFO is still full when the job's second and
+       last stripe begins, so that stripe is dropped without a tag. The job
+       ends, IRQ_STATUS bits 1 and 3 are set, ERROR_LOG holds reason 2 with
+       the job and stripe 1, STAT_DROPPED counts both stripes, and the next
+       job publishes every sample. ``test-control`` drives untagged
+       last-stripe drops into control directly.
    * - CR-stagingtag
      - An uncorrectable error in a staging word was logged with the tag of
        the cube waiting at the head of the unpacker's queue, or without job
@@ -554,9 +556,8 @@ that none fails on it.
        for its lane buffer. Exactly that cube is flagged and its tag logged.
        Top-level ``ecc_staging_buffer`` with seeds 1 and 2 logs 0x82000108
        (job 130, stripe 1) and flags all 16 packets of stripe 1, those of
-       cubes 2 to 15 with trailer bits 1 and 2. The test as it stands
-       accepts bit 1 alone, so it reports those 14 packets as failures
-       until it takes bit 2 as well.
+       cubes 2 to 15 with trailer bits 1 and 2, and the test requires the
+       log of stripe 1 and bits 1 and 2 on the cube that took the word.
    * - CR-pointtop
      - The rule that two flipped data bits in a pass recorder point cut the
        hull and flag the cube was checked in the lane testbench only.
@@ -596,7 +597,10 @@ that none fails on it.
        between two packets of one stripe gives one entry.
      - ``test-packetizer`` split-word pass (each buffer, a word split
        between stripes and one within a stripe), ``test-control`` (a tag
-       without ``double``)
+       without ``double``), and top-level ``ecc_packet_buffer`` (seeds 1 and
+       2), which flips two check bits in the packet buffer word split
+       between two stripes and requires both packets flagged and the later
+       stripe logged
    * - CR-sweeptag
      - An uncorrectable error in a leaf word of the buffer being loaded, read
        by the loader's sweep, was logged by the lane without job or stripe

@@ -179,10 +179,6 @@ weakness found by reading.
 - The report store test requires the flag from the first flagged cube to the
   end of the stripe, not on one named packet, because which report is read
   first after a flip cannot be seen at the ports.
-- No test reaches an overflow drop of a job's last stripe that carries no
-  tag (a stripe closed before its first beat, or the input FIFO full across
-  a stripe boundary). The engine's handling of it was corrected from a
-  reading of the RTL only.
 - STAT_TRUNCATED, STAT_OVERLONG and STAT_SATURATED are checked in the
   control testbench only. A saturated coefficient, which neither filter can
   produce, flags every packet of its stripe, not only its cube. No test
