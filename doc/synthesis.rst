@@ -261,12 +261,12 @@ Unit               Die (um)        Cells   Macros Routed nets     DRC WC setup, 
 ================== =============== ======= ====== =============== === ============== ============== ===========
 ``ingest``         266.60 x 266.60 6,882   8      7,232/7,232     0   +536.1, +62.7  +1288.6, +21.7 passed
 ``lpddr_port``     57.58 x 57.58   7,393   0      8,614/8,614     0   +1468.7, +66.7 +1638.6, +23.4 passed
-``cube_loader``    100.21 x 100.21 20,548  6      21,519/21,519   0   +1133.2, +67.1 +1763.4, +19.9 passed
+``cube_loader``    100.19 x 100.19 20,887  6      21,862/21,862   0   +1065.9, +67.7 +1749.6, +28.4 passed
 ``cube_writer``    226.95 x 226.95 101,829 24     102,947/102,947 0   +1029.8, +55.6 +1735.7, +16.5 passed
 ``rate_alloc``     114.48 x 114.48 16,506  12     17,973/17,973   0   +754.8, +65.5  +1633.1, +26.4 passed
-``lane``           502.36 x 502.36 63,329  42     66,066/66,066   0   +233.1, +48.6  +1381.6, +17.2 passed
+``lane``           502.25 x 502.25 61,075  42     63,811/63,811   0   +152.2, +45.5  +1352.6, +20.9 passed
 ``stream_arbiter`` 54.12 x 54.12   2,788   0      3,620/3,620     0   +1515.1, +18.2 +1664.1, +9.6  passed
-``control``        67.48 x 67.48   15,991  0      16,543/16,543   0   +214.5, +70.4  +1337.7, +24.8 passed
+``control``        67.98 x 67.98   16,261  0      16,827/16,827   0   +615.8, +72.6  +1436.3, +16.0 passed
 ``packetizer``     144.72 x 144.72 50,422  24     52,905/52,905   0   +292.7, +56.4  +1401.4, +13.4 passed
 ``dwt_spectral1``  143.82 x 143.82 16,945  2      18,505/18,505   0   +317.3, +55.8  +1364.5, +15.3 passed
 ``dwt_cross1``     49.49 x 49.49   6,141   0      6,902/6,902     0   +486.9, +55.9  +1419.5, +24.6 passed
@@ -282,24 +282,36 @@ Unit               Die (um)        Cells   Macros Routed nets     DRC WC setup, 
 Every unit meets its targets. The lane has the least setup slack at WC, on
 the path from its AXI response input to the stream writer's count of
 outstanding bursts. Timed again at WC on the routed layout of ``make
-pnr-lane``, its worst path between registers has 555.5 ps to spare, and its
-decision register reaches the coder's first stage with 1,578.4 ps to spare.
-The packetizer was laid out again
-after its CRC unit was written as parity trees. Before that change its CRC
-state register had 262.0 ps to spare from itself to itself at WC, and the
-unit had +256.7 ps setup at WC and +9.5 ps hold at BC. The packetizer and
-control were laid out again once the second stripe of a split buffer word
-was logged. A first packetizer layout, with the tag comparison feeding the
-event register directly, left 13 router violations (4 shorts on M4), and
-the comparison was registered. The control row's worst setup path starts at
-``rst_ni``, and its worst path between registers has 662.3 ps to spare.
+pnr-lane``, its worst path between registers has 737.9 ps to spare, from the
+sequencer's walk buffer to the chip enable of an octree store macro, and its
+decision register reaches the coder's first stage with 1,302.0 ps to spare.
+The stream arbiter has the least hold slack, at BC.
+
+The packetizer was laid out again after its CRC unit was written as parity
+trees. Before that change its CRC state register had 262.0 ps to spare from
+itself to itself at WC, and the unit had +256.7 ps setup at WC and +9.5 ps
+hold at BC. It was laid out again once the second stripe of a split buffer
+word was logged. A first layout of that change, with the tag comparison
+feeding the event register directly, left 13 router violations (4 shorts on
+M4), and the comparison was registered.
+
+The cube loader, the lane and control were laid out again after the loader's
+staging error flag and sweep load error, the coder's decision register, the
+lane store's fill-read flag and the registered statistics steps of control.
+Control's worst setup path at WC now runs from the descriptor ring's write
+pointer (``dring_wr_i``) into a registered statistics step
+(``stat_step_q``). Its worst path between registers has 750.4 ps to spare,
+in the shift-and-add multiplier of the dispatch's share unit (``step_q`` to
+``product_q``). Before the steps were registered, control's worst setup path
+started at ``rst_ni`` (+214.5 ps) and its worst path between registers had
+662.3 ps to spare.
 
 The stream arbiter's worst setup path at WC runs from ``aw_ready`` of its
 bus port (``axi_rsp_i``) through the round-robin grant to ``aw_ready`` of a
 lane. Its worst hold path at BC is a bit of the write response ID, which is
 passed from the bus port to the lanes through buffers only.
 
-Layouts of the 18 units took from 44 s (``stream_arbiter``) to 746 s
+Layouts of the 18 units took from 39 s (``control``) to 746 s
 (``cube_writer``) each, with up to two layouts at a time on a shared machine.
 
 Gate-level simulation
