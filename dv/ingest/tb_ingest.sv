@@ -85,11 +85,10 @@ module tb;
       .ecc_o          (ecc_event)
   );
 
-  // nothing flips a stored bit here, so no memory error may be reported
-  assert_no_ecc_event :
-  assert property (@(posedge clk) disable iff (!rst_n)
-    ecc_event.single === 1'b0 && ecc_event.double === 1'b0)
-  else $error("memory error reported");
+  // only double flips are injected, so no corrected error may be reported
+  assert_no_single_event :
+  assert property (@(posedge clk) disable iff (!rst_n) ecc_event.single === 1'b0)
+  else $error("corrected memory error reported");
 
   initial begin
     clk = 1'b0;
@@ -99,7 +98,7 @@ module tb;
   clocking cb @(posedge clk);
     input rst_n, sensor_req, sensor_rsp, stripe_take, rec_write, rec_tag, rec, flag_set, flag_tag;
     input fill_segments, fill_columns, out_valid, out_ready, out_beat, job_active, ingest_idle;
-    input stat_discard, stat_fill, stat_drop, log_valid, log_reason, log_stripe;
+    input stat_discard, stat_fill, stat_drop, log_valid, log_reason, log_stripe, ecc_event;
   endclocking
 
   int unsigned passed;
@@ -138,6 +137,7 @@ module tb;
   bit aborted_job;
   bit stripe_overlong[int];
   bit stripe_extra[int];
+  bit stripe_ecc[int];
   int expected_discards;
   int expected_overlong_flags;
   int seen_overlong_flags;
@@ -158,6 +158,8 @@ module tb;
   int shown_errors;
   int ready_errors;
   string seen_logs[$];
+  int seen_ecc_events;
+  int expected_ecc_events;
   stripe_rec_t rec_table[8];
   bit rec_seen[8];
   stripe_flags_t flag_table[8];
@@ -174,6 +176,17 @@ module tb;
   function automatic logic [15:0] random_sample();
     // upper bits are noise the engine must ignore
     return 16'(rng.next());
+  endfunction
+
+  // Samples that count the job's positions let a fifo word be traced to its place in the job,
+  // because the fifo never holds two entries whose positions differ by 16,384.
+  bit counting_samples;
+
+  function automatic logic [15:0] line_sample(input int line, input int band, input int pixel);
+    int position;
+    if (!counting_samples) return random_sample();
+    position = (line * bands + band) * Pixels + pixel;
+    return {2'(rng.next()), SampleWidth'(position)};
   endfunction
 
   function automatic void push_beat(input logic [15:0] data, input bit user, input bit last,
@@ -230,7 +243,7 @@ module tb;
       if (band == long_band) length = long_length;
       if (band == cut_band) length = cut_pixel;
       for (int pixel = 0; pixel < length; pixel++) begin
-        data = random_sample();
+        data = line_sample(line, band, pixel);
         push_beat(data, band == 0 && pixel == 0, pixel == length - 1 && band != cut_band, rate);
         if (band >= bands || pixel >= Pixels) begin
           expected_discards++;
@@ -261,6 +274,20 @@ module tb;
     if (!cb.rst_n) begin
       // nothing to watch in reset
     end else begin
+      // Control logs the job and stripe of the record that the event names, as it stood before
+      // this clock's record write.
+      if (cb.ecc_event.double) begin
+        seen_ecc_events++;
+        if (cb.ecc_event.has_tag) begin
+          seen_logs.push_back($sformatf(
+                              "reason 8 stripe %0d job %0d",
+                              rec_table[cb.ecc_event.tag].stripe,
+                              rec_table[cb.ecc_event.tag].job
+                              ));
+        end else begin
+          seen_logs.push_back("reason 8 untagged");
+        end
+      end
       if (cb.stripe_take) begin
         next_tag <= next_tag + 1'b1;
         next_buffer <= (next_buffer == 2'd2) ? 2'd0 : next_buffer + 1'b1;
@@ -348,9 +375,73 @@ module tb;
 
   // the level-1 stage may hold off the output now and then
   bit out_stall;
+  bit out_hold;
 
   always @(cb) begin
-    out_ready <= !out_stall || rng.chance(75);
+    out_ready <= !out_hold && (!out_stall || rng.chance(75));
+  end
+
+  // The flip goes in before the read, so the word is read with two payload bits of its older
+  // entry wrong.
+  localparam int FlipMask = 'h210;
+  localparam int FifoWords = 8192;
+  localparam int MacroWords = 2048;
+
+  bit flip_armed;
+  bit flip_flag;
+  int flip_position;
+  int flipped_position;
+  int entries_taken;
+
+  always @(posedge clk) begin
+    if (rst_n && dut.fifo_valid && dut.fifo_ready) entries_taken++;
+  end
+
+  // Traces a word about to be read to the job position of its older entry. Returns 1 when the
+  // word takes the flip, and puts the flipped bits into the model.
+  function automatic bit take_flip(input int address, input logic [38:0] column);
+    lmj_ingest_pkg::entry_t older;
+    lmj_ingest_pkg::entry_t newer;
+    int position;
+    older = column[18:0];
+    newer = column[37:19];
+    position = entries_taken + int'(14'(int'(older.payload) - entries_taken));
+    if (flip_flag) begin
+      if (older.kind != lmj_ingest_pkg::EntryFlag && newer.kind != lmj_ingest_pkg::EntryFlag) begin
+        return 1'b0;
+      end
+    end else begin
+      if (position < flip_position) return 1'b0;
+      check(older.kind == lmj_ingest_pkg::EntrySample && newer.kind == lmj_ingest_pkg::EntrySample,
+            $sformatf("fifo word %0d at position %0d holds two samples", address, position));
+    end
+    if (older.kind == lmj_ingest_pkg::EntrySample) begin
+      expected_value[position/(bands*Pixels)][position%(bands*Pixels)] ^= FlipMask;
+    end
+    flipped_position = position;
+    flip_armed = 1'b0;
+    $display("double flip in fifo word %0d, entries of kind %0d and %0d, older at position %0d",
+             address, older.kind, newer.kind, position);
+    return 1'b1;
+  endfunction
+
+  for (genvar row = 0; row < FifoWords / MacroWords; row++) begin : gen_flip
+    always @(negedge clk) begin
+      int address;
+      address = int'(dut.u_fifo.u_ram.addr_i);
+      if (rst_n && flip_armed && dut.u_fifo.u_ram.req_i && !dut.u_fifo.u_ram.we_i
+          && address / MacroWords == row) begin
+        if (take_flip(
+                address,
+                dut.u_fifo.u_ram.gen_macros.gen_row[row].gen_column[0].u_macro.gen_macro.u_macro.memory_q[address%MacroWords]
+            )) begin
+          dut.u_fifo.u_ram.gen_macros.gen_row[row].gen_column[0].u_macro.gen_macro.u_macro.flip_bit(
+              11'(address % MacroWords), 6'(4));
+          dut.u_fifo.u_ram.gen_macros.gen_row[row].gen_column[0].u_macro.gen_macro.u_macro.flip_bit(
+              11'(address % MacroWords), 6'(9));
+        end
+      end
+    end
   end
 
   // sensor driver
@@ -395,6 +486,12 @@ module tb;
     aborted_job = 1'b0;
     stripe_overlong.delete();
     stripe_extra.delete();
+    stripe_ecc.delete();
+    counting_samples = 1'b0;
+    flip_armed = 1'b0;
+    flip_flag = 1'b0;
+    seen_ecc_events = 0;
+    expected_ecc_events = 0;
     stripe_tag.delete();
     stripe_buffer.delete();
     stripe_done.delete();
@@ -438,6 +535,7 @@ module tb;
     job_stripes <= StripeNumWidth'(stripes);
     idle_timeout <= IdleTimeout;
     job_start <= 1'b1;
+    entries_taken = 0;
     in_check = 1'b1;
     @(cb);
     job_start <= 1'b0;
@@ -495,14 +593,16 @@ module tb;
                   stripe
               ) || flag_table[tag].extra_bands != stripe_extra.exists(
                   stripe
-              ) || flag_table[tag].dropped || segment_table[tag] != stripe_segments[stripe] ||
+              ) || flag_table[tag].dropped || flag_table[tag].ecc_error != stripe_ecc.exists(
+                  stripe
+              ) || segment_table[tag] != stripe_segments[stripe] ||
                   column_table[tag] != stripe_columns[stripe]) begin
             flags_ok = 1'b0;
             $display(
-                "%s: stripe %0d flags %b segments %h columns %h, expected fill %b overlong %b extra %b segments %h columns %h",
+                "%s: stripe %0d flags %b segments %h columns %h, expected fill %b overlong %b extra %b ecc %b segments %h columns %h",
                 name, stripe, flag_table[tag], segment_table[tag], column_table[tag],
                 stripe_had_fill[stripe], stripe_overlong.exists(stripe), stripe_extra.exists(stripe
-                ), stripe_segments[stripe], stripe_columns[stripe]);
+                ), stripe_ecc.exists(stripe), stripe_segments[stripe], stripe_columns[stripe]);
           end
         end
       end
@@ -522,11 +622,21 @@ module tb;
     check(seen_discards == expected_discards, $sformatf(
           "%s: %0d samples counted discarded, expected %0d", name, seen_discards, expected_discards
           ));
-    check(seen_drops != 0 || aborted_job || seen_overlong_flags == expected_overlong_flags, $sformatf(
-          "%s: %0d overlong flag events, expected one for each of %0d lines", name,
-          seen_overlong_flags, expected_overlong_flags));
+    check(seen_drops != 0 || aborted_job || seen_overlong_flags == expected_overlong_flags,
+          $sformatf(
+          "%s: %0d overlong flag events, expected one for each of %0d lines",
+          name,
+          seen_overlong_flags,
+          expected_overlong_flags
+          ));
     check(seen_fills == emitted_fills, $sformatf(
           "%s: %0d samples counted filled, %0d emitted", name, seen_fills, emitted_fills));
+    check(seen_ecc_events == expected_ecc_events, $sformatf(
+          "%s: %0d uncorrectable errors reported, expected %0d",
+          name,
+          seen_ecc_events,
+          expected_ecc_events
+          ));
     check(seen_logs == expected_logs, $sformatf(
           "%s: error log %p, expected %p", name, seen_logs, expected_logs));
     in_check = 1'b0;
@@ -535,6 +645,56 @@ module tb;
   // the line faults of one job, every line checked against the model
   task automatic lines_clean(input int rate);
     for (int line = 0; line < job_lines; line++) push_line(line, bands, .rate(rate));
+  endtask
+
+  // The output stalls for 3,000 clocks from stall_position on, so the fifo runs through its ram
+  // from there, and the first word read at or past flip_position is flipped, or with
+  // flag_line >= 0 the first word that holds the overlong flag entry of that line. The stripe
+  // the older entry acts on is expected flagged, with every later stripe that has a grant, and
+  // the error logged with that stripe, or without a tag when the stripe has no grant.
+  task automatic ecc_case(input string name, input int stall_position, input int flip_at,
+                          input int flag_line, input int drop_stripe);
+    int stripe_positions;
+    int landed;
+    new_job(16, 3);
+    counting_samples = 1'b1;
+    stripe_positions = StripeLines * bands * Pixels;
+    if (drop_stripe >= 0) begin
+      no_grant[drop_stripe] = 1'b1;
+      expected_logs.push_back($sformatf("reason 1 stripe %0d", drop_stripe));
+    end
+    start_job();
+    for (int line = 0; line < job_lines; line++) begin
+      if (line == flag_line) push_line(line, bands, .long_band(7), .long_length(530));
+      else push_line(line, bands);
+    end
+    flip_position = flip_at;
+    flip_flag = flag_line >= 0;
+    flip_armed = 1'b1;
+    fork
+      drive_ops();
+      begin
+        while (cur_stripe * stripe_positions + cur_position < stall_position) @(cb);
+        out_hold = 1'b1;
+        repeat (3000) @(cb);
+        out_hold = 1'b0;
+      end
+    join
+    check(!flip_armed, $sformatf("%s: fifo word flipped", name));
+    if (!flip_armed) begin
+      landed = flag_line >= 0 ? flag_line / StripeLines : flipped_position / stripe_positions;
+      $display("%s: the older entry of the word acts on stripe %0d", name, landed);
+      expected_ecc_events = 1;
+      for (int stripe = landed; stripe < stripes; stripe++) begin
+        if (!no_grant.exists(stripe)) stripe_ecc[stripe] = 1'b1;
+      end
+      if (no_grant.exists(landed)) begin
+        expected_logs.push_back("reason 8 untagged");
+      end else begin
+        expected_logs.push_back($sformatf("reason 8 stripe %0d job %0d", landed, bands));
+      end
+    end
+    finish_job(name);
   endtask
 
   task automatic reset_pulse();
@@ -566,6 +726,10 @@ module tb;
     idle_timeout = '0;
     out_ready = 1'b1;
     out_stall = 1'b0;
+    out_hold = 1'b0;
+    flip_armed = 1'b0;
+    counting_samples = 1'b0;
+    entries_taken = 0;
     rst_n = 1'b0;
     repeat (3) @(cb);
     check(!cb.sensor_rsp.tready, "tready low in reset");
@@ -704,6 +868,20 @@ module tb;
       end
       drive_ops();
       finish_job("191 missing drops the stripe");
+    end
+
+    if (run == 0 || run == 3) begin
+      int stripe_positions;
+      stripe_positions = StripeLines * 16 * Pixels;
+      // the first samples of stripe 1, read while stripe 0 is assembled
+      ecc_case("uncorrectable word read ahead", stripe_positions - 500, stripe_positions, -1, -1);
+      ecc_case("uncorrectable word in a stripe without a grant", stripe_positions - 500,
+               stripe_positions, -1, 1);
+      ecc_case("uncorrectable word across a stripe start", stripe_positions - 500,
+               stripe_positions - 1, -1, -1);
+      // the overlong flag of line 40, band 7
+      ecc_case("uncorrectable word with a flag entry", 40 * 16 * Pixels + 7 * Pixels - 500, 0, 40,
+               -1);
     end
 
     check(ready_errors == 0, $sformatf("tready low %0d times outside reset", ready_errors));

@@ -5,8 +5,9 @@ INGEST_FILES = dv/ingest/files.f
 
 # run 1: clean 16 bands, no grant, reset in mid-line, every line fault
 # run 2: clean 192 bands, 96 missing at the flight rate, 191 missing
-INGEST_RUNS = 1 2
-INGEST_SIM_RUN = 1
+# run 3: uncorrectable fifo word read ahead, in a granted and in a dropped stripe
+INGEST_RUNS = 1 2 3
+INGEST_SIM_RUNS = 1 3
 
 UNIT_TESTS += test-ingest test-ingest-sim
 COVERAGE_DATA += $(foreach run,$(INGEST_RUNS),$(INGEST_BUILD)/coverage_$(run).dat)
@@ -27,8 +28,15 @@ $(foreach run,$(INGEST_RUNS),$(eval $(call ingest_run,$(run))))
 
 test-ingest: $(foreach run,$(INGEST_RUNS),test-ingest-$(run))
 
-test-ingest-sim:
-	@mkdir -p $(INGEST_BUILD)/sim
-	@cp $(INGEST_FILES) $(INGEST_BUILD)/sim/files.f
-	$(call run_check,ingest-sim-$(INGEST_SIM_RUN),$(call sim_command,$(INGEST_BUILD)/sim/files.f,tb,5,\
-	  +run=$(INGEST_SIM_RUN) +seed=$(INGEST_SIM_RUN)1))
+define ingest_sim_run
+.PHONY: test-ingest-sim-$(1)
+test-ingest-sim-$(1):
+	@mkdir -p $(INGEST_BUILD)/sim_$(1)
+	@cp $(INGEST_FILES) $(INGEST_BUILD)/sim_$(1)/files.f
+	$$(call run_check,ingest-sim-$(1),$$(call sim_command,$(INGEST_BUILD)/sim_$(1)/files.f,tb,5,\
+	  +run=$(1) +seed=$(1)1))
+endef
+
+$(foreach run,$(INGEST_SIM_RUNS),$(eval $(call ingest_sim_run,$(run))))
+
+test-ingest-sim: $(foreach run,$(INGEST_SIM_RUNS),test-ingest-sim-$(run))

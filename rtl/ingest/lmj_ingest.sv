@@ -3,38 +3,38 @@ module lmj_ingest #(
     parameter type axis_req_t = lmj_pkg::axis_req_t,
     parameter type axis_rsp_t = lmj_pkg::axis_rsp_t
 ) (
-    input  logic                                                        clk_i,
-    input  logic                                                        rst_ni,
-    input  axis_req_t                                                   sensor_req_i,
-    output axis_rsp_t                                                   sensor_rsp_o,
-    input  logic                                                        job_start_i,
-    input  lmj_pkg::stripe_rec_t                                        job_rec_i,
-    input  logic                   [       lmj_pkg::StripeNumWidth-1:0] job_stripes_i,
-    input  logic                                                        abort_i,
-    input  logic                   [                              31:0] idle_timeout_i,
-    input  logic                                                        stripe_grant_i,
-    input  lmj_pkg::tag_t                                               grant_tag_i,
-    input  logic                   [                               1:0] grant_buffer_i,
-    output logic                                                        stripe_take_o,
-    output logic                                                        rec_write_o,
-    output lmj_pkg::tag_t                                               rec_tag_o,
-    output lmj_pkg::stripe_rec_t                                        rec_o,
-    output lmj_pkg::stripe_flags_t                                      flag_set_o,
-    output lmj_pkg::tag_t                                               flag_tag_o,
-    output logic                   [                              15:0] fill_segments_o,
-    output logic                   [                              15:0] fill_columns_o,
-    output logic                                                        out_valid_o,
-    input  logic                                                        out_ready_i,
-    output lmj_pkg::dwt_beat_t                                          out_o,
-    output logic                                                        job_active_o,
-    output logic                                                        ingest_idle_o,
-    output logic                                                        stat_discard_o,
-    output logic                                                        stat_fill_o,
-    output logic                                                        stat_drop_o,
-    output logic                                                        log_valid_o,
-    output lmj_pkg::ingest_log_e                                       log_reason_o,
-    output logic                   [       lmj_pkg::StripeNumWidth-1:0] log_stripe_o,
-    output lmj_pkg::ecc_event_t                                         ecc_o
+    input  logic                                                 clk_i,
+    input  logic                                                 rst_ni,
+    input  axis_req_t                                            sensor_req_i,
+    output axis_rsp_t                                            sensor_rsp_o,
+    input  logic                                                 job_start_i,
+    input  lmj_pkg::stripe_rec_t                                 job_rec_i,
+    input  logic                   [lmj_pkg::StripeNumWidth-1:0] job_stripes_i,
+    input  logic                                                 abort_i,
+    input  logic                   [                       31:0] idle_timeout_i,
+    input  logic                                                 stripe_grant_i,
+    input  lmj_pkg::tag_t                                        grant_tag_i,
+    input  logic                   [                        1:0] grant_buffer_i,
+    output logic                                                 stripe_take_o,
+    output logic                                                 rec_write_o,
+    output lmj_pkg::tag_t                                        rec_tag_o,
+    output lmj_pkg::stripe_rec_t                                 rec_o,
+    output lmj_pkg::stripe_flags_t                               flag_set_o,
+    output lmj_pkg::tag_t                                        flag_tag_o,
+    output logic                   [                       15:0] fill_segments_o,
+    output logic                   [                       15:0] fill_columns_o,
+    output logic                                                 out_valid_o,
+    input  logic                                                 out_ready_i,
+    output lmj_pkg::dwt_beat_t                                   out_o,
+    output logic                                                 job_active_o,
+    output logic                                                 ingest_idle_o,
+    output logic                                                 stat_discard_o,
+    output logic                                                 stat_fill_o,
+    output logic                                                 stat_drop_o,
+    output logic                                                 log_valid_o,
+    output lmj_pkg::ingest_log_e                                 log_reason_o,
+    output logic                   [lmj_pkg::StripeNumWidth-1:0] log_stripe_o,
+    output lmj_pkg::ecc_event_t                                  ecc_o
 );
 
   import lmj_pkg::*;
@@ -58,6 +58,9 @@ module lmj_ingest #(
   entry_t fifo_entry;
   logic [FifoCountWidth-1:0] fifo_count;
   logic assembly_busy;
+  logic assembly_ecc_double;
+  logic assembly_ecc_has_tag;
+  tag_t assembly_ecc_tag;
 
   // tready is low only in reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -107,6 +110,9 @@ module lmj_ingest #(
   );
 
   // input fifo, emptied by abort
+  logic fifo_error;
+  logic fifo_error_first;
+  logic fifo_error_dropped;
   logic fifo_ecc_single;
   logic fifo_ecc_double;
 
@@ -114,77 +120,96 @@ module lmj_ingest #(
       .T    (entry_t),
       .Depth(Cfg.ingest_fifo_depth)
   ) u_fifo (
-      .clk_i      (clk_i),
-      .rst_ni     (rst_ni),
-      .flush_i    (abort_i),
-      .in_valid_i (check_valid),
-      .in_ready_o (check_ready),
-      .in_data_i  (check_entry),
-      .out_valid_o(fifo_valid),
-      .out_ready_i(fifo_ready),
-      .out_data_o (fifo_entry),
-      .count_o    (fifo_count),
-      .out_error_o(),
-      .out_error_first_o(),
-      .error_dropped_o(),
-      .ecc_single_o(fifo_ecc_single),
-      .ecc_double_o(fifo_ecc_double)
+      .clk_i            (clk_i),
+      .rst_ni           (rst_ni),
+      .flush_i          (abort_i),
+      .in_valid_i       (check_valid),
+      .in_ready_o       (check_ready),
+      .in_data_i        (check_entry),
+      .out_valid_o      (fifo_valid),
+      .out_ready_i      (fifo_ready),
+      .out_data_o       (fifo_entry),
+      .count_o          (fifo_count),
+      .out_error_o      (fifo_error),
+      .out_error_first_o(fifo_error_first),
+      .error_dropped_o  (fifo_error_dropped),
+      .ecc_single_o     (fifo_ecc_single),
+      .ecc_double_o     (fifo_ecc_double)
   );
-
-  // memory errors, with no stripe because words are read ahead of assembly
-  lmj_pkg::ecc_event_t ecc_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ecc_q <= '0;
-    end else begin
-      ecc_q <= '{single: fifo_ecc_single, double: fifo_ecc_double, has_tag: 1'b0, tag: '0};
-    end
-  end
-
-  assign ecc_o = ecc_q;
 
   lmj_ingest_assembly #(
       .Cfg    (Cfg),
       .entry_t(entry_t)
   ) u_assembly (
-      .clk_i          (clk_i),
-      .rst_ni         (rst_ni),
-      .entry_valid_i  (fifo_valid),
-      .entry_ready_o  (fifo_ready),
-      .entry_i        (fifo_entry),
-      .job_start_i    (job_start_i),
-      .job_rec_i      (job_rec_i),
-      .job_stripes_i  (job_stripes_i),
-      .abort_i        (abort_i),
-      .stripe_grant_i (stripe_grant_i),
-      .grant_tag_i    (grant_tag_i),
-      .grant_buffer_i (grant_buffer_i),
-      .stripe_take_o  (stripe_take_o),
-      .rec_write_o    (rec_write_o),
-      .rec_tag_o      (rec_tag_o),
-      .rec_o          (rec_o),
-      .flag_set_o     (flag_set_o),
-      .flag_tag_o     (flag_tag_o),
-      .fill_segments_o(fill_segments_o),
-      .fill_columns_o (fill_columns_o),
-      .out_valid_o    (out_valid_o),
-      .out_ready_i    (out_ready_i),
-      .out_o          (out_o),
-      .busy_o         (assembly_busy),
-      .stat_fill_o    (stat_fill_o),
-      .stat_drop_o    (stat_drop_o),
-      .log_valid_o    (log_valid_o),
-      .log_reason_o   (log_reason_o),
-      .log_stripe_o   (log_stripe_o)
+      .clk_i              (clk_i),
+      .rst_ni             (rst_ni),
+      .entry_valid_i      (fifo_valid),
+      .entry_ready_o      (fifo_ready),
+      .entry_i            (fifo_entry),
+      .entry_error_i      (fifo_error),
+      .entry_error_first_i(fifo_error_first),
+      .job_start_i        (job_start_i),
+      .job_rec_i          (job_rec_i),
+      .job_stripes_i      (job_stripes_i),
+      .abort_i            (abort_i),
+      .stripe_grant_i     (stripe_grant_i),
+      .grant_tag_i        (grant_tag_i),
+      .grant_buffer_i     (grant_buffer_i),
+      .stripe_take_o      (stripe_take_o),
+      .rec_write_o        (rec_write_o),
+      .rec_tag_o          (rec_tag_o),
+      .rec_o              (rec_o),
+      .flag_set_o         (flag_set_o),
+      .flag_tag_o         (flag_tag_o),
+      .fill_segments_o    (fill_segments_o),
+      .fill_columns_o     (fill_columns_o),
+      .out_valid_o        (out_valid_o),
+      .out_ready_i        (out_ready_i),
+      .out_o              (out_o),
+      .busy_o             (assembly_busy),
+      .stat_fill_o        (stat_fill_o),
+      .stat_drop_o        (stat_drop_o),
+      .log_valid_o        (log_valid_o),
+      .log_reason_o       (log_reason_o),
+      .log_stripe_o       (log_stripe_o),
+      .ecc_double_o       (assembly_ecc_double),
+      .ecc_has_tag_o      (assembly_ecc_has_tag),
+      .ecc_tag_o          (assembly_ecc_tag)
   );
 
-  assign job_active_o  = check_active || assembly_busy;
+  // Corrected words count at the ram read. An uncorrectable word counts when its older entry
+  // leaves the fifo, or untagged when ABORT empties the fifo first. The event trails the record
+  // write of its stripe by a clock, so control finds the record when it logs the error.
+  logic dropped_q;
+  lmj_pkg::ecc_event_t ecc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      dropped_q <= 1'b0;
+      ecc_q <= '0;
+    end else begin
+      dropped_q <= fifo_error_dropped;
+      ecc_q <= '{
+          single: fifo_ecc_single,
+          double: assembly_ecc_double || dropped_q,
+          has_tag: assembly_ecc_has_tag,
+          tag: assembly_ecc_tag
+      };
+    end
+  end
+
+  assign ecc_o = ecc_q;
+
+  assign job_active_o = check_active || assembly_busy;
   assign ingest_idle_o = !job_active_o && (fifo_count == '0) && !check_valid;
 
   // tdata bits above the sample are not used
   logic unused_data;
   assign unused_data = ^sensor_req_i.tdata[StreamDataWidth-1:SampleWidth];
+
+  // uncorrectable reads are counted at the pop instead
+  logic unused_ecc;
+  assign unused_ecc = fifo_ecc_double;
 
 `ifndef SYNTHESIS
   assert_ready_after_reset :
@@ -198,6 +223,14 @@ module lmj_ingest #(
   assert_out_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(out_valid_o))
   else $error("output valid unknown");
+
+  assert_ecc_count_once :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(assembly_ecc_double && dropped_q))
+  else $error("two uncorrectable words reported in one clock");
+
+  assert_ecc_tag_double :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ecc_o.has_tag |-> ecc_o.double)
+  else $error("memory error tagged without an uncorrectable word");
 `endif
 
 endmodule

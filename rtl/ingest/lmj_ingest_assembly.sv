@@ -2,35 +2,40 @@ module lmj_ingest_assembly #(
     parameter lmj_pkg::cfg_t Cfg = lmj_pkg::DefaultCfg,
     parameter type entry_t = lmj_ingest_pkg::entry_t
 ) (
-    input  logic                                                        clk_i,
-    input  logic                                                        rst_ni,
-    input  logic                                                        entry_valid_i,
-    output logic                                                        entry_ready_o,
-    input  entry_t                                                      entry_i,
-    input  logic                                                        job_start_i,
-    input  lmj_pkg::stripe_rec_t                                        job_rec_i,
-    input  logic                   [       lmj_pkg::StripeNumWidth-1:0] job_stripes_i,
-    input  logic                                                        abort_i,
-    input  logic                                                        stripe_grant_i,
-    input  lmj_pkg::tag_t                                               grant_tag_i,
-    input  logic                   [                               1:0] grant_buffer_i,
-    output logic                                                        stripe_take_o,
-    output logic                                                        rec_write_o,
-    output lmj_pkg::tag_t                                               rec_tag_o,
-    output lmj_pkg::stripe_rec_t                                        rec_o,
-    output lmj_pkg::stripe_flags_t                                      flag_set_o,
-    output lmj_pkg::tag_t                                               flag_tag_o,
-    output logic                   [                              15:0] fill_segments_o,
-    output logic                   [                              15:0] fill_columns_o,
-    output logic                                                        out_valid_o,
-    input  logic                                                        out_ready_i,
-    output lmj_pkg::dwt_beat_t                                          out_o,
-    output logic                                                        busy_o,
-    output logic                                                        stat_fill_o,
-    output logic                                                        stat_drop_o,
-    output logic                                                        log_valid_o,
-    output lmj_pkg::ingest_log_e                                       log_reason_o,
-    output logic                   [       lmj_pkg::StripeNumWidth-1:0] log_stripe_o
+    input  logic                                                 clk_i,
+    input  logic                                                 rst_ni,
+    input  logic                                                 entry_valid_i,
+    output logic                                                 entry_ready_o,
+    input  entry_t                                               entry_i,
+    input  logic                                                 entry_error_i,
+    input  logic                                                 entry_error_first_i,
+    input  logic                                                 job_start_i,
+    input  lmj_pkg::stripe_rec_t                                 job_rec_i,
+    input  logic                   [lmj_pkg::StripeNumWidth-1:0] job_stripes_i,
+    input  logic                                                 abort_i,
+    input  logic                                                 stripe_grant_i,
+    input  lmj_pkg::tag_t                                        grant_tag_i,
+    input  logic                   [                        1:0] grant_buffer_i,
+    output logic                                                 stripe_take_o,
+    output logic                                                 rec_write_o,
+    output lmj_pkg::tag_t                                        rec_tag_o,
+    output lmj_pkg::stripe_rec_t                                 rec_o,
+    output lmj_pkg::stripe_flags_t                               flag_set_o,
+    output lmj_pkg::tag_t                                        flag_tag_o,
+    output logic                   [                       15:0] fill_segments_o,
+    output logic                   [                       15:0] fill_columns_o,
+    output logic                                                 out_valid_o,
+    input  logic                                                 out_ready_i,
+    output lmj_pkg::dwt_beat_t                                   out_o,
+    output logic                                                 busy_o,
+    output logic                                                 stat_fill_o,
+    output logic                                                 stat_drop_o,
+    output logic                                                 log_valid_o,
+    output lmj_pkg::ingest_log_e                                 log_reason_o,
+    output logic                   [lmj_pkg::StripeNumWidth-1:0] log_stripe_o,
+    output logic                                                 ecc_double_o,
+    output logic                                                 ecc_has_tag_o,
+    output lmj_pkg::tag_t                                        ecc_tag_o
 );
 
   import lmj_pkg::*;
@@ -61,6 +66,9 @@ module lmj_ingest_assembly #(
   // marker for a stripe cut by abort
   logic marker_pending_q;
   tag_t marker_tag_q;
+
+  // an uncorrectable entry has been used in this job
+  logic ecc_hold_q;
 
   logic last_band;
   logic last_pixel;
@@ -155,6 +163,29 @@ module lmj_ingest_assembly #(
 
   assign entry_ready_o = (pop || abort_pop) && proceed;
 
+  // stripe the head entry acts on
+  logic use_tagged;
+  tag_t use_tag;
+  logic bad_used;
+  logic bad_taken;
+
+  always_comb begin
+    use_tagged = 1'b0;
+    use_tag = tag_q;
+    if (emit) begin
+      use_tagged = granted;
+      use_tag = starting ? grant_tag_i : tag_q;
+    end else if (flag_entry) begin
+      use_tagged = tag_live_q;
+    end else if (busy_q) begin
+      use_tagged = started_q && active_q;
+    end
+  end
+
+  assign bad_used = entry_valid_i && entry_error_i && busy_q && !marker_pending_q
+                  && (advance || entry_ready_o || (abort_close && proceed));
+  assign bad_taken = entry_valid_i && entry_ready_o && entry_error_first_i && !abort_i;
+
   // output beat
   always_comb begin
     beat = '0;
@@ -208,12 +239,14 @@ module lmj_ingest_assembly #(
       sample_done_q <= 1'b0;
       marker_pending_q <= 1'b0;
       marker_tag_q <= '0;
+      ecc_hold_q <= 1'b0;
     end else if (abort_i) begin
       busy_q <= 1'b0;
       started_q <= 1'b0;
       active_q <= 1'b0;
       tag_live_q <= 1'b0;
       sample_done_q <= 1'b0;
+      ecc_hold_q <= 1'b0;
       if (busy_q && started_q && active_q) begin
         marker_pending_q <= 1'b1;
         marker_tag_q <= tag_q;
@@ -230,9 +263,14 @@ module lmj_ingest_assembly #(
       active_q <= 1'b0;
       tag_live_q <= 1'b0;
       sample_done_q <= 1'b0;
+      ecc_hold_q <= 1'b0;
     end else begin
       if (marker_pending_q && out_room) begin
         marker_pending_q <= 1'b0;
+      end
+
+      if (bad_used) begin
+        ecc_hold_q <= 1'b1;
       end
 
       if (advance) begin
@@ -361,6 +399,17 @@ module lmj_ingest_assembly #(
           flag_tag_q <= tag_q;
         end
 
+        // A kind read with an uncorrectable error can move every later sample of the job, so the
+        // stripe the entry acts on is flagged and so is every stripe that starts after it.
+        if (bad_used && use_tagged) begin
+          flag_set_q.ecc_error <= 1'b1;
+          flag_tag_q <= use_tag;
+        end
+        if (advance && starting && stripe_grant_i && ecc_hold_q) begin
+          flag_set_q.ecc_error <= 1'b1;
+          flag_tag_q <= grant_tag_i;
+        end
+
         // overflow drop, unless the stripe already went for want of a buffer
         if (abort_close && proceed) begin
           if (abort_marker) begin
@@ -375,6 +424,23 @@ module lmj_ingest_assembly #(
           end
         end
       end
+    end
+  end
+
+  // uncorrectable word, counted once when its older entry leaves the fifo
+  logic ecc_double_q;
+  logic ecc_has_tag_q;
+  tag_t ecc_tag_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_double_q <= 1'b0;
+      ecc_has_tag_q <= 1'b0;
+      ecc_tag_q <= '0;
+    end else begin
+      ecc_double_q <= bad_taken;
+      ecc_has_tag_q <= bad_taken && use_tagged;
+      ecc_tag_q <= use_tag;
     end
   end
 
@@ -393,6 +459,9 @@ module lmj_ingest_assembly #(
   assign log_reason_o = log_reason_q;
   assign log_stripe_o = log_stripe_q;
   assign busy_o = busy_q || marker_pending_q || (out_count != '0);
+  assign ecc_double_o = ecc_double_q;
+  assign ecc_has_tag_o = ecc_has_tag_q;
+  assign ecc_tag_o = ecc_tag_q;
 
 `ifndef SYNTHESIS
   assert_push_room :
@@ -417,6 +486,36 @@ module lmj_ingest_assembly #(
       out_o
   ))
   else $error("output changed while stalled");
+
+  assert_ecc_flags_use :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    bad_used && use_tagged && !abort_i && !job_start_i
+    |=> flag_set_o.ecc_error && flag_tag_o == $past(
+      use_tag
+  ))
+  else $error("uncorrectable entry left its stripe unflagged");
+
+  assert_ecc_flags_later :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    advance && starting && stripe_grant_i && ecc_hold_q && !abort_i && !job_start_i
+    |=> flag_set_o.ecc_error && flag_tag_o == $past(
+      grant_tag_i
+  ))
+  else $error("stripe after an uncorrectable entry started unflagged");
+
+  assert_ecc_hold_per_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_start_i || abort_i |=> !ecc_hold_q)
+  else $error("uncorrectable entry carried into the next job");
+
+  assert_ecc_first_marked :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    entry_valid_i && entry_error_first_i |-> entry_error_i)
+  else $error("entry carries an error event without its mark");
+
+  assert_ecc_tag_flagged :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    ecc_has_tag_o |-> ecc_double_o && flag_set_o.ecc_error && flag_tag_o == ecc_tag_o)
+  else $error("memory error tagged with a stripe it did not flag");
 `endif
 
 endmodule
