@@ -570,3 +570,22 @@ that none fails on it.
        double phase.
      - the 13 top-level memory tests from ``ecc_ingest_fifo`` to
        ``ecc_report_store``, which flip single and then double bits
+   * - CR-ingesttag
+     - A sample read from the input FIFO with an uncorrectable error was
+       published in its stripe unflagged, and the error was logged without a
+       job or stripe, because the FIFO word is read ahead of stripe assembly
+       and its error mark was left unconnected.
+     - moderate
+     - The mark goes with the entry to the assembly, which flags the stripe
+       the entry acts on and, because a flipped kind can move every later
+       sample, every stripe of the job that starts after it. The error is
+       counted when the older entry of the word leaves the FIFO and tagged
+       with the stripe that entry acts on.
+     - ``test-ingest`` and ``test-ingest-sim`` run 3 (two bits flipped in
+       the first word of stripe 1 read while stripe 0 is assembled, the same
+       without a grant, a word across the stripe start and a word holding a
+       flag entry). The top-level ``ecc_ingest_fifo`` test with seeds 1 and
+       2 now sees trailer bit 1 in every packet of stripe 1 and in none of
+       stripe 0, and ERROR_LOG naming job 124 and stripe 1. It still expects
+       no flagged packet and an untagged log, so it fails until its
+       expectations follow this row.

@@ -80,7 +80,8 @@ Ports
        stripe number
    * - ecc_o
      - out
-     - memory errors of the input FIFO, registered, without a stripe tag
+     - memory errors of the input FIFO, an uncorrectable word tagged with
+       the stripe its older entry acts on
 
 The sensor beat is registered once before the line check. Every event
 output is registered, so it follows the beat it describes by a few clocks.
@@ -236,6 +237,57 @@ assembly's job. A stripe that had started with a grant gets a marker beat
 behind the beats already in the output queue. tready stays high and later
 beats are discarded. The error log reason 7 is written by control.
 
+Memory errors
+-------------
+
+The input FIFO marks both entries of a RAM word read with an uncorrectable
+error, and the assembly uses a marked entry as read. It sets ``ecc_error``
+in the record of the stripe the entry acts on, through flag_set_o like the
+other stripe flags. A flipped kind can change the number of positions an
+entry fills and so misplace every later sample of the job. A marked entry
+therefore also sets a hold, and every stripe of the job that starts with a
+grant after it is flagged in its first clock. The hold is cleared by
+job_start_i and abort_i.
+
+.. list-table:: Stripe a marked entry acts on
+   :header-rows: 1
+
+   * - Entry
+     - Stripe flagged
+     - Tag of the event, for the older entry
+   * - sample, with or without fill
+     - the stripe of each beat it produces, that is, of the sample and of
+       the fill before or after it
+     - the stripe the sample lands in
+   * - fill line
+     - the stripe it fills
+     - the same
+   * - fill line at a line start
+     - the stripe in progress
+     - the same, none at a stripe start
+   * - flag
+     - the stripe whose record takes the flag
+     - the same
+   * - abort
+     - the stripe it closes with a marker
+     - the same
+   * - any entry of a stripe without a grant, an abort entry that closes a
+       stripe before its first beat, an entry read after the job's last
+       stripe
+     - none, because no record takes it
+     - none
+
+Corrected words are reported on ecc_o at the RAM read. An uncorrectable word
+is reported two clocks after its older entry leaves the FIFO, with the tag
+given in the table. The event therefore follows the record write of a
+stripe that starts with that entry, so control finds the stripe's job and
+stripe number when it logs the error. The event also has no tag when
+abort_i empties the FIFO before the older entry leaves it.
+
+A kind changed to one that fills fewer positions leaves the job short of
+entries. Its last stripe then waits for entries that never come, and the job
+ends only by ABORT.
+
 Verification
 ------------
 
@@ -267,6 +319,17 @@ counters, the error log and the return to idle.
      - clean lines at 192 bands; 96 of 192 band-lines missing on two lines
        at the flight rate, no drop; one line of 192 with 191 missing, the
        stripe dropped with a marker and the next stripe clean
+   * - 3
+     - four jobs of three stripes at 16 bands, each with two payload bits
+       flipped in one FIFO word that is read while the stripe before it is
+       still assembled: the first word of stripe 1, the same with no grant
+       for stripe 1, the word across the start of stripe 1, and the word
+       holding the overlong flag of line 40. The samples count the job's
+       positions, so the bench traces the word to its place in the job. The
+       flipped sample is checked as read, and the stripe flags, the
+       uncorrectable events and the stripe they name against the table
+       above
 
-``make test-ingest`` runs both in Verilator with line coverage, and ``make
-test-ingest-sim`` runs the first in the four-state simulator.
+``make test-ingest`` runs all three in Verilator with line coverage, and
+``make test-ingest-sim`` runs the first and the third in the four-state
+simulator.

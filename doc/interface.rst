@@ -668,17 +668,18 @@ the job goes on and no packet or descriptor is held back.
 Each count is one RAM read. A word read twice counts twice, and an error in
 a word that is never read again is not seen. Each unit registers the events
 of its RAMs, ORs them and passes them to control in a register of its own,
-so the counters change a few clocks after the read. The packetizer's read
-buffer and packet buffer hold two bus words in each RAM word. An
-uncorrectable error in such a RAM word is counted when the first of its two
-bus words leaves the buffer, so the event can name the packet that takes
-it, or without a tag when an abort clears the buffer first. Ten sources
-report to control: ingest, the spectral DWT (three levels merged), the
-along-track DWT (three levels merged), the cube writer, the cube loader,
-each of the four lanes and the packetizer. Events of different sources in
-one clock all count, and events of one source in one clock count once. When
-several sources report an uncorrectable error in one clock, the error log
-takes the first of them in the order just given.
+so the counters change a few clocks after the read. The input FIFO holds two
+entries in each RAM word, and the packetizer's read buffer and packet buffer
+hold two bus words. An uncorrectable error in such a RAM word is counted
+when the first of its two entries or bus words leaves the memory, so the
+event can name the stripe or packet that takes it, or without a tag when an
+abort clears the memory first. Ten sources report to control: ingest, the
+spectral DWT (three levels merged), the along-track DWT (three levels
+merged), the cube writer, the cube loader, each of the four lanes and the
+packetizer. Events of different sources in one clock all count, and events
+of one source in one clock count once. When several sources report an
+uncorrectable error in one clock, the error log takes the first of them in
+the order just given.
 
 A stripe is flagged in its record, so trailer bit 1 is set in the packets of
 the stripe that start after the flag reaches control. Packets of the stripe
@@ -693,6 +694,14 @@ two bus words, and the packet is written with a CRC that matches the bytes
 written. The trailer itself is formed after the packet buffer and cannot be
 hit.
 
+A two-bit error in a word of the input FIFO marks both of its entries, and
+ingest uses a marked entry as read. A flipped entry kind can move every
+later sample of the job, so ingest flags the stripe that a marked entry acts
+on and every stripe of the job that starts after it. The error is logged
+with reason 8 and the job and stripe that the older entry of the word acts
+on when it leaves the FIFO. The ingest chapter lists the stripe that each
+kind of entry acts on and the cases logged without a tag.
+
 .. list-table:: Stripe flagged on an uncorrectable error
    :header-rows: 1
 
@@ -701,7 +710,8 @@ hit.
      - Stripe flagged
    * - input FIFO
      - ingest
-     - none, because words are read ahead of stripe assembly
+     - the stripe that each entry of the word acts on, and every stripe of
+       the job that starts after it
    * - column and tail stores
      - spectral DWT, each level
      - the stripe at the stage input for the column store, the stripe of the
