@@ -172,6 +172,12 @@ weakness found by reading.
   top-level run has flipped a leaf word between its load and the sweep's
   read, so the load error set by a swept leaf is shown in the loader and
   lane testbenches only.
+- A two-bit error in an input FIFO word flags the stripe its entry acts on
+  and every later stripe of the job, also when only sample bits flipped. If
+  the flip turns an entry's kind into one that fills fewer positions, the
+  job waits for samples that never come until software writes ABORT, so a
+  job that stays active with an uncorrectable ingest error logged must be
+  aborted.
 - When a staging word and a swept leaf word of the cube loader are both
   uncorrectable in one clock, both cubes take the load error, but the event
   carries only the staging word's tag. The swept cube's stripe is then not
