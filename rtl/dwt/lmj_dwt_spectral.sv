@@ -33,6 +33,7 @@ module lmj_dwt_spectral #(
   localparam int unsigned LiftStage = 2;
   localparam int unsigned NarrowStage = 4;
   localparam int unsigned WideStage = 6;
+  localparam int unsigned CheckStage = 2;
   localparam int unsigned NarrowDelay = Stages - 1 - NarrowStage;
   localparam int unsigned OutDepth = Stages + 2;
   localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
@@ -82,6 +83,7 @@ module lmj_dwt_spectral #(
     word_t word;
     coef_t sample;
     filter_e filter;
+    tag_t tag;
   } lane_t;
 
   typedef struct packed {
@@ -455,24 +457,48 @@ module lmj_dwt_spectral #(
 
   assign idle_o = !front_busy && !lanes_busy;
 
-  // memory errors, tagged with the stripe last seen at the input
-  lmj_pkg::ecc_event_t ecc_q;
-  tag_t ecc_tag_q;
+  // memory errors, tagged with the stripe whose word was read
+  ecc_event_t ecc_d;
+  ecc_event_t ecc_q;
+  logic column_deferred_q;
+  tag_t column_deferred_tag_q;
 
+  // A store reports a read two clocks after it, while the reading lane or slot is at
+  // CheckStage, so the tag is taken from there. The tail store's rows can belong to the
+  // stripe before the one at the input.
+  always_comb begin
+    ecc_d = '{
+        single: column_ecc_single || tail_ecc_single,
+        double: 1'b0,
+        has_tag: 1'b0,
+        tag: '0
+    };
+    if (tail_ecc_double) begin
+      ecc_d.double = 1'b1;
+      ecc_d.has_tag = 1'b1;
+      ecc_d.tag = slot_q[CheckStage].beat.tag;
+    end else if (column_ecc_double) begin
+      ecc_d.double = 1'b1;
+      ecc_d.has_tag = 1'b1;
+      ecc_d.tag = lane_q[CheckStage].tag;
+    end else if (column_deferred_q) begin
+      ecc_d.double = 1'b1;
+      ecc_d.has_tag = 1'b1;
+      ecc_d.tag = column_deferred_tag_q;
+    end
+  end
+
+  // Both stores can fail in one clock on words of different stripes. The column event then
+  // follows one clock later, which is always free because neither store reads twice in a row.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ecc_q <= '0;
-      ecc_tag_q <= '0;
+      column_deferred_q <= 1'b0;
+      column_deferred_tag_q <= '0;
     end else begin
-      if (in_valid_i && in_ready_o) begin
-        ecc_tag_q <= in_i.tag;
-      end
-      ecc_q <= '{
-          single: column_ecc_single || tail_ecc_single,
-          double: column_ecc_double || tail_ecc_double,
-          has_tag: column_ecc_double || tail_ecc_double,
-          tag: ecc_tag_q
-      };
+      ecc_q <= ecc_d;
+      column_deferred_q <= column_ecc_double && tail_ecc_double;
+      column_deferred_tag_q <= lane_q[CheckStage].tag;
     end
   end
 
@@ -500,6 +526,25 @@ module lmj_dwt_spectral #(
     out_valid_o && !out_o.abort |-> BandCountWidth'(out_o.band >> SegmentShift)
                                     < (records_i[out_o.tag].bands >> RecordShift))
   else $error("output position out of range");
+
+  assert_column_check_owned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    column_ecc_single || column_ecc_double |-> $past(
+      column_read, CheckStage
+  ) && lane_q[CheckStage].valid)
+  else $error("column store check without its read");
+
+  assert_tail_check_owned :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    tail_ecc_single || tail_ecc_double |-> $past(
+      tail_read, CheckStage
+  ) && slot_q[CheckStage].valid && (slot_q[CheckStage].source == SourceTail))
+  else $error("tail store check without its read");
+
+  assert_deferred_alone :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    column_deferred_q |-> !column_ecc_double && !tail_ecc_double)
+  else $error("deferred column error met a new store error");
 `endif
 
 endmodule

@@ -201,6 +201,7 @@ module lmj_dwt_spectral_front #(
     lane_o.word = pixel[PixelShift-1:1];
     lane_o.sample = beat_sample;
     lane_o.filter = beat_filter;
+    lane_o.tag = in_i.tag;
 
     slot_o = '0;
     slot_o.valid = slot_issue;
