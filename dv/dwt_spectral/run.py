@@ -23,14 +23,16 @@ SUMMARY = re.compile(r"^(\d+) passed, (\d+) failed\s*$", re.M)
 
 
 # Odd stripes take other_bands; filters cycle per stripe ("5" is 5/3, "9" is 9/7).
+# flip names the spectral store (column, tail or both) whose words around the stripe boundary
+# take two flipped Hamming bits.
 Case = collections.namedtuple("Case", "name level bands stripes stall gap seed aborted after filters "
-                                      "other_bands")
+                                      "other_bands flip")
 
 
 def case(name, level, bands, stripes, stall, gap, seed, aborted=-1, after=0, filters="5",
-         other_bands=None):
+         other_bands=None, flip="none"):
     return Case(name, level, bands, stripes, stall, gap, seed, aborted, after, filters,
-                bands if other_bands is None else other_bands)
+                bands if other_bands is None else other_bands, flip)
 
 
 def cases(stage, scope):
@@ -56,6 +58,14 @@ def cases(stage, scope):
                           filters="95", other_bands=16))
     table.append(case("l2_b16_97_abort", 2, 16, 3, 20, 10, 122, 1, 20000, filters="9"))
     table.append(case("l3_b32_97_abort_early", 3, 32, 3, 0, 0, 123, 1, 100, filters="95"))
+    if stage == "spectral":
+        for level in (1, 2, 3):
+            table.append(case("l%d_ecc_column" % level, level, 16, 2, 0, 0, 130 + level,
+                              filters="59", flip="column"))
+            table.append(case("l%d_ecc_tail" % level, level, 16, 2, 0, 0, 140 + level,
+                              filters="95", flip="tail"))
+            table.append(case("l%d_ecc_both" % level, level, 16, 2, 0, 0, 150 + level,
+                              filters="9", flip="both"))
     if scope == "quick":
         table = [row for row in table if row.bands != 256]
     return table
@@ -191,7 +201,7 @@ def case_arguments(row):
     return ["+bands=%d" % row.bands, "+other_bands=%d" % row.other_bands,
             "+filters=%s" % row.filters, "+stripes=%d" % row.stripes, "+seed=%d" % row.seed,
             "+stall=%d" % row.stall, "+gap=%d" % row.gap, "+abort_stripe=%d" % row.aborted,
-            "+abort_after=%d" % row.after]
+            "+abort_after=%d" % row.after, "+flip=%s" % row.flip]
 
 
 def run_case(stage, row, binary, build_dir, prepare_only=False):

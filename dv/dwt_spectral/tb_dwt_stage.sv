@@ -46,6 +46,7 @@ module tb;
   int abort_stripe;
   int unsigned abort_after;
   string data_dir;
+  string flip_mode;
   int unsigned beats_per_stripe[MaxStripes];
 
   // stimulus and collected results
@@ -66,6 +67,15 @@ module tb;
 
   int unsigned passed;
   int unsigned failed;
+
+  // flipped store words and the error events by stripe
+  bit flip_enabled;
+  bit flip_column[2];
+  int unsigned flips_done = 0;
+  int unsigned coincident_errors = 0;
+  int unsigned single_events = 0;
+  int unsigned untagged_events = 0;
+  int unsigned stripe_events[MaxStripes] = '{default: 0};
 
   tb_random::generator input_random;
   tb_random::generator output_random;
@@ -89,6 +99,8 @@ module tb;
     if (!$value$plusargs("abort_stripe=%d", abort_stripe)) abort_stripe = -1;
     if (!$value$plusargs("abort_after=%d", abort_after)) abort_after = 0;
     if (!$value$plusargs("dir=%s", data_dir)) data_dir = ".";
+    if (!$value$plusargs("flip=%s", flip_mode)) flip_mode = "none";
+    flip_enabled = (flip_mode != "none");
     if (stripes > MaxStripes) stripes = MaxStripes;
     // odd stripes take the other band count, filters cycle through the list
     total_beats = 0;
@@ -207,7 +219,7 @@ module tb;
         .idle_o     (idle)
     );
   end else begin : gen_spectral
-  lmj_pkg::ecc_event_t ecc_event;
+    lmj_pkg::ecc_event_t ecc_event;
 
     lmj_dwt_spectral #(
         .Cfg  (Cfg),
@@ -226,12 +238,174 @@ module tb;
         .ecc_o      (ecc_event)
     );
 
-    // nothing flips a stored bit here, so no memory error may be reported
+    assert_ecc_known :
+    assert property (@(posedge clk) disable iff (!rst_n) !$isunknown(ecc_event))
+    else $error("memory error event unknown");
+
+    // without flips no memory error may be reported
     assert_no_ecc_event :
-    assert property (@(posedge clk) disable iff (!rst_n)
-      ecc_event.single === 1'b0 && ecc_event.double === 1'b0)
+    assert property (@(posedge clk) disable iff (!rst_n || flip_enabled)
+      !ecc_event.single && !ecc_event.double)
     else $error("memory error reported");
+
+    // store words as the RAM wrapper maps them to macro columns
+    localparam int unsigned Words = Pixels / 2;
+    localparam int unsigned ColumnBits = 10 * CoefWidth;
+    localparam int unsigned TailBits = 8 * CoefWidth;
+    localparam int unsigned ColumnCode = ColumnBits + lmj_secded_pkg::check_bits(ColumnBits);
+    localparam int unsigned TailCode = TailBits + lmj_secded_pkg::check_bits(TailBits);
+    localparam int unsigned ColumnMacro = lmj_ram_pkg::sp_macro_select(Words, ColumnCode);
+    localparam int unsigned TailMacro = lmj_ram_pkg::sp_macro_select(Words, TailCode);
+    localparam int unsigned ColumnMacroWidth = lmj_ram_pkg::SpWidth[ColumnMacro];
+    localparam int unsigned TailMacroWidth = lmj_ram_pkg::SpWidth[TailMacro];
+    localparam int unsigned ColumnAddrBits = $clog2(lmj_ram_pkg::SpDepth[ColumnMacro]);
+    localparam int unsigned TailAddrBits = $clog2(lmj_ram_pkg::SpDepth[TailMacro]);
+    localparam int unsigned ColumnIndexBits = $clog2(ColumnMacroWidth);
+    localparam int unsigned TailIndexBits = $clog2(TailMacroWidth);
+
+    if (Words * TailCode <= lmj_ram_pkg::FlopLimitBits || Words > lmj_ram_pkg::SpDepth[ColumnMacro]
+        || Words > lmj_ram_pkg::SpDepth[TailMacro]) begin : gen_layout_check
+      $error("the flips expect both stores in one row of macros");
+    end
+
+    // Hamming bits 0 and 1 follow the data bits, so the word read stays exact
+    localparam int unsigned ColumnFirst = ColumnBits / ColumnMacroWidth;
+    localparam int unsigned ColumnSecond = (ColumnBits + 1) / ColumnMacroWidth;
+    localparam int unsigned TailFirst = TailBits / TailMacroWidth;
+    localparam int unsigned TailSecond = (TailBits + 1) / TailMacroWidth;
+
+    event flip_request;
+    bit flip_in_column;
+    int unsigned flip_word;
+
+    for (genvar column = ColumnFirst; column <= ColumnSecond; column++) begin : gen_flip_column
+      always @(flip_request) begin
+        if (flip_in_column) begin
+          for (int unsigned bit_index = ColumnBits; bit_index <= ColumnBits + 1; bit_index++) begin
+            if (bit_index / ColumnMacroWidth == column) begin
+              u_dut.u_column_store.u_ram.gen_macros.gen_row[0].gen_column[column].u_macro.gen_macro
+                  .u_macro.flip_bit(ColumnAddrBits'(flip_word),
+                                    ColumnIndexBits'(bit_index % ColumnMacroWidth));
+            end
+          end
+        end
+      end
+    end
+
+    for (genvar column = TailFirst; column <= TailSecond; column++) begin : gen_flip_tail
+      always @(flip_request) begin
+        if (!flip_in_column) begin
+          for (int unsigned bit_index = TailBits; bit_index <= TailBits + 1; bit_index++) begin
+            if (bit_index / TailMacroWidth == column) begin
+              u_dut.u_tail_store.u_ram.gen_macros.gen_row[0].gen_column[column].u_macro.gen_macro
+                  .u_macro.flip_bit(TailAddrBits'(flip_word),
+                                    TailIndexBits'(bit_index % TailMacroWidth));
+            end
+          end
+        end
+      end
+    end
+
+    // write ports of the two stores
+    logic column_write;
+    logic tail_write;
+    int unsigned column_address;
+    int unsigned tail_address;
+
+    assign column_write = u_dut.u_column_store.u_ram.req_i && u_dut.u_column_store.u_ram.we_i;
+    assign tail_write = u_dut.u_tail_store.u_ram.req_i && u_dut.u_tail_store.u_ram.we_i;
+    assign column_address = int'(u_dut.u_column_store.u_ram.addr_i);
+    assign tail_address = int'(u_dut.u_tail_store.u_ram.addr_i);
+
+    // Each flip takes a word after a numbered write. Every segment writes each column word n-1
+    // times and each tail word once, so stripe 0 writes it Lines * B/16 times or n-1 times that.
+    // Flip 0 takes the word after stripe 0's last write, flip 1 after stripe 1's first. In the
+    // "both" mode the tail word of pixels 0 and 1 and the column word of the same pixels are
+    // read in one clock during band-line 1 of stripe 1.
+    localparam int unsigned SegmentBands = Cfg.segment_bands >> (Level - 1);
+
+    int unsigned flip_address[2];
+    int unsigned flip_after[2];
+    int unsigned word_writes[2] = '{0, 0};
+    bit flip_due[2] = '{0, 0};
+
+    function automatic int unsigned stripe0_writes(input bit column);
+      return Lines * (bands / Cfg.segment_bands) * (column ? SegmentBands - 1 : 1);
+    endfunction
+
+    initial begin
+      wait (setup_done);
+      flip_column = '{flip_mode == "column", flip_mode != "tail"};
+      flip_address = '{(flip_mode == "both") ? 0 : Words - 1, 0};
+      flip_after = '{stripe0_writes(flip_column[0]), stripe0_writes(flip_column[1]) + 1};
+    end
+
+    always @(negedge clk) begin
+      if (rst_n && flip_enabled) begin
+        for (int flip = 0; flip < 2; flip++) begin
+          if (flip_due[flip]) begin
+            flip_in_column = flip_column[flip];
+            flip_word = flip_address[flip];
+            ->flip_request;
+            #1;
+            flip_due[flip] = 1'b0;
+            flips_done++;
+          end
+        end
+        // a write presented now is made at the next edge, so its flip follows a clock later
+        for (int flip = 0; flip < 2; flip++) begin
+          if (flip_column[flip] ? column_write && (column_address == flip_address[flip])
+                                : tail_write && (tail_address == flip_address[flip])) begin
+            word_writes[flip]++;
+            flip_due[flip] = (word_writes[flip] == flip_after[flip]);
+          end
+        end
+      end
+    end
+
+    always @(negedge clk) begin
+      if (rst_n && u_dut.u_column_store.ecc_double_o && u_dut.u_tail_store.ecc_double_o) begin
+        coincident_errors++;
+      end
+    end
+
+    always @(negedge clk) begin
+      if (rst_n && ecc_event.single) single_events++;
+      if (rst_n && ecc_event.double) begin
+        if (ecc_event.has_tag && stripe_of(ecc_event.tag) >= 0) begin
+          stripe_events[stripe_of(ecc_event.tag)]++;
+        end else begin
+          untagged_events++;
+        end
+      end
+    end
   end
+
+  // A column word is read once more after its flip, and a tail word once for each of its two
+  // (5/3) or four (9/7) tail beats. The word of flip 0 belongs to stripe 0, that of flip 1 to
+  // stripe 1.
+  function automatic int unsigned expected_events(input int unsigned stripe);
+    if (stripe > 1) return 0;
+    if (flip_column[stripe]) return 1;
+    return (stripe_filter[stripe] == Filter97) ? 4 : 2;
+  endfunction
+
+  task automatic check_flips();
+    if (!flip_enabled) return;
+    check(flip_mode == "column" || flip_mode == "tail" || flip_mode == "both", $sformatf(
+          "flip mode %s known", flip_mode));
+    check(flips_done == 2, $sformatf("%0d of 2 words flipped", flips_done));
+    check(single_events == 0 && untagged_events == 0, $sformatf(
+          "%0d corrected and %0d untagged uncorrectable errors", single_events, untagged_events));
+    for (int unsigned stripe = 0; stripe < stripes; stripe++) begin
+      check(stripe_events[stripe] == expected_events(stripe), $sformatf(
+            "%0d uncorrectable errors logged on stripe %0d, expected %0d", stripe_events[stripe],
+            stripe, expected_events(stripe)));
+    end
+    if (flip_mode == "both") begin
+      check(coincident_errors != 0, "column and tail store errors in one clock");
+    end
+  endtask
 
   // input driver
   int unsigned drive_stripe;
@@ -425,6 +599,7 @@ module tb;
             "stripe %0d last flag", stripe));
       write_stripe(stripe);
     end
+    check_flips();
     check(stray_beats == 0, "no beat of unknown stripe or position");
     check(order_faults == 0, "stripes leave in order");
     if (stall_percent == 0 && gap_percent == 0) begin

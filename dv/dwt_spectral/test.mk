@@ -13,11 +13,14 @@ DWT_STAGE_CASES = l1_b16_full l1_b16_random l1_b256_full l1_b256_random l2_b16_f
   l3_b32_abort_early $(foreach level,1 2 3,l$(level)_b16_97_full l$(level)_b16_97_random \
   l$(level)_b256_97_full l$(level)_b256_97_random l$(level)_mixed_full l$(level)_mixed_random) \
   l2_b16_97_abort l3_b32_97_abort_early
+DWT_ECC_FLIPS = column tail both
+DWT_ECC_CASES = $(foreach level,1 2 3,$(foreach flip,$(DWT_ECC_FLIPS),l$(level)_ecc_$(flip)))
 
 UNIT_TESTS += test-dwt-spectral test-dwt-cross test-dwt-spectral-sim test-dwt-cross-sim \
   test-dwt-spectral-sim-97 test-dwt-cross-sim-97
 COVERAGE_DATA += $(foreach stage,spectral cross,\
-  $(foreach case,$(DWT_STAGE_CASES),$(DWT_STAGE_BUILD)/$(stage)/$(case)/coverage.dat))
+  $(foreach case,$(DWT_STAGE_CASES),$(DWT_STAGE_BUILD)/$(stage)/$(case)/coverage.dat)) \
+  $(foreach case,$(DWT_ECC_CASES),$(DWT_STAGE_BUILD)/spectral/$(case)/coverage.dat)
 
 .PHONY: test-dwt-spectral test-dwt-cross test-dwt-spectral-sim test-dwt-cross-sim \
   test-dwt-spectral-sim-97 test-dwt-cross-sim-97 test-dwt-spectral-build test-dwt-cross-build
@@ -72,6 +75,13 @@ $(foreach stage,spectral cross,$(foreach level,$(DWT_SIM_LEVELS),\
 
 UNIT_TESTS += $(foreach stage,spectral cross,$(foreach level,$(DWT_SIM_LEVELS),\
   test-dwt-$(stage)-sim-l$(level) test-dwt-$(stage)-sim-97-l$(level)))
+
+# flipped store words around the stripe boundary, spectral stage only, every level
+$(foreach level,1 2 3,$(foreach flip,$(DWT_ECC_FLIPS),\
+  $(eval $(call dwt_sim_level,spectral,$(level),l$(level)_ecc_$(flip),-ecc-$(flip)))))
+
+UNIT_TESTS += $(foreach level,1 2 3,$(foreach flip,$(DWT_ECC_FLIPS),\
+  test-dwt-spectral-sim-ecc-$(flip)-l$(level)))
 
 # lifting unit: both steps and the scaling unit against the reference's one-dimensional lifts
 DWT_LIFT_RUN = $(PYTHON) dv/dwt_spectral/run_lift.py
