@@ -570,3 +570,18 @@ that none fails on it.
        double phase.
      - the 13 top-level memory tests from ``ecc_ingest_fifo`` to
        ``ecc_report_store``, which flip single and then double bits
+   * - CR-spectraltag
+     - The spectral stage tagged an uncorrectable store error with the
+       stripe last accepted at its input. A tail word of stripe N read during
+       the first band-lines of stripe N+1, and the column word read for the
+       last even pixel of stripe N when stripe N+1 follows at once, were
+       logged and flagged on stripe N+1, so stripe N's packets went out
+       unflagged. This held at every level.
+     - serious
+     - Every pipeline lane carries its input beat's tag beside the slot's
+       output tag, and a store error takes the tag of the lane or slot that
+       made the read. When both stores fail in one clock, the column event
+       follows one clock later.
+     - ``test-dwt-spectral`` cases ``l1_ecc_column`` to ``l3_ecc_both`` and
+       the simulator targets ``test-dwt-spectral-sim-ecc-*``. Each case
+       failed on the earlier RTL with the stripe-0 errors logged on stripe 1.

@@ -13,7 +13,8 @@ Mallat order. Both use the shared lifting unit ``lmj_lift``, once for the
 Ports
 -----
 
-The two stages have the same ports and parameters.
+The two stages have the same ports and parameters, except ``ecc_o``, which
+only the spectral stage has.
 
 .. list-table::
    :header-rows: 1
@@ -42,6 +43,9 @@ The two stages have the same ports and parameters.
    * - idle_o
      - out
      - no data of any stripe is held
+   * - ecc_o
+     - out
+     - ``ecc_event_t``, memory errors of the two stores (see Memory errors)
 
 The band count B and the filter are taken from ``records_i[tag]`` on the
 first beat of a stripe and kept for the rest of it. A stripe at level l has Y = 32 >> (l-1) lines of NB = B >> (l-1)
@@ -379,6 +383,30 @@ on two step 1 units, the second taking D2[M-2] from the first as its left
 neighbour, so the lifting (``lmj_dwt_spectral_lift``) holds a step 0 and two
 step 1 units.
 
+Memory errors
+~~~~~~~~~~~~~
+
+Both stores keep their words with the RAM wrapper's SECDED check bits. An
+uncorrectable error is reported with the tag of the stripe whose word was
+read, and control logs and flags that stripe. A column word is read for an
+input beat and holds band-lines of the beat's own stripe. A tail word is
+read for a tail beat and holds the tail rows of the segment that the tail
+beat names, which can be the last segment of the previous stripe while the
+input already takes the next one. Every pipeline lane carries the tag of its
+input beat and every slot the tag of its output beat for this reason.
+
+A store reports the check of a read two clocks after the read, when the lane
+or slot that made it is in stage three, and the tag is taken from there.
+``ecc_o`` is registered, so it follows the read by three clocks. Single-bit
+errors are corrected, and corrected errors of both stores in one clock make
+one event.
+
+When both stores report an uncorrectable error in one clock, the tail
+store's event is sent first and the column store's event follows one clock
+later, because the two words can belong to different stripes. That clock is
+always free, because neither store is read on two clocks in a row. Both
+errors are then counted in STAT_ECC_UNCORRECTED.
+
 Latency
 ~~~~~~~
 
@@ -540,6 +568,41 @@ and level 3 at B = 32 with the second of three stripes cut after 100 beats
 at full rate, while the first stripe's tail is still being sent, in 5/3 and
 with the filters 9/7, 5/3, 9/7.
 
+Three more cases at each level check the tags of store errors in the
+spectral stage. Each sends two stripes of B = 16 at full rate, so the next
+stripe's first beat follows the last one at once, and flips two Hamming bits
+of two store words, so the data read stays exact. The first word is flipped
+after the last write of stripe 0 and the second after the first write of
+stripe 1.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Case
+     - Filters
+     - Words flipped
+     - Uncorrectable errors on stripe 0 / stripe 1
+   * - ``l<level>_ecc_column``
+     - 5/3, 9/7
+     - column word W/2-1, then column word 0
+     - 1 / 1
+   * - ``l<level>_ecc_tail``
+     - 9/7, 5/3
+     - tail word W/2-1, then tail word 0
+     - 4 / 2
+   * - ``l<level>_ecc_both``
+     - 9/7, 9/7
+     - tail word 0, then column word 0
+     - 4 / 1
+
+A column word is read once after its flip, and a tail word once for each of
+its two (5/3) or four (9/7) tail beats. The stripe-0 column word is read for
+the stripe's last even pixel, and the stripe-0 tail words during the first
+band-lines of stripe 1. In the ``both`` case the two stores fail in the same
+clock of band-line 1 of stripe 1, and the testbench requires that this
+happened. These cases also require that no corrected or untagged error is
+reported, and every other case requires that no error is reported at all.
+
 ``make test-dwt-spectral`` and ``make test-dwt-cross`` run the cases in
 Verilator. In their last run every case passed, and the largest difference
 of a 9/7 stripe from the floating-point lifting was 2.2 to 3.4 against
@@ -547,7 +610,10 @@ bounds of 3.2 to 4.0. ``make test-dwt-spectral-sim`` and ``make test-dwt-cross-s
 run one 5/3 case in the simulator, and ``make test-dwt-spectral-sim-97``
 and ``make test-dwt-cross-sim-97`` run the mixed case at level 3. The same
 two cases run at levels 1 and 2 under the targets with the suffix ``-l1``
-or ``-l2`` (``make test-dwt-cross-sim-97-l1``, for example).
+or ``-l2`` (``make test-dwt-cross-sim-97-l1``, for example). The nine
+memory error cases also run in the simulator, under
+``make test-dwt-spectral-sim-ecc-<flip>-l<level>`` (``make
+test-dwt-spectral-sim-ecc-tail-l1``, for example).
 
 The lifting unit has a testbench of its own (``dv/dwt_spectral/tb_lift.sv``,
 ``make test-dwt-lift``). It passes random sequences of 4 to 512 samples,

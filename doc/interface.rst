@@ -704,8 +704,9 @@ hit.
      - none, because words are read ahead of stripe assembly
    * - column and tail stores
      - spectral DWT, each level
-     - the stripe at the stage input for the column store, the stripe of the
-       held tail rows for the tail store
+     - the stripe whose word was read (the stripe of the band-lines for a
+       column word, the stripe of the held tail rows for a tail word), also
+       when the word is read after the next stripe has entered the stage
    * - line stores
      - along-track DWT, each level
      - the stripe of the line read
