@@ -178,6 +178,12 @@ weakness found by reading.
   job waits for samples that never come until software writes ABORT, so a
   job that stays active with an uncorrectable ingest error logged must be
   aborted.
+- When two levels of the spectral DWT report uncorrectable store errors in
+  the same clock, the merged event keeps the lowest level's tag only, so
+  the other level's stripe can go unflagged and unlogged. The top-level
+  column and tail store tests flip words a quarter into a stripe and do not
+  reach a stripe boundary; the boundary cases are shown in the spectral
+  testbench only.
 - When a staging word and a swept leaf word of the cube loader are both
   uncorrectable in one clock, both cubes take the load error, but the event
   carries only the staging word's tag. The swept cube's stripe is then not
