@@ -268,13 +268,13 @@ Unit               Die (um)        Cells   Macros Routed nets     DRC WC setup, 
 ``stream_arbiter`` 54.12 x 54.12   2,788   0      3,620/3,620     0   +1515.1, +18.2 +1664.1, +9.6  passed
 ``control``        67.98 x 67.98   16,261  0      16,827/16,827   0   +615.8, +72.6  +1436.3, +16.0 passed
 ``packetizer``     144.72 x 144.72 50,422  24     52,905/52,905   0   +292.7, +56.4  +1401.4, +13.4 passed
-``dwt_spectral1``  143.82 x 143.82 16,945  2      18,505/18,505   0   +317.3, +55.8  +1364.5, +15.3 passed
+``dwt_spectral1``  143.84 x 143.84 17,085  2      18,653/18,653   0   +338.5, +52.6  +1373.3, +13.9 passed
 ``dwt_cross1``     49.49 x 49.49   6,141   0      6,902/6,902     0   +486.9, +55.9  +1419.5, +24.6 passed
 ``dwt_along1``     508.41 x 508.41 35,310  29     37,081/37,081   0   +556.0, +35.0  +1293.6, +25.5 passed
-``dwt_spectral2``  116.79 x 116.79 16,598  8      18,164/18,164   0   +459.2, +52.6  +1390.6, +16.2 passed
+``dwt_spectral2``  116.80 x 116.80 16,845  8      18,393/18,393   0   +479.6, +54.4  +1373.7, +18.4 passed
 ``dwt_cross2``     49.23 x 49.23   6,069   0      6,832/6,832     0   +494.1, +57.0  +1360.9, +23.8 passed
 ``dwt_along2``     711.15 x 711.15 41,053  58     43,878/43,878   0   +467.2, +48.4  +1253.4, +22.6 passed
-``dwt_spectral3``  98.54 x 98.54   16,364  19     17,899/17,899   0   +550.9, +51.7  +1402.0, +14.7 passed
+``dwt_spectral3``  98.54 x 98.54   16,671  19     18,208/18,208   0   +566.2, +53.1  +1430.0, +13.8 passed
 ``dwt_cross3``     48.91 x 48.91   5,995   0      6,738/6,738     0   +491.2, +61.2  +1416.5, +27.3 passed
 ``dwt_along3``     390.44 x 390.44 20,384  17     21,683/21,683   0   +561.9, +38.3  +1345.4, +18.4 passed
 ================== =============== ======= ====== =============== === ============== ============== ===========
@@ -299,7 +299,8 @@ The cube loader, the lane and control were laid out again after the loader's
 staging error flag and sweep load error, the coder's decision register, the
 lane store's fill-read flag and the registered statistics steps of control.
 The ingest unit was laid out again once an uncorrectable input FIFO word
-flagged its stripe.
+flagged its stripe. The spectral stages of the three levels were laid out
+again once a store error was tagged with the stripe whose word was read.
 Control's worst setup path at WC now runs from the descriptor ring's write
 pointer (``dring_wr_i``) into a registered statistics step
 (``stat_step_q``). Its worst path between registers has 750.4 ps to spare,
