@@ -58,11 +58,11 @@ lane worst slack, estimate                   +14 ps                           ``
 lane latest path, netlist as written         +668.7 ps                        ``make synth-lane``
 lane interval loop, netlist as written       +662.4 ps                        ``make synth-lane``
 lifting step 0, step 1 and scaling, estimate +16, +20 and +1 ps               ``make synth-lift``
-engine cells, registers                      454,932 and 122,930              ``make synth``
-engine area, macros included                 1,515,019.9 um²                  ``make synth``
+engine cells, registers                      455,065 and 123,149              ``make synth``
+engine area, macros included                 1,515,053.8 um²                  ``make synth``
 engine macros                                578, holding 34,527,104 bits     ``make synth``
-engine worst slack, estimate                 +19 ps                           ``make synth``
-engine interval loop of the four lanes       +599.3 ps                        ``make synth``
+engine worst slack, estimate                 +3 ps                            ``make synth``
+engine interval loop of the four lanes       +709.2 ps                        ``make synth``
 ============================================ ================================ ================
 
 The lane's latest path in the estimate runs from the read-valid register of
@@ -72,8 +72,13 @@ section Decision register), so the sequencer's output FIFO no longer feeds
 the coder's first stage in the same clock.
 
 The engine meets the clock in the estimate. Its latest path runs from the
-second lifting step of the level 2 along-track datapath into its low-band
-register (372.7 ps to spare on the netlist as written). The CRC state loop
+second lifting step of the level 3 along-track datapath into its low-band
+register (67.6 ps to spare on the netlist as written). A run of this tree
+before its memory error fixes, with the coder's decision register alone,
+missed by 74 ps on a path from the mass memory response port into a
+statistics counter of control, through the counter's adder, with 703.7 ps
+missing on the netlist as written. Control now registers the counters'
+steps. The CRC state loop
 of the packetizer, which missed the clock by 95 ps before the CRC unit's word
 step was written as parity trees, has 1,355.9 ps to spare on the netlist as
 written. The estimate is sensitive to small changes far from its latest

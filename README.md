@@ -80,11 +80,11 @@ target named with each.
 | largest 9/7 coefficient (samples tripled), fixed point | bound 448,051 for any input, below the 524,287 limit; 439,932 reached by the worst-case input | `make test-dwt-ref` |
 | rate allocator search, a stripe alone | 398 clocks | `make test-rate-alloc` |
 | lossless stripes reconstructed sample by sample at the top level | every stripe published whole and unflagged, 262,144 samples per 16-band stripe | lossless tests of `make test` |
-| engine at 3.0 ns, slow corner (synthesis estimate) | +53 ps, met | `make synth` |
-| engine size | 455,789 cells, 578 macros holding 34.5 Mbit | `make synth` |
+| engine at 3.0 ns, slow corner (synthesis estimate) | +3 ps, met | `make synth` |
+| engine size | 455,065 cells, 578 macros holding 34.5 Mbit | `make synth` |
 | macro bits by group against the specification's budget | along-track 24.5 of 28.4, lanes 8.7 of 7.7, other 1.3 of 0.5, total 34.5 of 37 Mbit | `make synth` |
 | lane alone at 3.0 ns (synthesis estimate) | +14 ps worst slack, interval loop +662.4 ps | `make synth-lane` |
-| layout of every engine unit (ingest, LPDDR port, cube loader, cube writer, rate allocator, lane, stream arbiter, control, packetizer) and of the spectral, cross-track and along-track stages of all three levels, level-1 along-track at 32 bands, at 3.0 ns, WC and BC | 18 layouts, every net routed, no router DRC violation, worst setup +214.5 ps (control, WC) and worst hold +9.6 ps (stream arbiter, BC) | `make pnr` |
+| layout of every engine unit (ingest, LPDDR port, cube loader, cube writer, rate allocator, lane, stream arbiter, control, packetizer) and of the spectral, cross-track and along-track stages of all three levels, level-1 along-track at 32 bands, at 3.0 ns, WC and BC | 18 layouts, every net routed, no router DRC violation, worst setup +152.2 ps (lane, WC) and worst hold +9.6 ps (stream arbiter, BC) | `make pnr` |
 | routed netlists of those 18 layouts against their RTL | equivalent, exit status 0 for each | `make equiv` |
 | engine netlist from unknown state through reset | every valid, ready, PREADY, PSLVERR and interrupt output known after reset, 2,815 checks | `make gates` |
 | formal proofs | 57 proved: 28 of the FIFOs, arbiters and LPDDR port (unbounded), SECDED at 26 widths and the CRC-32 row sets against the bit-serial step (no state, depth 1 covers every input), the CRC-32 unit against its row sets (k-induction, k = 6), 5/3 lifting with its inverse (unbounded) | `make formal` |
@@ -115,9 +115,10 @@ gate-level runs.
 Each line is a missed target, a failing test, a feature not yet built or a
 weakness found by reading.
 
-- The engine meets 3.0 ns in the synthesis estimate by 53 ps only (`make
-  synth`), with its latest path in the level-1 along-track datapath, and the
-  estimate moves with small changes far from its latest path. With the
+- The engine meets 3.0 ns in the synthesis estimate by 3 ps only (`make
+  synth`), with its latest path in the level-3 along-track datapath, and the
+  estimate moves with small changes far from its latest path (+53 ps on this
+  tree before its memory error fixes, none of which touched that path). With the
   coder's decision register alone it missed by 74 ps, on a path from the
   mass memory response port into a statistics counter (-703.7 ps on the
   netlist as written), which control now registers.
@@ -125,7 +126,7 @@ weakness found by reading.
   on the coder's stop net, which fans out unbuffered from the coder into the
   write data of the sequencer's queue RAMs. The estimate of `make
   synth-lane` does not time that net, and the layout's repair closes it
-  (+233.1 ps setup at WC in `make pnr-lane`).
+  (+152.2 ps setup at WC in `make pnr-lane`).
 - The lossless throughput target (50 Msamples/s, rate_lossless of `make
   test-top-rate`) has not been measured to the end on this tree. On earlier
   RTL the best figure is 51.9 Msamples/s taken with no drop over 9 of 16
