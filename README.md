@@ -90,7 +90,6 @@ target named with each.
 | formal proofs | 57 proved: 28 of the FIFOs, arbiters and LPDDR port (unbounded), SECDED at 26 widths and the CRC-32 row sets against the bit-serial step (no state, depth 1 covers every input), the CRC-32 unit against its row sets (k-induction, k = 6), 5/3 lifting with its inverse (unbounded) | `make formal` |
 | mutation table, 58 deliberate one-line faults (29 rows of the first draws, 29 of the later one over the lifting, SECDED, rate allocator, CRC-32, ingest timeout and the engine's wiring) | 56 rows in CI: 52 killed, rows 57 and 58 proved equivalent by their own checks, rows 4 and 19 waived with reasons; of the two wiring rows run outside CI, row 64 killed and row 66 a listed survivor | `make mutants`, `make mutants MUTANT_UNITS=top` |
 | line and branch coverage of the RTL, unit and top-level tests | 98.2% of lines and 98.9% of branches (shared infrastructure, `rtl/common` and `rtl/top`, 83.2% of lines) | `make coverage` |
-| one top-level test on the engine netlist, four-state from unknown values | hot_pixel, 1011 passed, 0 failed, 345,241 clocks, every one of the 262,144 samples equal to the sensor's | `make gates-test` |
 
 The figures below were measured on earlier RTL, before the along-track
 stores were packed, the pass recorder's slope test was split, the
@@ -106,6 +105,7 @@ counters. They have not been measured again on this tree.
 | budget use of two fixed-rate stripes, 192 bands, 1 bit per sample | 100.0% and 100.0% | `make test-top-long` (main192_rate) |
 | top-level jobs of two 192-band stripes, lossless, fixed rate and fixed quality | pass, 11.9, 23.8 and 7.2 million clocks | `make test-top-long` |
 | 96 of 192 band-lines missing at the flight rate, filled without a drop | pass, 15.0 million clocks | `make test-top-long` (missing96_192) |
+| one top-level test on the engine netlist, four-state from unknown values | hot_pixel, 1011 passed, 0 failed, 345,241 clocks, every one of the 262,144 samples equal to the sensor's | `make gates-test` |
 
 `doc/synthesis.rst` gives the paths, the layout figures of each unit and the
 gate-level runs.
@@ -156,6 +156,10 @@ weakness found by reading.
   layout, and the level-1 along-track stage was laid out at 32 bands, not at
   the default 256. The stream arbiter, with 2,092 ports and about 1,500
   cells, is laid out at 5% utilization so that its pins fit the die edge.
+- `make gates-test` does not run on this tree: the packet buffer test now
+  watches the buffer's RAM port and flips its bits through the RTL's
+  hierarchy, outside the part of the testbench that the gate-level copy
+  leaves out, so the copy is refused. Its figure is of earlier RTL.
 - The gate-level top-level test (`make gates-test`) takes about 45 minutes
   and is not part of CI. Tests that flip memory bits reach into the RTL's
   hierarchy and cannot run on the netlist.
