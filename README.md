@@ -91,20 +91,36 @@ target named with each.
 | mutation table, 58 deliberate one-line faults (29 rows of the first draws, 29 of the later one over the lifting, SECDED, rate allocator, CRC-32, ingest timeout and the engine's wiring) | 56 rows in CI: 52 killed, rows 57 and 58 proved equivalent by their own checks, rows 4 and 19 waived with reasons; of the two wiring rows run outside CI, row 64 killed and row 66 a listed survivor | `make mutants`, `make mutants MUTANT_UNITS=top` |
 | line and branch coverage of the RTL, unit and top-level tests | 98.2% of lines and 98.9% of branches (shared infrastructure, `rtl/common` and `rtl/top`, 83.2% of lines) | `make coverage` |
 
-The figures below were measured on earlier RTL, before the along-track
-stores were packed, the pass recorder's slope test was split, the
-packetizer's CRC moved behind its packet buffer and was rewritten as parity
-trees, and the spectral and cross-track stages shared their position
-counters. They have not been measured again on this tree.
+The top-level runs below were measured at commit c8a5870, which carries the
+coder's decision register, from the build of `make test-top-rate` (one
+thread, -O2), one run to a core. The LPDDR model answers reads in 40 to 300
+clocks and accepts writes in 75% of clocks in the rate runs. The sensor
+offers 101.9 Msamples/s (305 beats per 1,000 clocks) in fixed-rate runs and
+51.9 in lossless runs, and an assertion fails the run if it is ever
+stalled. The later commits of this tree change memory error handling, the
+statistics counters and the packetizer's error log, and these runs were not
+repeated after them.
 
 | Figure | Result | Target |
 |---|---|---|
-| sustained input of 16 fixed-rate stripes of 16 bands at 0.5, 1.0 and 2.0 bits per sample, LPDDR reads 40 to 300 cycles, 25% write back-pressure | 101.9 Msamples/s at each rate, no stripe dropped | `make test-top-rate` |
-| budget use of each of those 48 fixed-rate stripes | 100.0% in every stripe | `make test-top-rate` |
-| fixed rate at 1.0 bit per sample, 192 bands, same LPDDR conditions (rate192_fixed_one) | stopped after 25.3 million clocks: 2 of 16 stripes coded and published, no drop, at 101.9 Msamples/s offered | `make test-top-rate192` |
-| budget use of two fixed-rate stripes, 192 bands, 1 bit per sample | 100.0% and 100.0% | `make test-top-long` (main192_rate) |
-| top-level jobs of two 192-band stripes, lossless, fixed rate and fixed quality | pass, 11.9, 23.8 and 7.2 million clocks | `make test-top-long` |
-| 96 of 192 band-lines missing at the flight rate, filled without a drop | pass, 15.0 million clocks | `make test-top-long` (missing96_192) |
+| fixed rate, 16 stripes of 16 bands at 0.5, 1.0 and 2.0 bits per sample | 101.9 Msamples/s sustained at each rate (100.9, 100.3 and 99.3 end to end), no stripe dropped | `make test-top-rate` |
+| budget use of those 48 fixed-rate stripes | 100.0% in every stripe | `make test-top-rate` |
+| lossless, 16 stripes of 16 bands (rate_lossless) | 51.9 Msamples/s sustained (51.1 end to end), no stripe dropped, all 4,194,304 samples rebuilt exactly | `make test-top-rate` |
+| fixed rate at 1.0 bit per sample, 4 stripes of 192 bands (rate192_fixed_one) | 101.9 Msamples/s sustained (96.1 end to end), no stripe dropped, 100.0% of the budget in each of the 4 stripes | `make test-top-rate192` |
+| lossless, 2 stripes of 192 bands (rate192_lossless) | 52.0 Msamples/s sustained (46.8 end to end), no stripe dropped, all 6,291,456 samples rebuilt exactly | `make test-top-rate192` |
+| fixed rate at 0.5 and 2.0 bits per sample, 2 stripes of 192 bands each (rate192_fixed_half, rate192_fixed_two) | 101.9 Msamples/s sustained (95.5 and 85.8 end to end), no stripe dropped, 100.0% of the budget in each stripe | `make test-top-rate192` |
+| long top-level jobs of 2 stripes of 192 bands: lossless (main192_lossless), 5/3 and 9/7 fixed rate at the flight rate (main192_rate, main192_97_rate), fixed quality (quality192_middle) | pass in 11.9, 23.8, 23.7 and 7.2 million clocks, 100.0% of the budget in every fixed-rate stripe | `make test-top-long` |
+| 96 of 192 band-lines missing at the flight rate (missing96_192), and a line with 191 of 192 missing (missing191_192) | pass in 15.0 and 25.4 million clocks | `make test-top-long` |
+
+The 16-stripe figures are at 16 bands. The 192-band rate runs are cut to 4
+stripes at 1.0 bit per sample and to 2 stripes otherwise, so that each ends
+in under 75 minutes.
+
+The figures below were measured on earlier RTL and have not been measured
+again on this tree.
+
+| Figure | Result | Target |
+|---|---|---|
 | one top-level test on the engine netlist, four-state from unknown values | hot_pixel, 1011 passed, 0 failed, 345,241 clocks, every one of the 262,144 samples equal to the sensor's | `make gates-test` |
 
 `doc/synthesis.rst` gives the paths, the layout figures of each unit and the
@@ -127,19 +143,10 @@ weakness found by reading.
   write data of the sequencer's queue RAMs. The estimate of `make
   synth-lane` does not time that net, and the layout's repair closes it
   (+152.2 ps setup at WC in `make pnr-lane`).
-- The lossless throughput target (50 Msamples/s, rate_lossless of `make
-  test-top-rate`) has not been measured to the end on this tree. On earlier
-  RTL the best figure is 51.9 Msamples/s taken with no drop over 9 of 16
-  stripes.
-- The 192-band runs of `make test-top-rate192` have not been run to the end.
-  rate192_fixed_one was stopped after 2 of its 16 stripes on earlier RTL, and
-  rate192_lossless, rate192_fixed_half and rate192_fixed_two were not
-  started. At about 1,700 clocks per second on a loaded machine a 16-stripe
-  192-band job of about 170 million clocks takes more than a day.
-- None of the long top-level tests (`make test-top-long`) has been run on
-  this tree. main192_lossless, main192_rate, quality192_middle and
-  missing96_192 passed on earlier RTL, and main192_97_rate, quality192_97
-  and missing191_192 have not been run to the end.
+- quality192_97 of `make test-top-long` (9/7 fixed quality, 2 stripes of
+  192 bands sent at one sample per clock) has not been seen to end. On
+  commit c8a5870 it ran past 60 million clocks without finishing, where the
+  same job with the 5/3 filter (quality192_middle) ends in 7.2 million.
 - The lanes hold 8.7 Mbit of macros against their line of 7.7 in the
   specification's budget (leaf stores fill 75% of their macro bits, octree
   stores 67%), and the ingest FIFO fills 58% of its macros. The engine's
