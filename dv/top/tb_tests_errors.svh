@@ -765,59 +765,70 @@
 
   // Single flips while stripe 0 is in the memory, then double flips of Hamming bits while stripe 1
   // is. Stripe 0 must be exact and unflagged. Stripe 1 must be exact apart from trailer bit 1,
-  // which a tagged memory sets from some cube to the stripe's end and an untagged one never sets.
-  // A staging error must also set bit 2 on the cube that takes the word, one of the cubes staged
-  // between the last flip round and the rise of the count. The read and packet buffers are
-  // flipped once while they hold only cube 4's packet, which must be the first flagged. The
-  // packet buffer test runs four stripes and then flips one word split over the last packet of
-  // stripe 1 or 2 and the first of the next stripe. A recorder error ends the cube's hull early,
-  // so the data of the flagged packets of a fixed-rate stripe is not compared.
+  // which is set from some cube to the stripe's end, and from its first cube by an ingest error,
+  // which is seen while the stripe is assembled. A staging error must also set bit 2 on the cube that takes the word, one of the cubes staged
+  // between the last flip round and the rise of the count. An octree store error read by the
+  // loader's sweep sets bits 1 and 2 on the cube being loaded, so the first packet of stripe 1
+  // with bit 2 must carry both. The tail stores also take one round of double flips early in
+  // stripe 1, when they hold the tail rows of stripe 0, which must then be logged and flagged.
+  // The read and packet buffers are flipped once while they hold only cube 4's packet, which must
+  // be the first flagged. The packet buffer test runs four stripes and then flips one word split
+  // over the last packet of stripe 1 or 2 and the first of the next stripe. A recorder error ends
+  // the cube's hull early, so the data of the flagged packets of a fixed-rate stripe is not
+  // compared.
   task automatic test_ecc_memory(input int memory);
     localparam int MaxStripes = 4;
     job_t job;
     logic [31:0] data;
+    logic [31:0] previous;
     logic [31:0] corrected;
     logic [31:0] uncorrected;
     logic [31:0] expected_log;
     longint unsigned first_beat;
     longint unsigned deadline;
-    bit stripe_tagged;
-    bit either_log;
+    bit boundary_flip;
     bit packet_named;
     bit split;
     int split_stripe;
     int staging_first;
     int staging_last;
     int staging_taken;
+    int load_error_cube;
+    bit [7:0] load_error_flags;
     int first_flagged[MaxStripes];
     int flagged[MaxStripes];
     bit gap[MaxStripes];
     int clean_stripes;
     int cubes;
+    longint unsigned stripe_beats;
     program_rings(32'h0100_0000, 1024);
     job = make_job(0, PatternScene, 16, memory == FlipPacketBuffer ? MaxStripes : 2,
                    memory == FlipPoints || memory == FlipReportStore ? JobFixedRate : JobLossless,
                    120 + memory);
     prepare(job);
     cubes = job.packets / job.stripes;
-    stripe_tagged = memory != FlipIngestFifo;
-    // the octree store of the buffer being loaded reports without a tag
-    either_log = memory == FlipOctree;
+    stripe_beats = longint'(StripeLines) * job.bands * Pixels;
+    boundary_flip = memory == FlipTailStore;
     packet_named = memory == FlipReadBuffer || memory == FlipPacketBuffer;
     split_stripe = -1;
     staging_first = -1;
     staging_last = -1;
     staging_taken = -1;
+    load_error_cube = -1;
+    load_error_flags = 0;
     if (packet_named) begin
       for (int cube = NamedCube; cube < cubes; cube++) begin
         tb_expect_flags(job.job_id, 1, cube, TrailerEcc, 3);
       end
-    end else if (memory == FlipStaging) begin
+    end else if (memory == FlipStaging || memory == FlipOctree) begin
       // the load error of the cube that takes the word adds bit 2, and later cubes may carry it
       tb_expect_flags(job.job_id, 1, -1, TrailerEcc | TrailerLpddrCube, 1);
-    end else if (stripe_tagged) begin
+    end else if (memory == FlipIngestFifo) begin
+      tb_expect_flags(job.job_id, 1, -1, TrailerEcc, 3);
+    end else begin
       tb_expect_flags(job.job_id, 1, -1, TrailerEcc, memory == FlipPoints ? 2 : 1);
     end
+    if (boundary_flip) tb_expect_flags(job.job_id, 0, -1, TrailerEcc, 1);
 
     // the read buffer drains at once unless the mass memory holds the writer back
     if (memory == FlipReadBuffer) u_mass.ready_percent = 10;
@@ -842,6 +853,30 @@
         reg_read(RegErrorLog, data);
         tb_check(32'(data[7:0]) != ReasonEcc, $sformatf("ERROR_LOG %08x after single flips", data));
         clear_single_flips(memory);
+
+        // tail rows of stripe 0 read during the first band-lines of stripe 1
+        if (boundary_flip) begin
+          tb_check(u_sensor.beats - first_beat < stripe_beats, $sformatf(
+                   "single flips counted only at beat %0d, after stripe 0", u_sensor.beats -
+                   first_beat));
+          while (u_sensor.beats < first_beat + stripe_beats + longint'(Pixels) / 4 &&
+                 cycle < deadline) begin
+            wait_cycles(1);
+          end
+          reg_read(RegStatEccUncorrected, previous);
+          flip_double = 1'b1;
+          flip_target = memory;
+          @(negedge clk);
+          ->flip_request;
+          wait_cycles(1);
+          flip_target = -1;
+          $display("double flips in the tail rows of stripe 0 at beat %0d, clock %0d",
+                   u_sensor.beats - first_beat, cycle);
+          expect_rise(RegStatEccUncorrected, previous, 40000, "tail rows of stripe 0");
+          wait_cycles(1000);
+          expect_reg(RegErrorLog, '1, (job.job_id << 24) | (0 << 8) | ReasonEcc,
+                     "ERROR_LOG after the tail rows of stripe 0");
+        end
 
         flip_first_row = memory == FlipReportStore ? 2 : 0;
         flip_last_row = 255;
@@ -875,7 +910,7 @@
     reg_read(RegIrqStatus, data);
     tb_check(data[IrqEcc], $sformatf("IRQ_STATUS %08x without the ECC bit", data));
     tb_check(irq, "irq_o low with the ECC interrupt pending and enabled");
-    expected_log = stripe_tagged ? (job.job_id << 24) | (1 << 8) | ReasonEcc : ReasonEcc;
+    expected_log = (job.job_id << 24) | (1 << 8) | ReasonEcc;
     reg_read(RegErrorLog, data);
     $display("ERROR_LOG %08x", data);
     if (split_stripe >= 0) begin
@@ -884,8 +919,8 @@
                "ERROR_LOG %08x, expected reason %0d for stripe %0d", data, ReasonEcc,
                split_stripe + 1));
     end else begin
-      tb_check(data == expected_log || (either_log && data == ReasonEcc), $sformatf(
-               "ERROR_LOG %08x, expected %08x", data, expected_log));
+      tb_check(data == expected_log, $sformatf("ERROR_LOG %08x, expected %08x", data,
+                                               expected_log));
     end
 
     // error bits of the descriptors, in publication order
@@ -911,8 +946,8 @@
         gap[stripe] = 1'b1;
       end
 
-      // trailer flags of a staging run, at the packet's last 16 bytes in the ring
-      if (memory == FlipStaging && stripe == 1) begin
+      // trailer flags of a load error run, at the packet's last 16 bytes in the ring
+      if ((memory == FlipStaging || memory == FlipOctree) && stripe == 1) begin
         bit [127:0] trailer;
         int cube;
         cube = int'(descriptor[88+:8]);
@@ -923,27 +958,42 @@
             cube <= staging_last && staging_taken < 0) begin
           staging_taken = cube;
         end
+        if ((trailer[7:0] & 8'(TrailerLpddrCube)) != 0 && load_error_cube < 0) begin
+          load_error_cube = cube;
+          load_error_flags = trailer[7:0];
+        end
       end
     end
     for (int stripe = 0; stripe < job.stripes; stripe++) begin
       $display("flagged packets: %0d in stripe %0d, from cube %0d", flagged[stripe], stripe,
                first_flagged[stripe]);
     end
-    tb_check(flagged[0] == 0, $sformatf("%0d packets of stripe 0 flagged", flagged[0]));
-    if (!stripe_tagged) begin
-      tb_check(flagged[1] == 0, $sformatf("%0d packets of stripe 1 flagged by an untagged error",
-                                          flagged[1]));
+    if (boundary_flip) begin
+      tb_check(flagged[0] != 0, "no packet of stripe 0 flagged after its tail rows were read");
+      tb_check(!gap[0], $sformatf(
+               "stripe 0 has an unflagged packet after cube %0d was flagged", first_flagged[0]));
     end else begin
-      // a tagged log needs a flagged stripe, an untagged one may have none
-      tb_check(flagged[1] != 0 || (either_log && data == ReasonEcc),
-               "no packet of stripe 1 flagged");
-      tb_check(!gap[1], $sformatf(
-               "stripe 1 has an unflagged packet after cube %0d was flagged", first_flagged[1]));
-      if (packet_named) begin
-        tb_check(first_flagged[1] == NamedCube, $sformatf(
-                 "first flagged packet of stripe 1 is cube %0d, expected cube %0d",
-                 first_flagged[1], NamedCube));
-      end
+      tb_check(flagged[0] == 0, $sformatf("%0d packets of stripe 0 flagged", flagged[0]));
+    end
+    tb_check(flagged[1] != 0, "no packet of stripe 1 flagged");
+    tb_check(!gap[1], $sformatf("stripe 1 has an unflagged packet after cube %0d was flagged",
+                                first_flagged[1]));
+    if (packet_named) begin
+      tb_check(first_flagged[1] == NamedCube, $sformatf(
+               "first flagged packet of stripe 1 is cube %0d, expected cube %0d", first_flagged[1],
+               NamedCube));
+    end
+    if (memory == FlipIngestFifo) begin
+      tb_check(flagged[1] == cubes, $sformatf("%0d of %0d packets of stripe 1 flagged", flagged[1],
+                                              cubes));
+    end
+    if (memory == FlipOctree) begin
+      // a lane error sets bit 1 alone, a sweep error bits 1 and 2 on the cube it loads
+      $display("first packet of stripe 1 with trailer bit 2: cube %0d, flags %02x",
+               load_error_cube, load_error_flags);
+      tb_check(load_error_cube < 0 || load_error_flags == 8'(TrailerEcc | TrailerLpddrCube),
+               $sformatf("stripe 1 cube %0d: first trailer with bit 2 is %02x, expected %02x",
+                         load_error_cube, load_error_flags, TrailerEcc | TrailerLpddrCube));
     end
     if (memory == FlipStaging) begin
       // the word was staged at the last flip round and read by the time the count rose
