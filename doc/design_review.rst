@@ -641,10 +641,9 @@ that none fails on it.
        the first word of stripe 1 read while stripe 0 is assembled, the same
        without a grant, a word across the stripe start and a word holding a
        flag entry). The top-level ``ecc_ingest_fifo`` test with seeds 1 and
-       2 now sees trailer bit 1 in every packet of stripe 1 and in none of
-       stripe 0, and ERROR_LOG naming job 124 and stripe 1. It still expects
-       no flagged packet and an untagged log, so it fails until its
-       expectations follow this row.
+       2 sees trailer bit 1 in every packet of stripe 1 and in none of
+       stripe 0, and ERROR_LOG naming job 124 and stripe 1, and requires
+       that outcome.
    * - CR-spectraltag
      - The spectral stage tagged an uncorrectable store error with the
        stripe last accepted at its input. A tail word of stripe N read during

@@ -179,11 +179,9 @@ weakness found by reading.
   CI.
 - A pass recorder point corrupted after its last check read and before the
   read that sends it goes out as read, with the cube flagged only.
-- The octree store test still accepts an error log without a stripe,
-  which the engine no longer gives (seeds 1 and 2 log job and stripe). No
-  top-level run has flipped a leaf word between its load and the sweep's
-  read, so the load error set by a swept leaf is shown in the loader and
-  lane testbenches only.
+- No top-level run has flipped a leaf word between its load and the
+  sweep's read, so the load error set by a swept leaf is shown in the
+  loader and lane testbenches only.
 - A two-bit error in an input FIFO word flags the stripe its entry acts on
   and every later stripe of the job, also when only sample bits flipped. If
   the flip turns an entry's kind into one that fills fewer positions, the
