@@ -659,6 +659,8 @@ that none fails on it.
      - ``test-dwt-spectral`` cases ``l1_ecc_column`` to ``l3_ecc_both`` and
        the simulator targets ``test-dwt-spectral-sim-ecc-*``. Each case
        failed on the earlier RTL with the stripe-0 errors logged on stripe 1.
-       The top-level ``ecc_column_store`` and ``ecc_tail_store`` tests pass
-       with seeds 1 and 2, but their double flips start a quarter into
-       stripe 1 and do not reach the boundary.
+       The top-level ``ecc_tail_store`` test (seeds 1 and 2) flips every
+       tail word 128 beats into stripe 1, while the store holds stripe 0's
+       tail rows, and requires the log of stripe 0 (it failed on the earlier
+       RTL with stripe 1 logged). ``ecc_column_store`` flips words a quarter
+       into stripe 1 and does not reach the boundary.

@@ -191,8 +191,8 @@ weakness found by reading.
 - When two levels of the spectral DWT report uncorrectable store errors in
   the same clock, the merged event keeps the lowest level's tag only, so
   the other level's stripe can go unflagged and unlogged. The top-level
-  column and tail store tests flip words a quarter into a stripe and do not
-  reach a stripe boundary; the boundary cases are shown in the spectral
+  tail store test reaches a stripe boundary (stripe 0's tail rows read in
+  stripe 1), but the column store's boundary read is shown in the spectral
   testbench only.
 - When a staging word and a swept leaf word of the cube loader are both
   uncorrectable in one clock, both cubes take the load error, but the event
