@@ -143,10 +143,12 @@ weakness found by reading.
   write data of the sequencer's queue RAMs. The estimate of `make
   synth-lane` does not time that net, and the layout's repair closes it
   (+152.2 ps setup at WC in `make pnr-lane`).
-- quality192_97 of `make test-top-long` (9/7 fixed quality, 2 stripes of
-  192 bands sent at one sample per clock) has not been seen to end. On
-  commit c8a5870 it ran past 60 million clocks without finishing, where the
-  same job with the 5/3 filter (quality192_middle) ends in 7.2 million.
+- quality192_97 of `make test-top-long` fails: in a 9/7 fixed-quality job of
+  2 stripes of 192 bands sent at one sample per clock, stripe 0 is
+  published and the second stripe is never coded, so the job hangs until
+  software aborts it (`dv/top/FAILURES.rst`, F-5, seen on commit c8a5870
+  after 77.7 million clocks). The cause has not been traced. The same job
+  with the 5/3 filter and the 9/7 fixed-rate job at the flight rate pass.
 - The lanes hold 8.7 Mbit of macros against their line of 7.7 in the
   specification's budget (leaf stores fill 75% of their macro bits, octree
   stores 67%), and the ingest FIFO fills 58% of its macros. The engine's
