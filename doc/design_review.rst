@@ -94,8 +94,9 @@ that none fails on it.
        stripes at 256 bands back to back at one sample per clock, in_ready
        never low) and the mixed runs. At the top level ``main16_97_rate``
        (``make test-top``) sends two 9/7 stripes at one sample per clock, and
-       so does ``quality192_97`` at 192 bands (``make test-top-long``, not yet
-       run to the end). ``main16_97_quality``, ``filter_switch`` and
+       so does ``quality192_97`` at 192 bands (``make test-top-long``), which
+       fails because its second stripe is never coded (a known failure, F-5
+       of the top-level failures). ``main16_97_quality``, ``filter_switch`` and
        ``main192_97_rate`` send their 9/7 stripes at the flight rate.
    * - DR-8
      - The threshold is found after the early cubes' pass recorders are
