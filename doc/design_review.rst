@@ -286,10 +286,10 @@ that none fails on it.
      - moderate
      - One build per testbench and simulator, runs in parallel across the
        cores, repeated runs dropped.
-     - Not yet covered. The top-level tests run from one build, but the
-       CI time last measured in the README, 51 minutes on eight cores, is
-       above the 42 minutes of the failing case and is a known issue. No
-       run checks the time.
+     - The top-level tests run from one build. The last ``.ci/run`` given
+       in the README took 38 minutes on eight cores, below the 42 minutes of
+       the failing case but above the half-hour aim, which is a known
+       issue. No run checks the time.
    * - LR-10
      - The lane's runs were judged by their closing line alone, so an
        assertion or a crash after it passed.

@@ -222,8 +222,10 @@ weakness found by reading.
   so they show the target is met but not the margin. back_to_back's drop
   depends on the lanes being slower than the sensor, so a much faster lane
   would make it fail.
-- CI is above its aim of half an hour: one `.ci/run` of this tree on a
-  clean clone took 51 minutes on eight cores, with every step passing.
+- CI is above its aim of half an hour: one `.ci/run` on a clean clone of
+  this tree (before its last documentation commits and the known-failure
+  listing of quality192_97, a test outside CI) took 38 minutes on eight
+  cores, with every step passing (2,707,897 passed, 0 failed).
 
 ## Building and testing
 
