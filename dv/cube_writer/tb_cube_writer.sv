@@ -14,7 +14,7 @@ module tb
 
   localparam cfg_t Cfg = writer_cfg();
   localparam int unsigned Ids = 4;
-  localparam int unsigned Stripes = 7;
+  localparam int unsigned Stripes = 8;
   localparam int unsigned Bands = 16;
   localparam int unsigned Cubes = Bands;
   localparam int unsigned StripeBytes = Cubes * CubeBytes;
@@ -507,14 +507,45 @@ module tb
 
   // each level takes a sample a clock and emits pair m with every sample of line
   // 2m + 2 (the last with line Y - 1), so a stalled pair stalls its input, and
-  // levels 2 and 3 take only the LLL samples passed on from the level above
+  // levels 2 and 3 take only the LLL samples passed on from the level above.
+  // A 9/7 level emits pair m with line 2m + 4, pair Y/2 - 2 with line Y - 1 and
+  // pair Y/2 - 1 from its tail after the last line, one a clock. With a next-port
+  // limit a level waits while that many LLL samples are queued for the level below.
   int unsigned level_credit[4];
+  int unsigned next_limit;
   longint unsigned transform_samples;
   longint unsigned transform_clocks;
   int unsigned transform_pairs;
   int unsigned transform_stalls;
 
-  task automatic transform_level(input int unsigned stripe, input int unsigned level);
+  task automatic emit_pair(input int unsigned stripe, input int unsigned level,
+                           input int unsigned band, input int unsigned x, input int unsigned m,
+                           input int unsigned total, inout int unsigned sent);
+    dwt_pair_t beat;
+    if (level < 3 && next_limit != 0 && is_lll(level, band, x, m)) begin
+      while (level_credit[level+1] >= next_limit) begin
+        if (level == 1) transform_stalls++;
+        @(posedge clk);
+      end
+    end
+    beat = make_pair(stripe, level, band, x, m);
+    beat.first = (sent == 0);
+    beat.last = (sent + 1 == total);
+    pair[level-1] <= beat;
+    pair_valid[level-1] <= 1'b1;
+    @(posedge clk);
+    while (!pair_ready[level-1]) begin
+      if (level == 1) transform_stalls++;
+      @(posedge clk);
+    end
+    pair_valid[level-1] <= 1'b0;
+    if (level == 1) transform_pairs++;
+    if (level < 3 && is_lll(level, band, x, m)) level_credit[level+1]++;
+    sent++;
+  endtask
+
+  task automatic transform_level(input int unsigned stripe, input int unsigned level,
+                                 input bit filter97);
     int unsigned nb, w, y, total, sent;
     longint unsigned start;
     nb = level_nb(level);
@@ -526,33 +557,21 @@ module tb
     for (int unsigned line = 0; line < y; line++) begin
       bit emits;
       int unsigned m;
-      emits = (line >= 2 && line % 2 == 0) || (line == y - 1);
-      m = (line == y - 1) ? y / 2 - 1 : line / 2 - 1;
+      if (filter97) begin
+        emits = (line >= 4 && line % 2 == 0) || (line == y - 1);
+        m = (line == y - 1) ? y / 2 - 2 : line / 2 - 2;
+      end else begin
+        emits = (line >= 2 && line % 2 == 0) || (line == y - 1);
+        m = (line == y - 1) ? y / 2 - 1 : line / 2 - 1;
+      end
       for (int unsigned band = 0; band < nb; band++) begin
         for (int unsigned x = 0; x < w; x++) begin
           if (level > 1) begin
             while (level_credit[level] == 0) @(posedge clk);
             level_credit[level]--;
           end
-          if (emits) begin
-            dwt_pair_t beat;
-            beat = make_pair(stripe, level, band, x, m);
-            beat.first = (sent == 0);
-            beat.last = (sent + 1 == total);
-            pair[level-1] <= beat;
-            pair_valid[level-1] <= 1'b1;
-            @(posedge clk);
-            while (!pair_ready[level-1]) begin
-              if (level == 1) transform_stalls++;
-              @(posedge clk);
-            end
-            pair_valid[level-1] <= 1'b0;
-            if (level == 1) transform_pairs++;
-            if (level < 3 && is_lll(level, band, x, m)) level_credit[level+1]++;
-            sent++;
-          end else begin
-            @(posedge clk);
-          end
+          if (emits) emit_pair(stripe, level, band, x, m, total, sent);
+          else @(posedge clk);
         end
       end
     end
@@ -560,17 +579,26 @@ module tb
       transform_samples = longint'(y) * nb * w;
       transform_clocks  = cycle - start;
     end
+    if (filter97) begin
+      for (int unsigned band = 0; band < nb; band++) begin
+        for (int unsigned x = 0; x < w; x++) begin
+          emit_pair(stripe, level, band, x, y / 2 - 1, total, sent);
+        end
+      end
+    end
     fed_levels[stripe]++;
   endtask
 
-  task automatic drive_transform(input int unsigned stripe);
+  task automatic drive_transform(input int unsigned stripe, input bit filter97,
+                                 input int unsigned limit);
     level_credit = '{default: 0};
+    next_limit = limit;
     transform_pairs = 0;
     transform_stalls = 0;
     fork
-      transform_level(stripe, 1);
-      transform_level(stripe, 2);
-      transform_level(stripe, 3);
+      transform_level(stripe, 1, filter97);
+      transform_level(stripe, 2, filter97);
+      transform_level(stripe, 3, filter97);
     join
   endtask
 
@@ -761,7 +789,7 @@ module tb
 
     // stripe 1: the three levels as the transform emits them
     make_stripe(1, 0, 3'd4, 0);
-    drive_transform(1);
+    drive_transform(1, 1'b0, 0);
     wait_done(3'd4, 1, "transform stripe");
     check(!last_done[4].lpddr_error && !last_done[4].saturated, "transform stripe: no flags");
     check(done_outstanding[4] == 0, "transform stripe: done after its last write response");
@@ -843,6 +871,28 @@ module tb
     check(!last_done[6].lpddr_error && !last_done[7].lpddr_error, "overlapped stripes: no flags");
     check_image(5, "first overlapped stripe");
     check_image(6, "second overlapped stripe");
+
+    // stripe 7: 9/7 emission at one sample a clock with the top-level memory model's
+    // response delay, each level held by a full next port of 12 LLL samples
+    begin
+      int unsigned saved_min, saved_max;
+      saved_min   = latency_min;
+      saved_max   = latency_max;
+      latency_min = 2;
+      latency_max = 81;
+      make_stripe(7, 1, 3'd3, 0);
+      drive_transform(7, 1'b1, 12);
+      wait_done(3'd3, 1, "9/7 stripe");
+      check(!last_done[3].lpddr_error && !last_done[3].saturated, "9/7 stripe: no flags");
+      check_image(7, "9/7 stripe");
+      $display("9/7 levels mixed: %0d input samples per 1000 clocks, %0d stall clocks",
+               (1000 * transform_samples) / (transform_samples + transform_stalls),
+               transform_stalls);
+      check(transform_stalls == 0, $sformatf(
+            "9/7 stripe: the transform input waited %0d clocks", transform_stalls));
+      latency_min = saved_min;
+      latency_max = saved_max;
+    end
 
     repeat (100) @(posedge clk);
     check(idle, "writer idle at the end");
