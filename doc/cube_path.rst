@@ -158,6 +158,16 @@ every row collector, up to 2.6 Mbit in each level-1 collector with 256
 bands. Holding the rate therefore needs more writes in flight (32 is enough
 for level 1 alone, not for the mixed case) or such a line store.
 
+A 9/7 level emits pair m with line 2m + 4 and its last pair from the tail
+after line Y - 1, so its levels overlap differently. The testbench also
+drives a 9/7 stripe at one sample per clock with write responses 2 to 81
+clocks after the last beat, as in the top-level LPDDR model, and lets each
+level queue at most 12 LLL samples for the next. The input is then held
+for 1,357 clocks in 262,144 samples with seed 1 (994 samples per 1,000
+clocks), and that case fails. Because every held clock stays in the ingest
+FIFO at one sample per clock, a 9/7 job of two 192-band stripes overflows
+the FIFO in its second stripe and loses the rest of that stripe.
+
 Cube loader
 -----------
 

@@ -95,9 +95,11 @@ that none fails on it.
        never low) and the mixed runs. At the top level ``main16_97_rate``
        (``make test-top``) sends two 9/7 stripes at one sample per clock, and
        so does ``quality192_97`` at 192 bands (``make test-top-long``), which
-       fails because its second stripe is never coded (a known failure, F-5
-       of the top-level failures). ``main16_97_quality``, ``filter_switch`` and
-       ``main192_97_rate`` send their 9/7 stripes at the flight rate.
+       fails because the cube writer holds the transform input in about
+       0.4 % of clocks, so the ingest FIFO overflows and the second stripe
+       is dropped (a known failure, F-5 of the top-level failures).
+       ``main16_97_quality``, ``filter_switch`` and ``main192_97_rate`` send
+       their 9/7 stripes at the flight rate.
    * - DR-8
      - The threshold is found after the early cubes' pass recorders are
        reused, and stripes mix in one histogram.
