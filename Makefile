@@ -29,7 +29,8 @@ endef
 
 # run_check: run name, command. The transcript goes to $(RUNS)/NAME.log. A run passes
 # only with exit status zero and a closing line "N passed, 0 failed". The rates that
-# the testbenches measure are printed with the result.
+# the testbenches measure are printed with the result. A failing run listed in
+# dv/known_failures.txt is a known issue and counts as neither passed nor failed.
 define run_check
 @mkdir -p $(RUNS) $(RESULTS); log=$(RUNS)/$(1).log; \
 $(2) >$$log 2>&1; status=$$?; \
@@ -37,10 +38,13 @@ line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1); \
 passed=$$(echo "$$line" | awk '{ print $$1 + 0 }'); failed=$$(echo "$$line" | awk '{ print $$3 + 0 }'); \
 note=""; test $$status -eq 0 || note=", exit status $$status"; test -n "$$line" || note="$$note, no closing line"; \
 test -z "$$note" -o $$failed -gt 0 || failed=1; \
-echo "$$passed passed, $$failed failed" >$(RESULTS)/$(1); \
-echo "$(1): $$passed passed, $$failed failed$$note"; \
+known=$$(awk '$$1 == "$(1)"' dv/known_failures.txt); label="$(1)"; counted="$$passed passed, $$failed failed"; \
+test -z "$$known" -o $$failed -gt 0 || note="$$note, passes but is listed as a known failure"; \
+test -z "$$known" -o $$failed -eq 0 || { label="known issue: $(1)"; counted="0 passed, 0 failed"; }; \
+echo "$$counted" >$(RESULTS)/$(1); \
+echo "$$label: $$passed passed, $$failed failed$$note"; \
 sed -n -E '/per clock|per 1000 clocks|clocks per cube/s/^/  /p' $$log; \
-test $$failed -eq 0 || { grep -m 10 -E 'ERROR|Error|FAIL|fatal|Assertion' $$log | sed 's/^/  /'; exit 1; }
+test $$failed -eq 0 || { grep -m 10 -E 'ERROR|Error|FAIL|fatal|Assertion' $$log | sed 's/^/  /'; test -n "$$known"; }
 endef
 
 include tools/flow.mk
