@@ -742,7 +742,10 @@ module tb
     longint unsigned start_cycle, end_cycle;
     int unsigned crossings;
     int unsigned alone_rate, mixed_rate, sample_rate;
+    bit case97;
 
+    // +case97 runs the 9/7 stripe alone
+    case97 = $test$plusargs("case97");
     if (!$value$plusargs("seed=%d", seed)) seed = 20260;
     void'($value$plusargs("latency_min=%d", latency_min));
     void'($value$plusargs("latency_max=%d", latency_max));
@@ -762,122 +765,122 @@ module tb
     repeat (5) @(posedge clk);
     check(idle, "writer idle after reset");
 
-    // stripe 0: level 1 alone at one pair a clock, then levels 2 and 3
-    make_stripe(0, 1, 3'd2, 0);
-    l1_pairs = 0;
-    l1_stalls = 0;
-    start_cycle = cycle;
-    drive_level(0, 1, 1'b0);
-    end_cycle = cycle;
-    fork
-      drive_level(0, 2, 1'b0);
-      drive_level(0, 3, 1'b0);
-    join
-    wait_done(3'd2, 1, "clean stripe");
-    check(!last_done[2].lpddr_error && !last_done[2].saturated, "clean stripe: no flags");
-    check(done_outstanding[2] == 0, "clean stripe: done after its last write response");
-    check_image(0, "clean stripe");
-    crossings = expected_crossings();
-    check(crossings > 0 && page_pairs >= crossings, $sformatf(
-          "clean stripe: %0d runs cross 4 KB, %0d split bursts seen", crossings, page_pairs));
-    alone_rate = (1000 * l1_pairs) / (l1_pairs + l1_stalls);
-    $display("level 1 alone: %0d pairs in %0d clocks, %0d stall clocks, %0d pairs per 1000 clocks",
-             l1_pairs, end_cycle - start_cycle, l1_stalls, alone_rate);
-    check(alone_rate >= 500, $sformatf(
+    if (!case97) begin
+      // stripe 0: level 1 alone at one pair a clock, then levels 2 and 3
+      make_stripe(0, 1, 3'd2, 0);
+      l1_pairs = 0;
+      l1_stalls = 0;
+      start_cycle = cycle;
+      drive_level(0, 1, 1'b0);
+      end_cycle = cycle;
+      fork
+        drive_level(0, 2, 1'b0);
+        drive_level(0, 3, 1'b0);
+      join
+      wait_done(3'd2, 1, "clean stripe");
+      check(!last_done[2].lpddr_error && !last_done[2].saturated, "clean stripe: no flags");
+      check(done_outstanding[2] == 0, "clean stripe: done after its last write response");
+      check_image(0, "clean stripe");
+      crossings = expected_crossings();
+      check(crossings > 0 && page_pairs >= crossings, $sformatf(
+            "clean stripe: %0d runs cross 4 KB, %0d split bursts seen", crossings, page_pairs));
+      alone_rate = (1000 * l1_pairs) / (l1_pairs + l1_stalls);
+      $display(
+          "level 1 alone: %0d pairs in %0d clocks, %0d stall clocks, %0d pairs per 1000 clocks",
+          l1_pairs, end_cycle - start_cycle, l1_stalls, alone_rate);
+      check(
+          alone_rate >= 500, $sformatf(
           "level 1 alone: %0d pairs per 1000 clocks, one coefficient a clock needs 500", alone_rate
           ));
 
-    // stripe 1: the three levels as the transform emits them
-    make_stripe(1, 0, 3'd4, 0);
-    drive_transform(1, 1'b0, 0);
-    wait_done(3'd4, 1, "transform stripe");
-    check(!last_done[4].lpddr_error && !last_done[4].saturated, "transform stripe: no flags");
-    check(done_outstanding[4] == 0, "transform stripe: done after its last write response");
-    check_image(1, "transform stripe");
-    mixed_rate  = (1000 * transform_pairs) / (transform_pairs + transform_stalls);
-    sample_rate = int'((1000 * transform_samples) / transform_clocks);
-    $display("levels mixed: %0d level-1 pairs per 1000 clocks, %0d input samples per 1000 clocks",
-             mixed_rate, sample_rate);
-    check(mixed_rate >= 500, $sformatf(
-          "levels mixed: %0d level-1 pairs per 1000 clocks, one coefficient a clock needs 500",
-          mixed_rate
-          ));
-    check(transform_pairs == Bands * 512 * 16, $sformatf(
-          "transform stripe: %0d level-1 pairs", transform_pairs));
-    check(id_bursts[0] > 0 && id_bursts[1] > 0 && id_bursts[2] > 0 && id_bursts[3] > 0, $sformatf(
-          "bursts by id: %0d %0d %0d %0d", id_bursts[0], id_bursts[1], id_bursts[2], id_bursts[3]));
-    check(max_in_flight <= MaxWrites, $sformatf(
-          "%0d writes in flight at most, limit %0d", max_in_flight, MaxWrites));
+      // stripe 1: the three levels as the transform emits them
+      make_stripe(1, 0, 3'd4, 0);
+      drive_transform(1, 1'b0, 0);
+      wait_done(3'd4, 1, "transform stripe");
+      check(!last_done[4].lpddr_error && !last_done[4].saturated, "transform stripe: no flags");
+      check(done_outstanding[4] == 0, "transform stripe: done after its last write response");
+      check_image(1, "transform stripe");
+      mixed_rate  = (1000 * transform_pairs) / (transform_pairs + transform_stalls);
+      sample_rate = int'((1000 * transform_samples) / transform_clocks);
+      $display("levels mixed: %0d level-1 pairs per 1000 clocks, %0d input samples per 1000 clocks",
+               mixed_rate, sample_rate);
+      check(mixed_rate >= 500, $sformatf(
+            "levels mixed: %0d level-1 pairs per 1000 clocks, one coefficient a clock needs 500",
+            mixed_rate
+            ));
+      check(transform_pairs == Bands * 512 * 16, $sformatf(
+            "transform stripe: %0d level-1 pairs", transform_pairs));
+      check(id_bursts[0] > 0 && id_bursts[1] > 0 && id_bursts[2] > 0 && id_bursts[3] > 0, $sformatf(
+            "bursts by id: %0d %0d %0d %0d", id_bursts[0], id_bursts[1], id_bursts[2], id_bursts[3]
+            ));
+      check(max_in_flight <= MaxWrites, $sformatf(
+            "%0d writes in flight at most, limit %0d", max_in_flight, MaxWrites));
 
-    // a fixed latency neither reorders responses nor fills the limit
-    if (latency_max > latency_min) begin
-      check(overtakes > 0, $sformatf("%0d write responses overtook an older burst", overtakes));
-      check(max_in_flight == MaxWrites, $sformatf("write limit of %0d reached", MaxWrites));
-    end
-
-    // stripe 2: the three levels at once, saturation, an error and held responses
-    make_stripe(2, 2, 3'd5, 6);
-    error_serial = burst_serial + 500;
-    hold_b = 1'b0;
-    l1_pairs = 0;
-    l1_stalls = 0;
-    run_stripe(2, 1'b0);
-    $display("levels at once: %0d level-1 pairs per 1000 clocks",
-             (1000 * l1_pairs) / (l1_pairs + l1_stalls));
-    hold_b = 1'b1;
-    repeat (HoldClocks) @(posedge clk);
-    check(outstanding[2] > 0, "held responses: writes still outstanding");
-    check(done_count[5] == 0, "held responses: no done while responses are held");
-    hold_b = 1'b0;
-    wait_done(3'd5, 1, "error stripe");
-    check(last_done[5].lpddr_error, "error stripe: lpddr_error flagged");
-    check(last_done[5].saturated, "error stripe: saturation flagged");
-    check(done_outstanding[5] == 0, "error stripe: done after its last write response");
-    check_image(2, "error stripe");
-
-    // stripe 3: aborted part way, then stripe 4 on the same tag
-    make_stripe(3, 1, 3'd1, 0);
-    run_stripe(3, 1'b1);
-    repeat (2000) @(posedge clk);
-    check(abort_count[1] == 1, "aborted stripe: abort reported");
-    check(done_count[1] == 0, "aborted stripe: no done");
-    make_stripe(4, 1, 3'd1, 0);
-    run_stripe(4, 1'b0);
-    wait_done(3'd1, 1, "stripe after abort");
-    check(!last_done[1].lpddr_error && !last_done[1].saturated, "stripe after abort: no flags");
-    check_image(4, "stripe after abort");
-
-    // stripes 5 and 6 overlap, level 1 still on the first while 2 and 3 are on the second
-    make_stripe(5, 0, 3'd6, 0);
-    make_stripe(6, 2, 3'd7, 0);
-    fork
-      begin
-        drive_level(5, 1, 1'b0);
-        drive_level(6, 1, 1'b0);
+      // a fixed latency neither reorders responses nor fills the limit
+      if (latency_max > latency_min) begin
+        check(overtakes > 0, $sformatf("%0d write responses overtook an older burst", overtakes));
+        check(max_in_flight == MaxWrites, $sformatf("write limit of %0d reached", MaxWrites));
       end
-      begin
-        drive_level(5, 2, 1'b0);
-        drive_level(6, 2, 1'b0);
-      end
-      begin
-        drive_level(5, 3, 1'b0);
-        drive_level(6, 3, 1'b0);
-      end
-    join
-    wait_done(3'd6, 1, "first overlapped stripe");
-    wait_done(3'd7, 1, "second overlapped stripe");
-    check(done_outstanding[6] == 0 && done_outstanding[7] == 0,
-          "overlapped stripes: done after their last write responses");
-    check(!last_done[6].lpddr_error && !last_done[7].lpddr_error, "overlapped stripes: no flags");
-    check_image(5, "first overlapped stripe");
-    check_image(6, "second overlapped stripe");
 
-    // stripe 7: 9/7 emission at one sample a clock with the top-level memory model's
-    // response delay, each level held by a full next port of 12 LLL samples
-    begin
-      int unsigned saved_min, saved_max;
-      saved_min   = latency_min;
-      saved_max   = latency_max;
+      // stripe 2: the three levels at once, saturation, an error and held responses
+      make_stripe(2, 2, 3'd5, 6);
+      error_serial = burst_serial + 500;
+      hold_b = 1'b0;
+      l1_pairs = 0;
+      l1_stalls = 0;
+      run_stripe(2, 1'b0);
+      $display("levels at once: %0d level-1 pairs per 1000 clocks",
+               (1000 * l1_pairs) / (l1_pairs + l1_stalls));
+      hold_b = 1'b1;
+      repeat (HoldClocks) @(posedge clk);
+      check(outstanding[2] > 0, "held responses: writes still outstanding");
+      check(done_count[5] == 0, "held responses: no done while responses are held");
+      hold_b = 1'b0;
+      wait_done(3'd5, 1, "error stripe");
+      check(last_done[5].lpddr_error, "error stripe: lpddr_error flagged");
+      check(last_done[5].saturated, "error stripe: saturation flagged");
+      check(done_outstanding[5] == 0, "error stripe: done after its last write response");
+      check_image(2, "error stripe");
+
+      // stripe 3: aborted part way, then stripe 4 on the same tag
+      make_stripe(3, 1, 3'd1, 0);
+      run_stripe(3, 1'b1);
+      repeat (2000) @(posedge clk);
+      check(abort_count[1] == 1, "aborted stripe: abort reported");
+      check(done_count[1] == 0, "aborted stripe: no done");
+      make_stripe(4, 1, 3'd1, 0);
+      run_stripe(4, 1'b0);
+      wait_done(3'd1, 1, "stripe after abort");
+      check(!last_done[1].lpddr_error && !last_done[1].saturated, "stripe after abort: no flags");
+      check_image(4, "stripe after abort");
+
+      // stripes 5 and 6 overlap, level 1 still on the first while 2 and 3 are on the second
+      make_stripe(5, 0, 3'd6, 0);
+      make_stripe(6, 2, 3'd7, 0);
+      fork
+        begin
+          drive_level(5, 1, 1'b0);
+          drive_level(6, 1, 1'b0);
+        end
+        begin
+          drive_level(5, 2, 1'b0);
+          drive_level(6, 2, 1'b0);
+        end
+        begin
+          drive_level(5, 3, 1'b0);
+          drive_level(6, 3, 1'b0);
+        end
+      join
+      wait_done(3'd6, 1, "first overlapped stripe");
+      wait_done(3'd7, 1, "second overlapped stripe");
+      check(done_outstanding[6] == 0 && done_outstanding[7] == 0,
+            "overlapped stripes: done after their last write responses");
+      check(!last_done[6].lpddr_error && !last_done[7].lpddr_error, "overlapped stripes: no flags");
+      check_image(5, "first overlapped stripe");
+      check_image(6, "second overlapped stripe");
+    end else begin
+      // stripe 7: 9/7 emission at one sample a clock with the top-level memory model's
+      // response delay, each level held by a full next port of 12 LLL samples
       latency_min = 2;
       latency_max = 81;
       make_stripe(7, 1, 3'd3, 0);
@@ -890,8 +893,6 @@ module tb
                transform_stalls);
       check(transform_stalls == 0, $sformatf(
             "9/7 stripe: the transform input waited %0d clocks", transform_stalls));
-      latency_min = saved_min;
-      latency_max = saved_max;
     end
 
     repeat (100) @(posedge clk);
@@ -904,8 +905,10 @@ module tb
           "%0d clocks with an accepted burst and no write data offered", data_gaps));
     check(events_after_idle == 0, $sformatf(
           "%0d done or abort events in the clock after idle", events_after_idle));
-    check(saturated_made != 0 && saturated_seen == saturated_made, $sformatf(
-          "%0d coefficients saturated, %0d counted", saturated_made, saturated_seen));
+    if (!case97) begin
+      check(saturated_made != 0 && saturated_seen == saturated_made, $sformatf(
+            "%0d coefficients saturated, %0d counted", saturated_made, saturated_seen));
+    end
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end

@@ -4,10 +4,13 @@ CUBE_WRITER_SEED ?= 1
 
 CUBE_WRITER_BUILD = $(BUILD)/cube_writer
 
-# writer alone, and writer through the LPDDR port
-CUBE_WRITER_RUNS = alone port
+# writer alone, and writer through the LPDDR port, each also with the 9/7 stripe
+# at one sample a clock
+CUBE_WRITER_RUNS = alone port alone-97 port-97
 cube_writer_args_alone =
 cube_writer_args_port = +through_port
+cube_writer_args_alone-97 = +case97
+cube_writer_args_port-97 = +case97 +through_port
 
 UNIT_TESTS += test-cube-writer
 COVERAGE_DATA += $(foreach run,$(CUBE_WRITER_RUNS),$(CUBE_WRITER_BUILD)/coverage_$(run).dat)
