@@ -163,7 +163,7 @@ after line Y - 1, so its levels overlap differently. The testbench also
 drives a 9/7 stripe at one sample per clock with write responses 2 to 81
 clocks after the last beat, as in the top-level LPDDR model, and lets each
 level queue at most 12 LLL samples for the next. The input is then held
-for 1,357 clocks in 262,144 samples with seed 1 (994 samples per 1,000
+for 1,437 clocks in 262,144 samples with seed 1 (994 samples per 1,000
 clocks), and that case fails. Because every held clock stays in the ingest
 FIFO at one sample per clock, a 9/7 job of two 192-band stripes overflows
 the FIFO in its second stripe and loses the rest of that stripe.
