@@ -296,21 +296,37 @@ sequencer and the store with ``make lint-sequencer``.
 Line coverage of the sequencer's files from the Verilator runs is complete
 apart from the fetcher's unreachable default state.
 
+The throughput cubes are held to one decision per clock in steady state. Every
+clock from start to ``DecCubeEnd`` is counted, and a clock without a decision
+is charged to the boundary that the next decision ends. Idle clocks before the
+first decision belong to the cube start. Idle clocks after the pass end that
+closes a plane, up to the first decision of the next sorting pass, belong to
+that plane start, where the fetcher waits for the walker. All other clocks are
+steady state, and a cube fails if any of them is idle. The cube start and the
+plane starts have no figure of their own and are printed only. The lane
+testbench applies the same rule to the decisions that the coder takes.
+
 .. list-table:: Measured throughput, coder always ready, seed 1
    :header-rows: 1
 
    * - Cube
      - Decisions
      - Decisions per clock
+     - Idle clocks in steady state
    * - dense random (every coefficient up to 12 bits)
      - 181,849
      - 1.000
+     - 0
    * - sparse random (3 % of coefficients up to 14 bits)
      - 33,736
      - 0.997
+     - 6
    * - decaying by level
      - 91,478
      - 0.999
+     - 17
 
-The missing clocks are mostly the drain and refill at each plane start, about
-seven clocks per plane.
+Each cube spends 16 idle clocks at its start and 6 at each plane start. The
+idle clocks in steady state are single clocks inside sorting passes and one
+or two clocks ahead of some pass ends, and they fail the sparse and decaying
+cubes. Their cause has not been traced.

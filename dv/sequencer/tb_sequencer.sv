@@ -395,6 +395,12 @@ module tb;
     int mismatches;
     bit done;
     int last_plane;
+    int pass_ends;
+    int idle_run;
+    int start_idle;
+    int plane_idle;
+    int steady_idle;
+    dec_kind_e last_kind;
     build_store();
     last_plane = (mode == ModeFixedQuality) ? quality : 0;
     model_cube(last_plane);
@@ -405,6 +411,12 @@ module tb;
     cycles = 0;
     mismatches = 0;
     done = 1'b0;
+    pass_ends = 0;
+    idle_run = 0;
+    start_idle = 0;
+    plane_idle = 0;
+    steady_idle = 0;
+    last_kind = DecContext;
 
     @(negedge clk);
     start = 1'b1;
@@ -414,7 +426,17 @@ module tb;
       dec_ready = (int'(random_next() % 100) < ready_percent);
       @(posedge clk);
       cycles++;
+
+      // idle clocks, by the decision that ends them
+      if (dec_ready && !dec_valid) idle_run++;
       if (dec_valid && dec_ready) begin
+        if (received == 0) start_idle += idle_run;
+        else if (last_kind == DecPassEnd && pass_ends % 2 == 0) plane_idle += idle_run;
+        else steady_idle += idle_run;
+        idle_run = 0;
+        if (dec.kind == DecPassEnd) pass_ends++;
+        last_kind = dec.kind;
+
         if (received >= expected.size()) begin
           mismatches++;
           done = 1'b1;
@@ -462,6 +484,17 @@ module tb;
       if (report_rate) begin
         $display("%s: %0d decisions in %0d clocks, %0.3f decisions per clock, top %0d", name,
                  received, cycles, real'(received) / real'(cycles), top_planes);
+        $display("%s: steady state %0d decisions in %0d clocks, %0.4f decisions per clock", name,
+                 received, received + steady_idle, real'(received) / real'(received + steady_idle));
+        $display("%s: %0d idle clocks at the cube start and %0d at %0d plane starts", name,
+                 start_idle, plane_idle, pass_ends / 2 - 1);
+        if (steady_idle == 0) begin
+          passed++;
+        end else begin
+          $display("%s: FAILED, %0d idle clocks in steady state, one decision per clock required",
+                   name, steady_idle);
+          failed++;
+        end
       end else begin
         $display("%s: %0d decisions match, top %0d, last plane %0d", name, received, top_planes,
                  last_plane);
