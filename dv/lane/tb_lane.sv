@@ -69,6 +69,8 @@ module tb_lane;
   localparam int unsigned SlotStride = 32'h0010_0000;
   localparam int unsigned LosslessSlot = 409_600;
   localparam logic [31:0] NoCap = 32'hffff_ffff;
+  // the specification's lane time per cube at 100 Msamples/s
+  localparam longint unsigned BudgetClocks = 64'd218_000;
 
   // result fields of the model
   localparam int FieldStream = 0;
@@ -812,6 +814,56 @@ module tb_lane;
       flip_mask[word] = flip_bits;
     end
   end
+
+  // Decisions taken by the coder, by case. An idle clock is charged to the boundary that the
+  // next decision ends: the cube start, a plane start or neither (steady state).
+  typedef struct {
+    longint unsigned start_cycle;
+    longint unsigned end_cycle;
+    int decisions;
+    int pass_ends;
+    int start_idle;
+    int plane_idle;
+    int steady_idle;
+  } rate_t;
+
+  rate_t rates[int];
+  int started_cubes = 0;
+  int coding_case = -1;
+  int idle_run = 0;
+  dec_kind_e last_kind = DecContext;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (dut.start) begin
+        coding_case = started_cubes++;
+        rates[coding_case] = '{start_cycle: cycle, default: 0};
+        idle_run = 0;
+        last_kind = DecContext;
+      end else if (coding_case >= 0) begin
+        if (!(dut.dec_valid && dut.dec_ready)) begin
+          idle_run++;
+        end else begin
+          if (rates[coding_case].decisions == 0) begin
+            rates[coding_case].start_idle += idle_run;
+          end else if (last_kind == DecPassEnd && rates[coding_case].pass_ends % 2 == 0) begin
+            rates[coding_case].plane_idle += idle_run;
+          end else begin
+            rates[coding_case].steady_idle += idle_run;
+          end
+          idle_run = 0;
+          rates[coding_case].decisions++;
+          if (dut.dec.kind == DecPassEnd) rates[coding_case].pass_ends++;
+          last_kind = dut.dec.kind;
+          if (dut.dec.kind == DecCubeEnd) begin
+            rates[coding_case].end_cycle = cycle;
+            coding_case = -1;
+          end
+        end
+        if (dut.stop) coding_case = -1;
+      end
+    end
+  end
 `endif
 
   // completion checks
@@ -957,6 +1009,28 @@ module tb_lane;
       $display("%s: %0d decisions in %0d clocks, %0.3f decisions per clock", c.name, lmj_tb_result(
                a.id, FieldDecisions), clocks, real'(lmj_tb_result(a.id, FieldDecisions
                )) / real'(clocks));
+      check(clocks <= BudgetClocks, $sformatf(
+            "%s: %0d clocks from load to done, budget %0d", c.name, clocks, BudgetClocks));
+`ifndef LMJ_TB_CODER
+      check(rates.exists(a.index) && rates[a.index].end_cycle != 0, $sformatf(
+            "%s: cube end taken by the coder", c.name));
+      if (rates.exists(a.index)) begin
+        rate_t r;
+        r = rates[a.index];
+        $display("%s: steady state %0d decisions in %0d clocks, %0.4f decisions per clock", c.name,
+                 r.decisions, r.decisions + r.steady_idle,
+                 real'(r.decisions) / real'(r.decisions + r.steady_idle));
+        $display("%s: %0d idle clocks at the cube start and %0d at %0d plane starts", c.name,
+                 r.start_idle, r.plane_idle, r.pass_ends / 2 - 1);
+        $display("%s: %0d clocks from load to start and %0d from cube end to done", c.name,
+                 r.start_cycle - a.load_cycle, cycle - r.end_cycle);
+        check(r.steady_idle == 0, $sformatf(
+              "%s: %0d idle clocks in steady state, one decision per clock required",
+              c.name,
+              r.steady_idle
+              ));
+      end
+`endif
     end
     $display("%s: stream %0d bytes, %0d passes, top %0d, flags %0d, %0d clocks", c.name,
              stream_bytes, lmj_tb_result(a.id, FieldPasses), lmj_tb_result(a.id, FieldTop),
