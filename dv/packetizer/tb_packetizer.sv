@@ -369,6 +369,11 @@ module tb;
     if (rst_ni && publish) publish_flags.push_back({publish_truncated, publish_overlong});
   end
 
+  // header bit 2 expected on the packets of watched stripes, keyed as cube 0 of the stripe
+  bit saturation_watch[int unsigned];
+  int unsigned saturated_packets = 0;
+  int unsigned clean_packets = 0;
+
   // bit flips in the macro models of the two buffers, buffer 0 the read buffer, 1 the packet buffer
   localparam int unsigned FifoWords = 32;
   localparam int unsigned ReadWidth = 2 * $bits(lmj_pkt_pkg::read_beat_t);
@@ -759,6 +764,21 @@ module tb;
                 truncated,
                 overlong
                 ));
+        end
+        if (saturation_watch.exists(packet_key(want.job, want.stripe, 0))) begin
+          bit saturated;
+          saturated = saturation_watch[packet_key(want.job, want.stripe, 0)];
+          check(got.size() == want.bytes.size() && got[28][2] == saturated, $sformatf(
+                "packet %0d of job %0d stripe %0d cube %0d header bit 2 is %0b, expected %0b",
+                consumed,
+                want.job,
+                want.stripe,
+                want.cube,
+                (got.size() > 28) ? got[28][2] : 1'bx,
+                saturated
+                ));
+          if (got.size() > 28 && got[28][2]) saturated_packets++;
+          else clean_packets++;
         end
         check(got == want.bytes, $sformatf("packet %0d bytes differ from the model", consumed));
         crc = crc_of(got, got.size() - 4);
@@ -1484,6 +1504,25 @@ module tb;
       end
     end
 
+    // A saturated fixed-rate stripe between two clean ones. Header bit 2 must be set on each
+    // of its packets and on none of its neighbours', and every other byte, the trailer CRC
+    // included, must match the model's packet.
+    set_rings(32'h2000_0000, 32'h10_0000, 64);
+    consume_delay <= 0;
+    saturation_watch[packet_key(14, 0, 0)] = 1'b0;
+    saturation_watch[packet_key(14, 1, 0)] = 1'b1;
+    saturation_watch[packet_key(14, 2, 0)] = 1'b0;
+    make_stripe(14, 0, 16, ModeFixedRate, 16 * 600, 1'b0, '0, 0, 0, 0, 50);
+    make_stripe(14, 1, 16, ModeFixedRate, 16 * 600, 1'b0, '{saturated: 1'b1, default: 1'b0}, 0, 0,
+                0, 50);
+    make_stripe(14, 2, 16, ModeLossless, 0, 1'b1, '0, 0, 0, 0, 50);
+    wait_drained("saturated stripe");
+    check(saturated_packets == 16 && clean_packets == 32, $sformatf(
+          "%0d packets with header bit 2 and %0d without, expected 16 and 32",
+          saturated_packets,
+          clean_packets
+          ));
+
     $display("run took %0d clocks", cycle);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("packetizer test failed");
@@ -1491,7 +1530,7 @@ module tb;
   end
 
   // watchdogs
-  // Passing seeds end within 287,000 clocks and publish a packet at least every 4,600 clocks.
+  // Passing seeds end within 316,000 clocks and publish a packet at least every 4,600 clocks.
   localparam longint unsigned RunClocks = 1_000_000;
   localparam longint unsigned StallClocks = 50_000;
 
