@@ -113,10 +113,16 @@ that none fails on it.
        needs 11,500 accesses for 6,000 decisions.
      - moderate
      - The size-1 and size-4 queues alternate between two banks each pass.
-     - Not yet covered. ``test-sequencer`` and ``test-lane`` print the
-       decisions per clock of a dense and a sparse cube, but neither has a
-       lower bound, so a queue schedule that slowed the lane would still
-       pass. A bound on both rates is missing.
+     - ``test-sequencer`` (dense, sparse and decaying cubes) and
+       ``test-lane`` (dense and sparse cubes), with the coder always ready,
+       require one decision per clock in steady state, and the lane
+       testbench requires each of its two cubes done within the
+       specification's lane time per cube of 218,000 clocks. Both targets
+       fail on this tree (sequencer and lane failures). The sequencer's
+       sparse and decaying cubes leave 6 to 9 and 3 to 17 clocks idle in
+       steady state over seeds 1 to 3, and the lane's sparse cube 40. The
+       idle clocks at the cube start and at plane starts have no figure of
+       their own.
    * - DR-10
      - A descriptor write error advances the producer index and software
        reads a stale descriptor with a good CRC.
@@ -338,9 +344,10 @@ that none fails on it.
      - ``test-model`` (the hull record of a cube with a loading error and
        saturation carries the loading error alone) and ``test-packetizer``
        (random hull record flag bytes, of which only the slot overflow and
-       loading error reach the packet). No test sends a saturated stripe
-       through the packetizer, so header bit 2 on every packet of the
-       stripe is not yet covered.
+       loading error reach the packet, and a saturated fixed-rate stripe
+       between two clean ones, with header bit 2 on each of its 16 packets
+       and on none of the 32 around it, and every packet otherwise equal to
+       the model's, trailer CRC included).
    * - LR-16
      - The pass recorder's point RAM and the packetizer's buffers and
        report store corrected errors without reporting them.
