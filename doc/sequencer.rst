@@ -105,6 +105,14 @@ stages, so items reach the walker in program order. Credits keep the number of
 items in flight below the item FIFO depth of 8. The walker's own store reads
 have priority, and a fetcher read waits for a free port.
 
+A pass leaves no gap in the reads. The sorting scan reads the smallest class
+that still has entries in its current list. The current lists do not grow
+during a pass, which leaves every smaller class finished, and the scan changes
+class without an idle clock. The pass end marker is issued in the clock after
+the last read of its pass. A run of insignificant sets takes one item per clock
+from the walker and leaves nothing in the item FIFO, so a clock without a read
+would reach the coder as an idle clock.
+
 Before each sorting pass after the first, the fetcher waits until the walker
 is idle and the pipeline is empty, because the new pass reads lists that the
 walker appends to until its last item. This costs a few clocks per plane.
@@ -314,19 +322,17 @@ testbench applies the same rule to the decisions that the coder takes.
      - Decisions per clock
      - Idle clocks in steady state
    * - dense random (every coefficient up to 12 bits)
-     - 181,849
+     - 181,880
      - 1.000
      - 0
    * - sparse random (3 % of coefficients up to 14 bits)
-     - 33,736
+     - 33,801
      - 0.997
-     - 6
+     - 0
    * - decaying by level
-     - 91,478
+     - 91,264
      - 0.999
-     - 17
+     - 0
 
-Each cube spends 16 idle clocks at its start and 6 at each plane start. The
-idle clocks in steady state are single clocks inside sorting passes and one
-or two clocks ahead of some pass ends, and they fail the sparse and decaying
-cubes. Their cause has not been traced.
+Each cube spends 14 idle clocks at its start and 6 at each plane start. Seeds
+2 and 3 leave no idle clock in steady state either.

@@ -44,14 +44,12 @@ module lmj_seq_fetch #(
   localparam int unsigned CreditWidth = ItemCountWidth + 2;
   localparam int unsigned LspCountWidth = lmj_pkg::CoefAddrWidth + 1;
 
-  typedef enum logic [3:0] {
+  typedef enum logic [2:0] {
     StateIdle,
     StateInit,
     StatePlaneStart,
     StateSort,
-    StateSortEnd,
     StateRefine,
-    StateRefineEnd,
     StateDrain,
     StateCubeEnd
   } state_e;
@@ -60,8 +58,6 @@ module lmj_seq_fetch #(
   state_e state_d;
   plane_t plane_q;
   plane_t plane_d;
-  set_class_e class_q;
-  set_class_e class_d;
   logic [2:0] init_index_q;
   logic [2:0] init_index_d;
   logic [LspCountWidth-1:0] refine_count_q;
@@ -98,18 +94,26 @@ module lmj_seq_fetch #(
   logic [lmj_pkg::StoreWidth-1:0] pixel_word;
   logic refine_bit;
   logic [Classes-1:0] queue_select;
-  logic class_more;
+  set_class_e sort_class;
   coef_addr_t p1_queue_rdata;
 
-  // class decode without reads past the five queues
+  // Read the smallest class with entries left. The current lists are fixed
+  // during a pass, which leaves every smaller class exhausted and lets the scan
+  // change class without an idle clock.
   always_comb begin
-    class_more = 1'b0;
+    queue_select = '0;
+    sort_class   = ClassPixel;
+    for (int set_class = Classes - 1; set_class >= 0; set_class--) begin
+      if (queue_more_i[set_class]) begin
+        queue_select = Classes'(1) << set_class;
+        sort_class   = set_class_e'(set_class);
+      end
+    end
+  end
+
+  always_comb begin
     p1_queue_rdata = '0;
     for (int unsigned set_class = 0; set_class < Classes; set_class++) begin
-      queue_select[set_class] = class_q == set_class_e'(set_class);
-      if (class_q == set_class_e'(set_class)) begin
-        class_more = queue_more_i[set_class];
-      end
       if (p1_class_q == set_class_e'(set_class)) begin
         p1_queue_rdata = queue_rdata_i[set_class];
       end
@@ -126,7 +130,6 @@ module lmj_seq_fetch #(
   always_comb begin
     state_d = state_q;
     plane_d = plane_q;
-    class_d = class_q;
     init_index_d = init_index_q;
     refine_count_d = refine_count_q;
     refine_index_d = refine_index_q;
@@ -164,28 +167,18 @@ module lmj_seq_fetch #(
         queue_swap_o = 1'b1;
         refine_count_d = lsp_count_i;
         refine_index_d = '0;
-        class_d = ClassPixel;
         state_d = StateSort;
       end
 
       StateSort: begin
-        if (class_more) begin
-          if (can_issue) begin
-            issue = 1'b1;
-            queue_rd_req_o = queue_select;
-          end
-        end else if (class_q == Class2048) begin
-          state_d = StateSortEnd;
-        end else begin
-          class_d = set_class_e'(3'(class_q) + 3'd1);
-        end
-      end
-
-      StateSortEnd: begin
         if (can_issue) begin
           issue = 1'b1;
-          issue_kind = ItemPassEnd;
-          state_d = StateRefine;
+          if (queue_more_i != '0) begin
+            queue_rd_req_o = queue_select;
+          end else begin
+            issue_kind = ItemPassEnd;
+            state_d = StateRefine;
+          end
         end
       end
 
@@ -197,13 +190,7 @@ module lmj_seq_fetch #(
             lsp_rd_req_o = 1'b1;
             refine_index_d = refine_index_q + 1'b1;
           end
-        end else begin
-          state_d = StateRefineEnd;
-        end
-      end
-
-      StateRefineEnd: begin
-        if (can_issue) begin
+        end else if (can_issue) begin
           issue = 1'b1;
           issue_kind = ItemPassEnd;
           state_d = (plane_q == last_plane_i) ? StateCubeEnd : StateDrain;
@@ -249,21 +236,18 @@ module lmj_seq_fetch #(
     if (!rst_ni) begin
       state_q <= StateIdle;
       plane_q <= '0;
-      class_q <= ClassPixel;
       init_index_q <= '0;
       refine_count_q <= '0;
       refine_index_q <= '0;
     end else if (flush_i) begin
       state_q <= StateIdle;
       plane_q <= '0;
-      class_q <= ClassPixel;
       init_index_q <= '0;
       refine_count_q <= '0;
       refine_index_q <= '0;
     end else begin
       state_q <= state_d;
       plane_q <= plane_d;
-      class_q <= class_d;
       init_index_q <= init_index_d;
       refine_count_q <= refine_count_d;
       refine_index_q <= refine_index_d;
@@ -282,7 +266,7 @@ module lmj_seq_fetch #(
       p1_valid_q <= issue;
       if (issue) begin
         p1_kind_q  <= issue_kind;
-        p1_class_q <= class_q;
+        p1_class_q <= sort_class;
       end
     end
   end
@@ -404,6 +388,12 @@ module lmj_seq_fetch #(
   assert_item_room :
   assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i) p3_valid_q |-> item_in_ready)
   else $error("item fifo overrun");
+
+  assert_scan_order :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || flush_i)
+    p1_valid_q && (p1_kind_q == ItemSet)
+    |-> (queue_more_i & ((Classes'(1) << p1_class_q) - 1'b1)) == '0)
+  else $error("queue scan returned to a smaller class");
 
   assert_one_queue_read :
   assert property (@(posedge clk_i) disable iff (!rst_ni) $onehot0(queue_rd_req_o))
