@@ -117,12 +117,10 @@ that none fails on it.
        ``test-lane`` (dense and sparse cubes), with the coder always ready,
        require one decision per clock in steady state, and the lane
        testbench requires each of its two cubes done within the
-       specification's lane time per cube of 218,000 clocks. Both targets
-       fail on this tree (sequencer and lane failures). The sequencer's
-       sparse and decaying cubes leave 6 to 9 and 3 to 17 clocks idle in
-       steady state over seeds 1 to 3, and the lane's sparse cube 40. The
-       idle clocks at the cube start and at plane starts have no figure of
-       their own.
+       specification's lane time per cube of 218,000 clocks. No cube of
+       either testbench leaves an idle clock in steady state. The idle
+       clocks at the cube start and at plane starts have no figure of their
+       own.
    * - DR-10
      - A descriptor write error advances the producer index and software
        reads a stale descriptor with a good CRC.

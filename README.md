@@ -72,8 +72,8 @@ target named with each.
 
 | Figure | Result | Target |
 |---|---|---|
-| lane decisions per clock, dense and sparse cube | 0.996 and 0.964, with 0 and 40 idle clocks in steady state (one decision per clock required, so the sparse cube fails) | `make test-lane` |
-| sequencer decisions per clock, dense and sparse cube | 1.000 and 0.997, with 0 and 6 idle clocks in steady state (seed 1, one decision per clock required, so the sparse cube fails) | `make test-sequencer` |
+| lane decisions per clock, dense and sparse cube | 0.996 and 0.966, with no idle clock in steady state | `make test-lane` |
+| sequencer decisions per clock, dense and sparse cube | 1.000 and 0.997, with no idle clock in steady state (seeds 1 to 3) | `make test-sequencer` |
 | cube writer, levels mixed, 40 to 300 cycle write latency | 703 input samples per 1,000 clocks | `make test-cube-writer` |
 | cube loader, back-to-back cubes | 4,682 clocks per cube | `make test-cube-loader` |
 | 9/7 fixed point against double precision, three scenes, 0.5 and 1.0 bits per sample | largest difference 0.028 dB, every scene within 0.1 dB | `make test-psnr` |
@@ -210,15 +210,10 @@ weakness found by reading.
   takes the flag, and the packetizer testbench checks header bit 2 on every
   packet of a stripe whose record carries it and on no packet of the
   stripes around it. No top-level test makes a saturated stripe.
-- `make test-sequencer` and `make test-lane` fail, because the sequencer
-  does not sustain one decision per clock in steady state. With the coder
-  always ready, the sequencer's sparse and decaying cubes leave 6 to 9 and 3
-  to 17 clocks idle in steady state (seeds 1 to 3), and the lane's sparse
-  cube 40. They are single clocks inside sorting passes and one or two ahead
-  of some pass ends, and their cause has not been traced. The idle clocks at
-  the cube start and at plane starts have no figure in the specification
-  and are held only by the lane's time per cube of 218,000 clocks, which the
-  lane's dense cube meets with 189,347.
+- The sequencer's idle clocks at the cube start (14) and at each plane
+  start (6) have no figure in the specification and are held only by the
+  lane's time per cube of 218,000 clocks, which the lane's dense cube meets
+  with 189,345.
 - The packetizer and CRC benches run each seed in both simulators, but no
   target compares the check counts of the two runs. Whether the
   four-state simulator fails the top-level `registers` run on a violated
