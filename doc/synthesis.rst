@@ -52,11 +52,11 @@ Results
 ============================================ ================================ ================
 Figure                                       Result                           Target
 ============================================ ================================ ================
-lane cells, registers                        44,202 and 11,981                ``make synth-lane``
-lane area, macros included                   98,249.1 um²                     ``make synth-lane``
-lane worst slack, estimate                   +14 ps                           ``make synth-lane``
-lane latest path, netlist as written         +668.7 ps                        ``make synth-lane``
-lane interval loop, netlist as written       +662.4 ps                        ``make synth-lane``
+lane cells, registers                        43,335 and 11,978                ``make synth-lane``
+lane area, macros included                   98,203.7 um²                     ``make synth-lane``
+lane worst slack, estimate                   +9 ps                            ``make synth-lane``
+lane latest path, netlist as written         +558.7 ps                        ``make synth-lane``
+lane interval loop, netlist as written       +595.3 ps                        ``make synth-lane``
 lifting step 0, step 1 and scaling, estimate +16, +20 and +1 ps               ``make synth-lift``
 engine cells, registers                      455,065 and 123,149              ``make synth``
 engine area, macros included                 1,515,053.8 um²                  ``make synth``
