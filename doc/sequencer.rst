@@ -105,6 +105,14 @@ stages, so items reach the walker in program order. Credits keep the number of
 items in flight below the item FIFO depth of 8. The walker's own store reads
 have priority, and a fetcher read waits for a free port.
 
+A pass leaves no gap in the reads. The sorting scan reads the smallest class
+that still has entries in its current list. The current lists do not grow
+during a pass, which leaves every smaller class finished, and the scan changes
+class without an idle clock. The pass end marker is issued in the clock after
+the last read of its pass. A run of insignificant sets takes one item per clock
+from the walker and leaves nothing in the item FIFO, so a clock without a read
+would reach the coder as an idle clock.
+
 Before each sorting pass after the first, the fetcher waits until the walker
 is idle and the pipeline is empty, because the new pass reads lists that the
 walker appends to until its last item. This costs a few clocks per plane.
@@ -296,21 +304,35 @@ sequencer and the store with ``make lint-sequencer``.
 Line coverage of the sequencer's files from the Verilator runs is complete
 apart from the fetcher's unreachable default state.
 
+The throughput cubes are held to one decision per clock in steady state. Every
+clock from start to ``DecCubeEnd`` is counted, and a clock without a decision
+is charged to the boundary that the next decision ends. Idle clocks before the
+first decision belong to the cube start. Idle clocks after the pass end that
+closes a plane, up to the first decision of the next sorting pass, belong to
+that plane start, where the fetcher waits for the walker. All other clocks are
+steady state, and a cube fails if any of them is idle. The cube start and the
+plane starts have no figure of their own and are printed only. The lane
+testbench applies the same rule to the decisions that the coder takes.
+
 .. list-table:: Measured throughput, coder always ready, seed 1
    :header-rows: 1
 
    * - Cube
      - Decisions
      - Decisions per clock
+     - Idle clocks in steady state
    * - dense random (every coefficient up to 12 bits)
-     - 181,849
+     - 181,880
      - 1.000
+     - 0
    * - sparse random (3 % of coefficients up to 14 bits)
-     - 33,736
+     - 33,801
      - 0.997
+     - 0
    * - decaying by level
-     - 91,478
+     - 91,264
      - 0.999
+     - 0
 
-The missing clocks are mostly the drain and refill at each plane start, about
-seven clocks per plane.
+Each cube spends 14 idle clocks at its start and 6 at each plane start. Seeds
+2 and 3 leave no idle clock in steady state either.

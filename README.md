@@ -72,8 +72,8 @@ target named with each.
 
 | Figure | Result | Target |
 |---|---|---|
-| lane decisions per clock, dense and sparse cube | 0.996 and 0.964 | `make test-lane` |
-| sequencer decisions per clock, dense and sparse cube | 1.000 and 0.997 | `make test-sequencer` |
+| lane decisions per clock, dense and sparse cube | 0.996 and 0.966, with no idle clock in steady state | `make test-lane` |
+| sequencer decisions per clock, dense and sparse cube | 1.000 and 0.997, with no idle clock in steady state (seeds 1 to 3) | `make test-sequencer` |
 | cube writer, levels mixed, 40 to 300 cycle write latency | 703 input samples per 1,000 clocks | `make test-cube-writer` |
 | cube loader, back-to-back cubes | 4,682 clocks per cube | `make test-cube-loader` |
 | 9/7 fixed point against double precision, three scenes, 0.5 and 1.0 bits per sample | largest difference 0.028 dB, every scene within 0.1 dB | `make test-psnr` |
@@ -83,7 +83,7 @@ target named with each.
 | engine at 3.0 ns, slow corner (synthesis estimate) | +3 ps, met | `make synth` |
 | engine size | 455,065 cells, 578 macros holding 34.5 Mbit | `make synth` |
 | macro bits by group against the specification's budget | along-track 24.5 of 28.4, lanes 8.7 of 7.7, other 1.3 of 0.5, total 34.5 of 37 Mbit | `make synth` |
-| lane alone at 3.0 ns (synthesis estimate) | +14 ps worst slack, interval loop +662.4 ps | `make synth-lane` |
+| lane alone at 3.0 ns (synthesis estimate) | +9 ps worst slack, interval loop +595.3 ps | `make synth-lane` |
 | layout of every engine unit (ingest, LPDDR port, cube loader, cube writer, rate allocator, lane, stream arbiter, control, packetizer) and of the spectral, cross-track and along-track stages of all three levels, level-1 along-track at 32 bands, at 3.0 ns, WC and BC | 18 layouts, every net routed, no router DRC violation, worst setup +152.2 ps (lane, WC) and worst hold +9.6 ps (stream arbiter, BC) | `make pnr` |
 | routed netlists of those 18 layouts against their RTL | equivalent, exit status 0 for each | `make equiv` |
 | engine netlist from unknown state through reset | every valid, ready, PREADY, PSLVERR and interrupt output known after reset, 2,815 checks | `make gates` |
@@ -205,12 +205,15 @@ weakness found by reading.
   first after a flip cannot be seen at the ports.
 - STAT_TRUNCATED, STAT_OVERLONG and STAT_SATURATED are checked in the
   control testbench only. A saturated coefficient, which neither filter can
-  produce, flags every packet of its stripe, not only its cube. No test
-  sends a saturated stripe through the packetizer, so header bit 2 on the
-  packets of such a stripe is untested.
-- `make test-lane` and `make test-sequencer` print the decisions per clock
-  of a dense and a sparse cube but hold them to no bound, so a slower queue
-  schedule would still pass those targets (it would show in the rate runs).
+  produce, flags every packet of its stripe, not only its cube. The path is
+  tested in pieces. The control testbench checks that the stripe record
+  takes the flag, and the packetizer testbench checks header bit 2 on every
+  packet of a stripe whose record carries it and on no packet of the
+  stripes around it. No top-level test makes a saturated stripe.
+- The sequencer's idle clocks at the cube start (14) and at each plane
+  start (6) have no figure in the specification and are held only by the
+  lane's time per cube of 218,000 clocks, which the lane's dense cube meets
+  with 189,345.
 - The packetizer and CRC benches run each seed in both simulators, but no
   target compares the check counts of the two runs. Whether the
   four-state simulator fails the top-level `registers` run on a violated
