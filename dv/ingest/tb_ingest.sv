@@ -138,6 +138,9 @@ module tb;
   bit stripe_overlong[int];
   bit stripe_extra[int];
   bit stripe_ecc[int];
+  // stripes whose samples a flipped kind may have moved: flagged always, or exact unless flagged
+  bit loose[int];
+  bit loose_if_flagged[int];
   int expected_discards;
   int expected_overlong_flags;
   int seen_overlong_flags;
@@ -155,6 +158,7 @@ module tb;
   int seen_drops;
   int emitted_fills;
   int beat_errors;
+  int data_errors[int];
   int shown_errors;
   int ready_errors;
   string seen_logs[$];
@@ -325,6 +329,9 @@ module tb;
     int band;
     int pixel;
     int stripe_positions;
+    bit placed;
+    bit data_ok;
+    bit loose_data;
     beat = cb.out_beat;
     if (cb.rst_n && in_check && cb.out_valid && cb.out_ready) begin
       while (cur_stripe < stripes && no_grant.exists(cur_stripe)) cur_stripe++;
@@ -342,12 +349,15 @@ module tb;
         band  = (cur_position / Pixels) % bands;
         pixel = cur_position % Pixels;
         if (cur_position == 0) stripe_tag[cur_stripe] = beat.tag;
-        if (int'(beat.line) != line || int'(beat.band) != band || int'(beat.pixel) != pixel
-            || beat.tag != stripe_tag[cur_stripe] || beat.first != (cur_position == 0)
-            || beat.last != (cur_position == stripe_positions - 1)
-            || int'(beat.data) != expected_value[cur_stripe*StripeLines+line][band*Pixels+pixel]
-            - FillValue) begin
-          beat_errors++;
+        placed = int'(beat.line) == line && int'(beat.band) == band && int'(beat.pixel) == pixel
+            && beat.tag == stripe_tag[cur_stripe] && beat.first == (cur_position == 0)
+            && beat.last == (cur_position == stripe_positions - 1);
+        data_ok = int'(beat.data)
+            == expected_value[cur_stripe*StripeLines+line][band*Pixels+pixel] - FillValue;
+        loose_data = loose.exists(cur_stripe) || loose_if_flagged.exists(cur_stripe);
+        if (!placed) beat_errors++;
+        if (!data_ok) data_errors[cur_stripe]++;
+        if (!placed || (!data_ok && !loose_data)) begin
           if (shown_errors < 5) begin
             shown_errors++;
             $display(
@@ -358,7 +368,7 @@ module tb;
           end
         end
         if (expected_fill[cur_stripe*StripeLines+line][band*Pixels+pixel]) begin
-          emitted_fills++;
+          if (!loose_data) emitted_fills++;
           stripe_had_fill[cur_stripe] = 1'b1;
           stripe_segments[cur_stripe] |= 16'(1) << (band / 16);
           stripe_columns[cur_stripe] |= 16'(1) << (pixel / 32);
@@ -381,32 +391,55 @@ module tb;
     out_ready <= !out_hold && (!out_stall || rng.chance(75));
   end
 
-  // The flip goes in before the read, so the word is read with two payload bits of its older
-  // entry wrong.
-  localparam int FlipMask = 'h210;
+  // The flip goes in before the read, so the word is read with two bits wrong, payload bits 4
+  // and 9 of its older entry unless a case names others. Stored bits 0 to 37 are the word's data.
+  localparam int EntryBits = 19;
   localparam int FifoWords = 8192;
   localparam int MacroWords = 2048;
 
   bit flip_armed;
   bit flip_flag;
+  int flip_kind;
+  int flip_bits[2];
   int flip_position;
   int flipped_position;
+  int flipped_newer_position;
   int entries_taken;
 
   always @(posedge clk) begin
     if (rst_n && dut.fifo_valid && dut.fifo_ready) entries_taken++;
   end
 
+  function automatic int entry_position(input lmj_ingest_pkg::entry_t entry);
+    return entries_taken + int'(14'(int'(entry.payload) - entries_taken));
+  endfunction
+
   // Traces a word about to be read to the job position of its older entry. Returns 1 when the
-  // word takes the flip, and puts the flipped bits into the model.
+  // word takes the flip, and puts flipped sample bits into the model. With flip_kind >= 0 the
+  // word must hold an entry of that kind, at or past flip_position for a sample, and the bits
+  // are counted from that entry, which may be the newer one.
   function automatic bit take_flip(input int address, input logic [38:0] column);
     lmj_ingest_pkg::entry_t older;
     lmj_ingest_pkg::entry_t newer;
     int position;
+    int offset;
     older = column[18:0];
     newer = column[37:19];
-    position = entries_taken + int'(14'(int'(older.payload) - entries_taken));
-    if (flip_flag) begin
+    position = entry_position(older);
+    offset = 0;
+    if (flip_kind >= 0) begin
+      if (int'(older.kind) == flip_kind && (flip_kind != int'(lmj_ingest_pkg::EntrySample)
+                                            || position >= flip_position)) begin
+        offset = 0;
+      end else if (int'(newer.kind) == flip_kind && (flip_kind != int'(lmj_ingest_pkg::EntrySample)
+                                                     || entry_position(
+              newer
+          ) >= flip_position)) begin
+        offset = EntryBits;
+      end else begin
+        return 1'b0;
+      end
+    end else if (flip_flag) begin
       if (older.kind != lmj_ingest_pkg::EntryFlag && newer.kind != lmj_ingest_pkg::EntryFlag) begin
         return 1'b0;
       end
@@ -415,13 +448,17 @@ module tb;
       check(older.kind == lmj_ingest_pkg::EntrySample && newer.kind == lmj_ingest_pkg::EntrySample,
             $sformatf("fifo word %0d at position %0d holds two samples", address, position));
     end
-    if (older.kind == lmj_ingest_pkg::EntrySample) begin
-      expected_value[position/(bands*Pixels)][position%(bands*Pixels)] ^= FlipMask;
+    if (flip_kind < 0 && older.kind == lmj_ingest_pkg::EntrySample) begin
+      expected_value[position/(bands*Pixels)][position%(bands*Pixels)] ^=
+          (1 << flip_bits[0]) | (1 << flip_bits[1]);
     end
     flipped_position = position;
+    flipped_newer_position = newer.kind == lmj_ingest_pkg::EntrySample ? entry_position(newer) : -1;
+    flip_bits[0] += offset;
+    flip_bits[1] += offset;
     flip_armed = 1'b0;
-    $display("double flip in fifo word %0d, entries of kind %0d and %0d, older at position %0d",
-             address, older.kind, newer.kind, position);
+    $display("double flip of bits %0d and %0d in fifo word %0d, entries of kind %0d and %0d",
+             flip_bits[0], flip_bits[1], address, older.kind, newer.kind);
     return 1'b1;
   endfunction
 
@@ -436,9 +473,9 @@ module tb;
                 dut.u_fifo.u_ram.gen_macros.gen_row[row].gen_column[0].u_macro.gen_macro.u_macro.memory_q[address%MacroWords]
             )) begin
           dut.u_fifo.u_ram.gen_macros.gen_row[row].gen_column[0].u_macro.gen_macro.u_macro.flip_bit(
-              11'(address % MacroWords), 6'(4));
+              11'(address % MacroWords), 6'(flip_bits[0]));
           dut.u_fifo.u_ram.gen_macros.gen_row[row].gen_column[0].u_macro.gen_macro.u_macro.flip_bit(
-              11'(address % MacroWords), 6'(9));
+              11'(address % MacroWords), 6'(flip_bits[1]));
         end
       end
     end
@@ -487,9 +524,14 @@ module tb;
     stripe_overlong.delete();
     stripe_extra.delete();
     stripe_ecc.delete();
+    loose.delete();
+    loose_if_flagged.delete();
+    data_errors.delete();
     counting_samples = 1'b0;
     flip_armed = 1'b0;
     flip_flag = 1'b0;
+    flip_kind = -1;
+    flip_bits = '{4, 9};
     seen_ecc_events = 0;
     expected_ecc_events = 0;
     stripe_tag.delete();
@@ -501,8 +543,9 @@ module tb;
     stripe_columns.delete();
     for (int stripe = 0; stripe < stripes; stripe++) begin
       stripe_segments[stripe] = '0;
-      stripe_columns[stripe]  = '0;
+      stripe_columns[stripe] = '0;
       stripe_had_fill[stripe] = 1'b0;
+      data_errors[stripe] = 0;
     end
     expected_discards = 0;
     expected_overlong_flags = 0;
@@ -556,8 +599,7 @@ module tb;
     end
     repeat (4) @(cb);
     check(cb.ingest_idle && !cb.job_active, $sformatf("%s: ingest idle after the job", name));
-    check(beat_errors == 0, $sformatf(
-          "%s: %0d output beats differ from the model", name, beat_errors));
+    check(beat_errors == 0, $sformatf("%s: %0d output beats out of place", name, beat_errors));
     drops = 0;
     records_ok = 1'b1;
     flags_ok = 1'b1;
@@ -588,7 +630,24 @@ module tb;
             records_ok = 1'b0;
             $display("%s: stripe %0d record %p", name, stripe, rec_table[tag]);
           end
-          if (flag_table[tag].fill != stripe_had_fill[stripe]
+          if (loose.exists(
+                  stripe
+              ) || (loose_if_flagged.exists(
+                  stripe
+              ) && flag_table[tag].ecc_error)) begin
+            // samples may have moved, so only the error flag is required
+            $display("%s: stripe %0d flags %b, %0d samples differ from the sensor's", name, stripe,
+                     flag_table[tag], data_errors[stripe]);
+            check(flag_table[tag].ecc_error && !flag_table[tag].dropped, $sformatf(
+                  "%s: stripe %0d flagged with the uncorrectable error", name, stripe));
+          end else if (data_errors[stripe] != 0) begin
+            check(1'b0, $sformatf(
+                  "%s: %0d samples of stripe %0d differ from the model",
+                  name,
+                  data_errors[stripe],
+                  stripe
+                  ));
+          end else if (flag_table[tag].fill != stripe_had_fill[stripe]
               || flag_table[tag].overlong != stripe_overlong.exists(
                   stripe
               ) || flag_table[tag].extra_bands != stripe_extra.exists(
@@ -622,15 +681,20 @@ module tb;
     check(seen_discards == expected_discards, $sformatf(
           "%s: %0d samples counted discarded, expected %0d", name, seen_discards, expected_discards
           ));
-    check(seen_drops != 0 || aborted_job || seen_overlong_flags == expected_overlong_flags,
-          $sformatf(
-          "%s: %0d overlong flag events, expected one for each of %0d lines",
-          name,
-          seen_overlong_flags,
-          expected_overlong_flags
-          ));
-    check(seen_fills == emitted_fills, $sformatf(
-          "%s: %0d samples counted filled, %0d emitted", name, seen_fills, emitted_fills));
+    check(
+        seen_drops != 0 || aborted_job || loose.size() != 0 || loose_if_flagged.size() != 0
+          || seen_overlong_flags == expected_overlong_flags,
+        $sformatf(
+        "%s: %0d overlong flag events, expected one for each of %0d lines",
+        name,
+        seen_overlong_flags,
+        expected_overlong_flags
+        ));
+    // the fill of a loose stripe is not predicted, so its stripes are held to at least the rest
+    check(
+        seen_fills == emitted_fills || ((loose.size() != 0 || loose_if_flagged.size() != 0)
+                                          && seen_fills >= emitted_fills),
+        $sformatf("%s: %0d samples counted filled, %0d emitted", name, seen_fills, emitted_fills));
     check(seen_ecc_events == expected_ecc_events, $sformatf(
           "%s: %0d uncorrectable errors reported, expected %0d",
           name,
@@ -649,9 +713,10 @@ module tb;
 
   // The output stalls for 3,000 clocks from stall_position on, so the fifo runs through its ram
   // from there, and the first word read at or past flip_position is flipped, or with
-  // flag_line >= 0 the first word that holds the overlong flag entry of that line. The stripe
-  // the older entry acts on is expected flagged, with every later stripe that has a grant, and
-  // the error logged with that stripe, or without a tag when the stripe has no grant.
+  // flag_line >= 0 the first word that holds the overlong flag entry of that line. The stripes
+  // that the word's entries act on are expected flagged if they have a grant, and so is the next
+  // stripe when the word ends a stripe. Every other stripe must be exact and unflagged, and the
+  // error is logged with the stripe of the older entry, or without a tag when it has no grant.
   task automatic ecc_case(input string name, input int stall_position, input int flip_at,
                           input int flag_line, input int drop_stripe);
     int stripe_positions;
@@ -682,11 +747,19 @@ module tb;
     join
     check(!flip_armed, $sformatf("%s: fifo word flipped", name));
     if (!flip_armed) begin
+      int last;
       landed = flag_line >= 0 ? flag_line / StripeLines : flipped_position / stripe_positions;
-      $display("%s: the older entry of the word acts on stripe %0d", name, landed);
+      last   = flipped_newer_position >= 0 ? flipped_newer_position : flipped_position;
+      $display("%s: the older entry of the word acts on stripe %0d, the last at position %0d",
+               name, landed, last);
       expected_ecc_events = 1;
-      for (int stripe = landed; stripe < stripes; stripe++) begin
-        if (!no_grant.exists(stripe)) stripe_ecc[stripe] = 1'b1;
+      if (!no_grant.exists(landed)) stripe_ecc[landed] = 1'b1;
+      if (!no_grant.exists(last / stripe_positions)) stripe_ecc[last/stripe_positions] = 1'b1;
+      if ((last + 1) % stripe_positions == 0 && (last + 1) / stripe_positions < stripes
+          && !no_grant.exists(
+              (last + 1) / stripe_positions
+          )) begin
+        stripe_ecc[(last+1)/stripe_positions] = 1'b1;
       end
       if (no_grant.exists(landed)) begin
         expected_logs.push_back("reason 8 untagged");
@@ -694,6 +767,77 @@ module tb;
         expected_logs.push_back($sformatf("reason 8 stripe %0d job %0d", landed, bands));
       end
     end
+    finish_job(name);
+  endtask
+
+  // Two bits of the first entry of one kind flipped, so that it is read as another kind, in a
+  // job of three stripes whose only line fault (fault_line) makes that kind. The output stalls
+  // 500 positions before the fault line, so the fifo runs through its ram from there. An abort
+  // entry comes from an overflow 6,000 beats before the end of stripe 1, and stripe 2 is sent at
+  // the flight rate so that it finds room. The first sample of stripe 2 is then written while the
+  // ram still holds words, so the abort entry is paired and read from the ram.
+  // The stripe the entry acts on must be flagged, the next stripe exact unless it is flagged
+  // too, every other stripe exact and unflagged, and the job must end without ABORT.
+  task automatic kind_case(input string name, input lmj_ingest_pkg::entry_kind_e kind,
+                           input int bit0, input int bit1, input int fault_line);
+    int stripe_positions;
+    int line_positions;
+    int stall_position;
+    int stall_clocks;
+    int landed;
+    new_job(16, 3);
+    counting_samples = 1'b1;
+    stripe_positions = StripeLines * bands * Pixels;
+    line_positions = bands * Pixels;
+    landed = fault_line / StripeLines;
+    stall_position = fault_line * line_positions - 500;
+    stall_clocks = 3000;
+    if (kind == lmj_ingest_pkg::EntryAbort) begin
+      stall_position = (landed + 1) * stripe_positions - Cfg.ingest_fifo_depth - 6000;
+      stall_clocks   = Cfg.ingest_fifo_depth + 2000;
+    end
+    start_job();
+    for (int line = 0; line < job_lines; line++) begin
+      if (kind == lmj_ingest_pkg::EntryAbort && line >= (landed + 1) * StripeLines) begin
+        push_line(line, bands, .rate(FlightRate));
+      end else if (line != fault_line && line != fault_line + 1) begin
+        push_line(line, bands);
+      end else if (line == fault_line + 1) begin
+        if (kind == lmj_ingest_pkg::EntryFillSampleFillBand) begin
+          push_line(line, bands, .short_band(0), .short_length(1));
+        end else begin
+          push_line(line, bands);
+        end
+      end else begin
+        case (kind)
+          lmj_ingest_pkg::EntrySampleFillBand:
+          push_line(line, bands, .short_band(7), .short_length(200));
+          lmj_ingest_pkg::EntryFillSample, lmj_ingest_pkg::EntryFillSampleFillBand:
+          push_line(line, 10);
+          lmj_ingest_pkg::EntryFillLine: push_line(line, bands, .cut_band(12), .cut_pixel(77));
+          lmj_ingest_pkg::EntryFlag: push_line(line, bands, .long_band(7), .long_length(530));
+          default: push_line(line, bands);
+        endcase
+      end
+    end
+    loose[landed] = 1'b1;
+    if (landed + 1 < stripes) loose_if_flagged[landed+1] = 1'b1;
+    flip_kind = int'(kind);
+    flip_bits = '{bit0, bit1};
+    flip_position = fault_line * line_positions + 7 * Pixels + 100;
+    flip_armed = 1'b1;
+    fork
+      drive_ops();
+      begin
+        while (cur_stripe * stripe_positions + cur_position < stall_position) @(cb);
+        out_hold = 1'b1;
+        repeat (stall_clocks) @(cb);
+        out_hold = 1'b0;
+      end
+    join
+    check(!flip_armed, $sformatf("%s: fifo word flipped", name));
+    expected_ecc_events = 1;
+    expected_logs.push_back($sformatf("reason 8 stripe %0d job %0d", landed, bands));
     finish_job(name);
   endtask
 
@@ -728,6 +872,8 @@ module tb;
     out_stall = 1'b0;
     out_hold = 1'b0;
     flip_armed = 1'b0;
+    flip_kind = -1;
+    flip_bits = '{4, 9};
     counting_samples = 1'b0;
     entries_taken = 0;
     rst_n = 1'b0;
@@ -882,6 +1028,24 @@ module tb;
       // the overlong flag of line 40, band 7
       ecc_case("uncorrectable word with a flag entry", 40 * 16 * Pixels + 7 * Pixels - 500, 0, 40,
                -1);
+    end
+
+    if (run == 0 || run == 4) begin
+      // kind bits are stored bits 16 to 18 of the entry, payload bit 4 goes with a single kind bit
+      kind_case("sample read as a flag", lmj_ingest_pkg::EntrySample, 17, 18, 40);
+      kind_case("sample read as a flag in the last stripe", lmj_ingest_pkg::EntrySample, 17, 18,
+                80);
+      kind_case("sample and band fill read as a sample", lmj_ingest_pkg::EntrySampleFillBand, 16, 4,
+                40);
+      kind_case("line fill and sample read as a sample", lmj_ingest_pkg::EntryFillSample, 17, 4,
+                40);
+      kind_case("both fills and sample read as a sample", lmj_ingest_pkg::EntryFillSampleFillBand,
+                16, 17, 40);
+      kind_case("line fill read as a sample", lmj_ingest_pkg::EntryFillLine, 18, 4, 40);
+      kind_case("line fill read as a sample in the last stripe", lmj_ingest_pkg::EntryFillLine, 18,
+                4, 80);
+      kind_case("flag read as an abort", lmj_ingest_pkg::EntryFlag, 16, 17, 40);
+      kind_case("abort read as a flag", lmj_ingest_pkg::EntryAbort, 16, 17, 40);
     end
 
     check(ready_errors == 0, $sformatf("tready low %0d times outside reset", ready_errors));

@@ -6,8 +6,9 @@ INGEST_FILES = dv/ingest/files.f
 # run 1: clean 16 bands, no grant, reset in mid-line, every line fault
 # run 2: clean 192 bands, 96 missing at the flight rate, 191 missing
 # run 3: uncorrectable fifo word read ahead, in a granted and in a dropped stripe
-INGEST_RUNS = 1 2 3
-INGEST_SIM_RUNS = 1 3
+# run 4: uncorrectable fifo word read as another kind, one case for each kind
+INGEST_RUNS = 1 2 3 4
+INGEST_SIM_RUNS = 1 3 4
 
 UNIT_TESTS += test-ingest test-ingest-sim
 COVERAGE_DATA += $(foreach run,$(INGEST_RUNS),$(INGEST_BUILD)/coverage_$(run).dat)

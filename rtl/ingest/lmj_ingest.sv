@@ -58,6 +58,7 @@ module lmj_ingest #(
   entry_t fifo_entry;
   logic [FifoCountWidth-1:0] fifo_count;
   logic assembly_busy;
+  logic input_done;
   logic assembly_ecc_double;
   logic assembly_ecc_has_tag;
   tag_t assembly_ecc_tag;
@@ -137,6 +138,9 @@ module lmj_ingest #(
       .ecc_double_o     (fifo_ecc_double)
   );
 
+  // every entry of the job has been written and read
+  assign input_done = !check_active && !check_valid && (fifo_count == '0);
+
   lmj_ingest_assembly #(
       .Cfg    (Cfg),
       .entry_t(entry_t)
@@ -148,6 +152,7 @@ module lmj_ingest #(
       .entry_i            (fifo_entry),
       .entry_error_i      (fifo_error),
       .entry_error_first_i(fifo_error_first),
+      .input_done_i       (input_done),
       .job_start_i        (job_start_i),
       .job_rec_i          (job_rec_i),
       .job_stripes_i      (job_stripes_i),

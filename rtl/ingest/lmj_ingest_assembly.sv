@@ -9,6 +9,7 @@ module lmj_ingest_assembly #(
     input  entry_t                                               entry_i,
     input  logic                                                 entry_error_i,
     input  logic                                                 entry_error_first_i,
+    input  logic                                                 input_done_i,
     input  logic                                                 job_start_i,
     input  lmj_pkg::stripe_rec_t                                 job_rec_i,
     input  logic                   [lmj_pkg::StripeNumWidth-1:0] job_stripes_i,
@@ -46,6 +47,9 @@ module lmj_ingest_assembly #(
   localparam int unsigned SegmentShift = $clog2(Cfg.segment_bands);
   localparam int unsigned ColumnShift = $clog2(Cfg.strip_pixels / 16);
   localparam int unsigned OutDepth = 2;
+  localparam logic [EntryStripeWidth-1:0] StepNext = EntryStripeWidth'(1);
+  localparam logic [EntryStripeWidth-1:0] StepAfterNext = EntryStripeWidth'(2);
+  localparam logic [EntryStripeWidth-1:0] StepPrevious = '1;
 
   // job context
   logic busy_q;
@@ -68,7 +72,9 @@ module lmj_ingest_assembly #(
   tag_t marker_tag_q;
 
   // an uncorrectable entry has been used in this job
-  logic ecc_hold_q;
+  logic ecc_used_q;
+  // no clean sample of the stripe has followed the last uncorrectable entry
+  logic ecc_suspect_q;
 
   logic last_band;
   logic last_pixel;
@@ -93,6 +99,15 @@ module lmj_ingest_assembly #(
   logic abort_pop;
   logic flag_entry;
   logic entry_done_sample;
+  entry_kind_e kind;
+  logic [EntryStripeWidth-1:0] stripe_step;
+  logic entry_clean;
+  logic entry_ahead;
+  logic entry_behind;
+  logic crossing;
+  logic end_fill;
+  logic resync_fill;
+  logic resync_drop;
   logic [$clog2(OutDepth + 1)-1:0] out_count;
 
   dwt_beat_t beat;
@@ -105,6 +120,24 @@ module lmj_ingest_assembly #(
   assign at_stripe_end = at_line_end && (line_q == LastLine);
   assign last_stripe = (stripe_q == stripes_q - 1'b1);
 
+  // An uncorrectable entry is used with the kind it was read with, except that it never aborts a
+  // stripe. A payload flip could otherwise close any number of stripes of the job.
+  always_comb begin
+    kind = entry_i.kind;
+    if (entry_error_i && !(takes_positions(kind) || kind == EntryFlag)) begin
+      kind = EntrySample;
+    end
+  end
+
+  // stripe of a clean entry against the stripe being assembled
+  assign stripe_step = entry_i.payload[EntryStripeLsb+:EntryStripeWidth]
+                     - stripe_q[EntryStripeWidth-1:0];
+  assign entry_clean = entry_valid_i && !entry_error_i;
+  assign entry_ahead = entry_clean && (kind != EntryAbort)
+                     && (stripe_step == StepNext || stripe_step == StepAfterNext);
+  assign entry_behind = entry_clean && takes_positions(kind) && (stripe_step == StepPrevious);
+  assign crossing = fills_before(kind) && (stripe_step == StepNext) && (line_q == LastLine);
+
   // what the head entry asks for this clock
   always_comb begin
     emit = 1'b0;
@@ -113,8 +146,15 @@ module lmj_ingest_assembly #(
     abort_step = 1'b0;
     flag_entry = 1'b0;
     entry_done_sample = 1'b0;
-    if (entry_valid_i && busy_q && !marker_pending_q) begin
-      case (entry_i.kind)
+    end_fill = 1'b0;
+    if (entry_valid_i && busy_q && !marker_pending_q && entry_ahead) begin
+      // fill to the end of the stripe, which for a line start of the next stripe is its own fill
+      emit = 1'b1;
+      emit_fill = 1'b1;
+    end else if (entry_valid_i && busy_q && !marker_pending_q && entry_behind) begin
+      pop = 1'b1;
+    end else if (entry_valid_i && busy_q && !marker_pending_q) begin
+      case (kind)
         EntryFillLine: begin
           emit = !at_line_start;
           emit_fill = 1'b1;
@@ -132,11 +172,11 @@ module lmj_ingest_assembly #(
           if (sample_done_q) begin
             emit_fill = 1'b1;
             pop = last_pixel;
-          end else if (fills_before(entry_i.kind) && !at_line_start) begin
+          end else if (fills_before(kind) && !at_line_start) begin
             emit_fill = 1'b1;
           end else begin
             entry_done_sample = 1'b1;
-            pop = !fills_after(entry_i.kind) || last_pixel;
+            pop = !fills_after(kind) || last_pixel;
           end
         end
         default: begin
@@ -145,6 +185,11 @@ module lmj_ingest_assembly #(
       endcase
     end else if (entry_valid_i && !busy_q) begin
       pop = 1'b1;
+    end else if (!entry_valid_i && busy_q && !marker_pending_q && input_done_i && ecc_used_q) begin
+      // the job's entries ran out early, so its remaining positions are filled
+      emit = 1'b1;
+      emit_fill = 1'b1;
+      end_fill = 1'b1;
     end
   end
 
@@ -163,6 +208,10 @@ module lmj_ingest_assembly #(
 
   assign entry_ready_o = (pop || abort_pop) && proceed;
 
+  // fills and drops that the entries' kinds do not account for
+  assign resync_fill = advance && ((entry_ahead && !crossing) || end_fill);
+  assign resync_drop = entry_ready_o && entry_behind;
+
   // stripe the head entry acts on
   logic use_tagged;
   tag_t use_tag;
@@ -175,7 +224,7 @@ module lmj_ingest_assembly #(
     if (emit) begin
       use_tagged = granted;
       use_tag = starting ? grant_tag_i : tag_q;
-    end else if (flag_entry) begin
+    end else if (flag_entry || entry_behind) begin
       use_tagged = tag_live_q;
     end else if (busy_q) begin
       use_tagged = started_q && active_q;
@@ -239,14 +288,16 @@ module lmj_ingest_assembly #(
       sample_done_q <= 1'b0;
       marker_pending_q <= 1'b0;
       marker_tag_q <= '0;
-      ecc_hold_q <= 1'b0;
+      ecc_used_q <= 1'b0;
+      ecc_suspect_q <= 1'b0;
     end else if (abort_i) begin
       busy_q <= 1'b0;
       started_q <= 1'b0;
       active_q <= 1'b0;
       tag_live_q <= 1'b0;
       sample_done_q <= 1'b0;
-      ecc_hold_q <= 1'b0;
+      ecc_used_q <= 1'b0;
+      ecc_suspect_q <= 1'b0;
       if (busy_q && started_q && active_q) begin
         marker_pending_q <= 1'b1;
         marker_tag_q <= tag_q;
@@ -263,14 +314,19 @@ module lmj_ingest_assembly #(
       active_q <= 1'b0;
       tag_live_q <= 1'b0;
       sample_done_q <= 1'b0;
-      ecc_hold_q <= 1'b0;
+      ecc_used_q <= 1'b0;
+      ecc_suspect_q <= 1'b0;
     end else begin
       if (marker_pending_q && out_room) begin
         marker_pending_q <= 1'b0;
       end
 
+      // a clean sample after the bad entry in the same stripe shows where the bad entry belonged
       if (bad_used) begin
-        ecc_hold_q <= 1'b1;
+        ecc_used_q <= 1'b1;
+        ecc_suspect_q <= 1'b1;
+      end else if (advance && entry_done_sample && !starting) begin
+        ecc_suspect_q <= 1'b0;
       end
 
       if (advance) begin
@@ -399,13 +455,13 @@ module lmj_ingest_assembly #(
           flag_tag_q <= tag_q;
         end
 
-        // A kind read with an uncorrectable error can move every later sample of the job, so the
-        // stripe the entry acts on is flagged and so is every stripe that starts after it.
-        if (bad_used && use_tagged) begin
+        // The bad entry may have belonged to the next stripe, whose samples then move up, so a
+        // stripe that starts before a clean sample has followed it is flagged as well.
+        if ((bad_used || resync_fill || resync_drop) && use_tagged) begin
           flag_set_q.ecc_error <= 1'b1;
           flag_tag_q <= use_tag;
         end
-        if (advance && starting && stripe_grant_i && ecc_hold_q) begin
+        if (advance && starting && stripe_grant_i && ecc_suspect_q) begin
           flag_set_q.ecc_error <= 1'b1;
           flag_tag_q <= grant_tag_i;
         end
@@ -471,13 +527,14 @@ module lmj_ingest_assembly #(
   assert_sample_at_line_start :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     advance && entry_done_sample && fills_before(
-      entry_i.kind
+      kind
   ) |-> at_line_start)
   else $error("line start sample away from band 0 pixel 0");
 
+  // after an uncorrectable entry a stripe may start on a bad entry ahead of a late abort entry
   assert_abort_no_gap :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    abort_pop && (stripe_q > entry_i.payload) |-> !started_q)
+    abort_pop && (stripe_q > entry_i.payload) && !ecc_used_q |-> !started_q)
   else $error("late abort entry found the next stripe under way");
 
   assert_out_stable :
@@ -489,23 +546,33 @@ module lmj_ingest_assembly #(
 
   assert_ecc_flags_use :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    bad_used && use_tagged && !abort_i && !job_start_i
+    (bad_used || resync_fill || resync_drop) && use_tagged && !abort_i && !job_start_i
     |=> flag_set_o.ecc_error && flag_tag_o == $past(
       use_tag
   ))
-  else $error("uncorrectable entry left its stripe unflagged");
+  else $error("uncorrectable entry or resync left its stripe unflagged");
 
-  assert_ecc_flags_later :
+  assert_ecc_flags_next :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    advance && starting && stripe_grant_i && ecc_hold_q && !abort_i && !job_start_i
+    advance && starting && stripe_grant_i && ecc_suspect_q && !abort_i && !job_start_i
     |=> flag_set_o.ecc_error && flag_tag_o == $past(
       grant_tag_i
   ))
-  else $error("stripe after an uncorrectable entry started unflagged");
+  else $error("stripe after an unplaced uncorrectable entry started unflagged");
 
-  assert_ecc_hold_per_job :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) job_start_i || abort_i |=> !ecc_hold_q)
+  assert_ecc_used_per_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    job_start_i || abort_i |=> !ecc_used_q && !ecc_suspect_q)
   else $error("uncorrectable entry carried into the next job");
+
+  assert_resync_after_error :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) resync_fill || resync_drop |-> ecc_used_q)
+  else $error("entries out of step with their stripe without an uncorrectable entry");
+
+  assert_entries_cover_job :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    busy_q && !marker_pending_q && !entry_valid_i && input_done_i && !abort_i |-> ecc_used_q)
+  else $error("job input ended short of its positions without an uncorrectable entry");
 
   assert_ecc_first_marked :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

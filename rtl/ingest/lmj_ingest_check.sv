@@ -29,6 +29,10 @@ module lmj_ingest_check #(
 
   typedef logic [JobLineWidth-1:0] job_line_t;
 
+  if (SampleWidth > EntryStripeLsb) begin : gen_stripe_bits_check
+    $error("entry stripe bits overlap the sample");
+  end
+
   // job and line position
   logic armed_q;
   logic running_q;
@@ -161,6 +165,8 @@ module lmj_ingest_check #(
       want_entry.kind = EntryFillLine;
       line_done = 1'b1;
     end
+
+    want_entry.payload[EntryStripeLsb+:EntryStripeWidth] = want_stripe[EntryStripeWidth-1:0];
   end
 
   // a tuser beat of a new stripe is judged against that stripe
@@ -298,7 +304,7 @@ module lmj_ingest_check #(
     end
   end
 
-  assign active_o = armed_q || running_q;
+  assign active_o = armed_q || running_q || abort_pending_q;
   assign stat_discard_o = discard_q;
 
 `ifndef SYNTHESIS

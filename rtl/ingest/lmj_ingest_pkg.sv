@@ -20,6 +20,11 @@ package lmj_ingest_pkg;
   localparam int unsigned FlagOverlongBit = 0;
   localparam int unsigned FlagExtraBit = 1;
 
+  // Every entry but abort carries the low bits of its stripe number in the top of its payload,
+  // above the sample, so the assembly can find the next stripe after an uncorrectable word.
+  localparam int unsigned EntryStripeWidth = 2;
+  localparam int unsigned EntryStripeLsb = lmj_pkg::StreamDataWidth - EntryStripeWidth;
+
   // error log reasons
   localparam lmj_pkg::ingest_log_e LogNoBuffer = lmj_pkg::IngestLogNoBuffer;
   localparam lmj_pkg::ingest_log_e LogOverflow = lmj_pkg::IngestLogOverflow;
@@ -30,6 +35,12 @@ package lmj_ingest_pkg;
 
   function automatic logic fills_after(input entry_kind_e kind);
     return (kind == EntrySampleFillBand) || (kind == EntryFillSampleFillBand);
+  endfunction
+
+  // kinds that fill positions of the stripe
+  function automatic logic takes_positions(input entry_kind_e kind);
+    return (kind == EntrySample) || (kind == EntrySampleFillBand) || (kind == EntryFillSample)
+        || (kind == EntryFillSampleFillBand) || (kind == EntryFillLine);
   endfunction
 
 endpackage
