@@ -163,6 +163,13 @@ An entry is 19 bits, a kind and a 16-bit payload, so two entries fill one
      - bit 0 overlong, bit 1 extra band-lines
      - set the flag in the current stripe's record
 
+Every entry except abort also carries bits 1:0 of the number of the stripe
+it belongs to in payload bits 15:14, above the 14-bit sample. A line start
+belongs to the stripe of its new line, so a fill, sample entry that ends the
+last line of a stripe carries the next stripe. The assembly uses these bits
+only to find the next stripe after an uncorrectable word (see Memory
+errors).
+
 Line faults
 -----------
 
@@ -241,13 +248,49 @@ Memory errors
 -------------
 
 The input FIFO marks both entries of a RAM word read with an uncorrectable
-error, and the assembly uses a marked entry as read. It sets ``ecc_error``
-in the record of the stripe the entry acts on, through flag_set_o like the
-other stripe flags. A flipped kind can change the number of positions an
-entry fills and so misplace every later sample of the job. A marked entry
-therefore also sets a hold, and every stripe of the job that starts with a
-grant after it is flagged in its first clock. The hold is cleared by
-job_start_i and abort_i.
+error. The assembly uses a marked entry with the kind it was read with,
+except that a marked abort entry or an unused kind is taken as a plain
+sample. A payload flip in an abort entry could otherwise close any number of
+stripes. The stripe bits of a marked entry are ignored. A marked entry sets
+``ecc_error`` in the record of the stripe it acts on, through flag_set_o
+like the other stripe flags.
+
+A flipped kind can fill more or fewer positions than the line check meant,
+so the assembly can run ahead of the stripe's entries or fall behind them.
+It gets back in step at the next stripe from the stripe bits of the
+unmarked entries that follow, and never waits for entries that will not
+come. The step of an entry is its stripe bits minus bits 1:0 of the stripe
+being assembled, modulo 4.
+
+.. list-table:: Getting back in step
+   :header-rows: 1
+
+   * - Condition
+     - Action
+   * - unmarked entry other than abort with step 1 or 2
+     - fill to the end of the current stripe, then use the entry in the
+       next stripe
+   * - unmarked sample or fill entry with step 3
+     - read and thrown away
+   * - no job entry left (line check idle, FIFO empty) while the job still
+       has positions, after a marked entry in the job
+     - fill the job's remaining positions
+
+A fill, sample entry with step 1 on the last line of a stripe is the normal
+end of a short line, and its fill is the same as the table's. Every other
+fill or discard of the table sets ``ecc_error`` on the stripe it is made
+in. A discard at a stripe start flags the previous stripe, whose entries it
+belongs to. These fills set the fill flag and masks and pulse stat_fill_o
+like any other fill. Without a marked entry none of the table's cases can
+occur, and an assertion checks this.
+
+The stripe that a marked entry acts on is flagged. A stripe that starts
+before an unmarked sample has followed the marked entry in its own stripe
+is flagged as well, because the marked entry may have been its first entry
+and its samples may then have moved. Every other stripe of the job is
+emitted exactly as without the error. A marked sample whose kind was not
+hit therefore leaves every other position of its stripe in place, while a
+hit kind moves the stripe's later samples up to the stripe's end.
 
 .. list-table:: Stripe a marked entry acts on
    :header-rows: 1
@@ -259,6 +302,9 @@ job_start_i and abort_i.
      - the stripe of each beat it produces, that is, of the sample and of
        the fill before or after it
      - the stripe the sample lands in
+   * - abort or unused kind, used as a sample
+     - the stripe the sample lands in
+     - the same
    * - fill line
      - the stripe it fills
      - the same
@@ -268,12 +314,8 @@ job_start_i and abort_i.
    * - flag
      - the stripe whose record takes the flag
      - the same
-   * - abort
-     - the stripe it closes with a marker
-     - the same
-   * - any entry of a stripe without a grant, an abort entry that closes a
-       stripe before its first beat, an entry read after the job's last
-       stripe
+   * - any entry of a stripe without a grant, an entry read after the job's
+       last stripe
      - none, because no record takes it
      - none
 
@@ -284,9 +326,13 @@ stripe that starts with that entry, so control finds the stripe's job and
 stripe number when it logs the error. The event also has no tag when
 abort_i empties the FIFO before the older entry leaves it.
 
-A kind changed to one that fills fewer positions leaves the job short of
-entries. Its last stripe then waits for entries that never come, and the job
-ends only by ABORT.
+An abort entry that is marked is not acted on, so its stripe is not dropped
+or logged with reason 2. The stripe is filled to its end instead, flagged
+``fill`` and ``ecc_error``. Because the stripe bits count modulo 4, the
+following stripes are in step again only when that abort entry closed at
+most two stripes. An overflow that drops three or more stripes in a row,
+with its abort entry in the uncorrectable word, can leave later stripes of
+the job misplaced.
 
 Verification
 ------------
@@ -326,10 +372,22 @@ counters, the error log and the return to idle.
        for stripe 1, the word across the start of stripe 1, and the word
        holding the overlong flag of line 40. The samples count the job's
        positions, so the bench traces the word to its place in the job. The
-       flipped sample is checked as read, and the stripe flags, the
-       uncorrectable events and the stripe they name against the table
-       above
+       flipped sample is checked as read, every other position exactly, and
+       the stripe flags, the uncorrectable events and the stripe they name
+       against the rules above
+   * - 4
+     - nine jobs of three stripes at 16 bands, each with two bits flipped in
+       the word holding the one entry of a given kind, so that it is read
+       as another kind: a sample read as a flag (in stripe 1 and in the
+       last stripe), sample and band fill, fill and sample, and both fills
+       read as a sample, a fill line read as a sample (in stripe 1 and in
+       the last stripe), a flag read as an abort, and the abort entry of an
+       overflow late in stripe 1 read as a flag. Each job must end without
+       ABORT, with every stripe emitted whole and in place, the stripe of
+       the entry flagged, the next stripe exact unless flagged, every other
+       stripe exact and unflagged, and one uncorrectable event logged with
+       the entry's stripe
 
-``make test-ingest`` runs all three in Verilator with line coverage, and
-``make test-ingest-sim`` runs the first and the third in the four-state
-simulator.
+``make test-ingest`` runs all four in Verilator with line coverage, and
+``make test-ingest-sim`` runs the first, the third and the fourth in the
+four-state simulator.

@@ -710,12 +710,17 @@ stripe until a later event replaces it. A second entry that meets another
 uncorrectable error of the packetizer in the same clock is not written.
 
 A two-bit error in a word of the input FIFO marks both of its entries, and
-ingest uses a marked entry as read. A flipped entry kind can move every
-later sample of the job, so ingest flags the stripe that a marked entry acts
-on and every stripe of the job that starts after it. The error is logged
-with reason 8 and the job and stripe that the older entry of the word acts
-on when it leaves the FIFO. The ingest chapter lists the stripe that each
-kind of entry acts on and the cases logged without a tag.
+ingest uses a marked entry as read, except that a marked abort entry is
+taken as a sample and drops no stripe. A flipped entry kind can move the
+later samples of its stripe, and ingest then fills the stripe to its end or
+throws away its surplus entries, so every stripe still has its full size
+and the job ends without ABORT. Ingest flags the stripe that a marked entry
+acts on, and the next stripe as well when it starts before an unmarked
+sample has followed the marked entry. Later stripes are exact. The error is
+logged with reason 8 and the job and stripe that the older entry of the
+word acts on when it leaves the FIFO. The ingest chapter lists the stripe
+that each kind of entry acts on, the cases logged without a tag and the
+case of an overflow that drops three or more stripes.
 
 .. list-table:: Stripe flagged on an uncorrectable error
    :header-rows: 1
@@ -725,8 +730,8 @@ kind of entry acts on and the cases logged without a tag.
      - Stripe flagged
    * - input FIFO
      - ingest
-     - the stripe that each entry of the word acts on, and every stripe of
-       the job that starts after it
+     - the stripe that each entry of the word acts on, and the next stripe
+       when it starts before an unmarked sample follows the word
    * - column and tail stores
      - spectral DWT, each level
      - the stripe whose word was read (the stripe of the band-lines for a

@@ -184,12 +184,13 @@ weakness found by reading.
 - No top-level run has flipped a leaf word between its load and the
   sweep's read, so the load error set by a swept leaf is shown in the
   loader and lane testbenches only.
-- A two-bit error in an input FIFO word flags the stripe its entry acts on
-  and every later stripe of the job, also when only sample bits flipped. If
-  the flip turns an entry's kind into one that fills fewer positions, the
-  job waits for samples that never come until software writes ABORT, so a
-  job that stays active with an uncorrectable ingest error logged must be
-  aborted.
+- A two-bit error in an input FIFO word that turns an entry's kind into
+  another moves the later samples of its stripe, and that stripe is
+  published filled or cut to its size and flagged, not rebuilt. Ingest finds
+  the next stripe from two stripe-number bits carried by every entry, so
+  after an overflow that drops three or more stripes in a row, a flip of
+  the abort entry's word can leave later stripes of the job misplaced (the
+  ingest chapter, Memory errors). No test reaches that case.
 - When two levels of the spectral DWT report uncorrectable store errors in
   the same clock, the merged event keeps the lowest level's tag only, so
   the other level's stripe can go unflagged and unlogged. The top-level
