@@ -198,9 +198,11 @@
     end \
   end
 
-  // ingest FIFO, 38 data bits in two columns of 39
+  // ingest FIFO, 38 data bits in two columns of 39. The double flip takes data bits 17 and 18,
+  // the top two kind bits of the word's older entry, so a sample is read as a flag entry and its
+  // stripe is left short of samples.
   `TB_FLIP_TILES(g_flip_fifo, FlipIngestFifo, u_dut.u_ingest.u_fifo.u_ram.gen_macros, 4, 2048, 11, 6,
-                 0, 38, 1, 0, req_i, we_i, addr_i)
+                 0, 17, 0, 18, req_i, we_i, addr_i)
 
   // spectral column stores of 240 bits and tail stores of 192 bits, each level
   `TB_FLIP_TILES(g_flip_column0, FlipColumnStore,
@@ -766,7 +768,9 @@
   // Single flips while stripe 0 is in the memory, then double flips of Hamming bits while stripe 1
   // is. Stripe 0 must be exact and unflagged. Stripe 1 must be exact apart from trailer bit 1,
   // which is set from some cube to the stripe's end, and from its first cube by an ingest error,
-  // which is seen while the stripe is assembled. A staging error must also set bit 2 on the cube that takes the word, one of the cubes staged
+  // which is seen while the stripe is assembled. The ingest FIFO's double flips change entry kinds
+  // instead, so stripe 1's samples may move and its header may carry the fill and line fault
+  // flags, and the job must still end with every packet and no ABORT. A staging error must also set bit 2 on the cube that takes the word, one of the cubes staged
   // between the last flip round and the rise of the count. An octree store error read by the
   // loader's sweep sets bits 1 and 2 on the cube being loaded, so the first packet of stripe 1
   // with bit 2 must carry both. The tail stores also take one round of double flips early in
@@ -824,7 +828,7 @@
       // the load error of the cube that takes the word adds bit 2, and later cubes may carry it
       tb_expect_flags(job.job_id, 1, -1, TrailerEcc | TrailerLpddrCube, 1);
     end else if (memory == FlipIngestFifo) begin
-      tb_expect_flags(job.job_id, 1, -1, TrailerEcc, 3);
+      tb_expect_flags(job.job_id, 1, -1, TrailerEcc, 4);
     end else begin
       tb_expect_flags(job.job_id, 1, -1, TrailerEcc, memory == FlipPoints ? 2 : 1);
     end

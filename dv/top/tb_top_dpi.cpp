@@ -201,8 +201,9 @@ uint64_t squared_error(const std::vector<int32_t> &a, const std::vector<int32_t>
 constexpr uint32_t kWholeStripe = 0x1FF;
 struct FlagRule {
   uint32_t flags;
-  bool optional;  // the packet may go out with these trailer flags or without any
-  bool exact;     // an optional packet with the flags still holds the model's data
+  bool optional;    // the packet may go out with these trailer flags or without any
+  bool exact;       // an optional packet with the flags still holds the model's data
+  bool line_flags;  // header flag bits 0 and 1 (fill, line faults) may be set over the model's
 };
 std::map<uint64_t, FlagRule> flag_rules;
 
@@ -412,7 +413,10 @@ void check_flagged(const Expected &e, const std::vector<uint8_t> &d, const std::
   check(seen_desc == want_desc, id + ": descriptor job, stripe, cube or last bits differ from the model");
   static const int fixed[] = {0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11, 12, 15, 16, 17, 18, 19, 28, 29, 30, 31};
   bool header = true;
-  for (int i : fixed) header = header && packet[i] == e.packet[i];
+  for (int i : fixed) {
+    const uint8_t free_bits = (i == 28 && rule.line_flags) ? 0x03 : 0x00;
+    header = header && (packet[i] | free_bits) == (e.packet[i] | free_bits);
+  }
   check(header, id + ": header fields other than the coded ones differ from the model");
   std::printf("%s: trailer flags %s, packet %s the model's with the flags added\n", id.c_str(),
               hex(flags).c_str(), content ? "equals" : "differs from");
@@ -718,12 +722,13 @@ int tb_consume(unsigned desc_base, unsigned desc_count, unsigned desc_index, uns
 }
 
 // trailer flags that the packets of a stripe (cube -1) or of one cube must carry (optional 0), may
-// carry in part or whole over the model's data (1), may carry over undefined data (2), or must
-// carry over the model's data (3)
+// carry in part or whole over the model's data (1), may carry over undefined data (2), must carry
+// over the model's data (3), or must carry over samples that may have moved, so that the header's
+// fill and line fault flags may be set as well (4)
 void tb_expect_flags(int job_id, int stripe, int cube, int flags, int optional) {
   const uint32_t which = cube < 0 ? kWholeStripe : uint32_t(cube);
   flag_rules[rule_key(uint32_t(job_id), uint32_t(stripe), which)] =
-      FlagRule{uint32_t(flags), optional == 1 || optional == 2, optional == 1 || optional == 3};
+      FlagRule{uint32_t(flags), optional == 1 || optional == 2, optional == 1 || optional == 3, optional == 4};
 }
 
 // The hull record of a lossless cube in LPDDR against the model's. A cut record must keep the
