@@ -91,6 +91,11 @@ target named with each.
 | mutation table, 58 deliberate one-line faults (29 rows of the first draws, 29 of the later one over the lifting, SECDED, rate allocator, CRC-32, ingest timeout and the engine's wiring) | 56 rows in CI: 52 killed, rows 57 and 58 proved equivalent by their own checks, rows 4 and 19 waived with reasons; of the two wiring rows run outside CI, row 64 killed and row 66 a listed survivor | `make mutants`, `make mutants MUTANT_UNITS=top` |
 | line and branch coverage of the RTL, unit and top-level tests | 98.2% of lines and 98.9% of branches (shared infrastructure, `rtl/common` and `rtl/top`, 83.2% of lines) | `make coverage` |
 
+The input FIFO entries of ingest gained stripe bits after the last runs of
+`make synth`, `make coverage` and `make gates`, so those rows are of the RTL
+before that change. The ingest layout and its equivalence were run again
+after it.
+
 The top-level runs below were measured at commit c8a5870, which carries the
 coder's decision register, from the build of `make test-top-rate` (one
 thread, -O2), one run to a core. The LPDDR model answers reads in 40 to 300
