@@ -640,6 +640,9 @@ module tb;
                      flag_table[tag], data_errors[stripe]);
             check(flag_table[tag].ecc_error && !flag_table[tag].dropped, $sformatf(
                   "%s: stripe %0d flagged with the uncorrectable error", name, stripe));
+            // the flipped kind must have moved samples, or the case did not test a kind change
+            check(!loose.exists(stripe) || data_errors[stripe] != 0, $sformatf(
+                  "%s: stripe %0d unchanged by the flipped kind", name, stripe));
           end else if (data_errors[stripe] != 0) begin
             check(1'b0, $sformatf(
                   "%s: %0d samples of stripe %0d differ from the model",
