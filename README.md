@@ -259,8 +259,9 @@ each, from a build of their own, `make synth` and `make synth-lane` synthesize t
 and the lane, `make pnr` and `make equiv` lay out units and check their
 routed netlists (`doc/synthesis.rst`), `make gates` runs the engine netlist
 through reset and `make gates-test` runs one top-level test on it.
-`.ci/run` ends with `N passed, N failed` over every run. The tools, their
-versions and which one runs each step are listed in `tools/README.rst`.
+`.ci/run` ends with its wall time in seconds and `N passed, N failed` over
+every run. The tools, their versions and which one runs each step are
+listed in `tools/README.rst`.
 
 The specification is in `doc/`: `interface.rst` for everything seen at the
 ports and registers, `algorithm.rst` for the transform, the coded stream,
