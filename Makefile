@@ -43,6 +43,27 @@ sed -n -E '/per clock|per 1000 clocks|clocks per cube/s/^/  /p' $$log; \
 test $$failed -eq 0 || { grep -m 10 -E 'ERROR|Error|FAIL|fatal|Assertion' $$log | sed 's/^/  /'; exit 1; }
 endef
 
+# count_match: name, pairs FIRST:SECOND of result files or transcripts, the same seed's run in
+# Verilator and in the simulator. A pair passes when the last closing lines of both read
+# "N passed, 0 failed" with the same N. A missing file or closing line fails the pair.
+define count_match
+@mkdir -p $(RESULTS); passed=0; failed=0; \
+for pair in $(2); do \
+  first=$$(grep -oE '^[0-9]+ passed, [0-9]+ failed' $${pair%%:*} 2>/dev/null | tail -n 1); \
+  second=$$(grep -oE '^[0-9]+ passed, [0-9]+ failed' $${pair#*:} 2>/dev/null | tail -n 1); \
+  if [ -n "$$first" ] && [ "$$first" = "$$second" ] && [ "$${first#* passed, }" = "0 failed" ]; then \
+    passed=$$((passed + 1)); \
+  else \
+    failed=$$((failed + 1)); \
+    echo "  $${pair%%:*}: $${first:-no closing line}; $${pair#*:}: $${second:-no closing line}"; \
+  fi; \
+done; \
+test $$passed -gt 0 -o $$failed -gt 0 || failed=1; \
+echo "$$passed passed, $$failed failed" >$(RESULTS)/$(1); \
+echo "$(1): $$passed passed, $$failed failed"; \
+test $$failed -eq 0
+endef
+
 include tools/flow.mk
 include $(sort $(wildcard dv/*/test.mk))
 include formal/formal.mk

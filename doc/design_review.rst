@@ -398,9 +398,14 @@ that none fails on it.
      - minor
      - One generator per process, and shared state written between clock
        edges or by non-blocking assignment.
-     - Not yet covered. ``test-packetizer`` runs each seed in Verilator and
-       in the simulator, but no target compares the check counts of the two
-       runs. A comparison of the closing lines is missing.
+     - ``test-packetizer-counts``: the closing lines of Verilator's and the
+       simulator's run of each of the eight seeds must give the same count,
+       and a missing closing line fails. ``make test`` runs the same
+       comparison for every bench that runs a seed in both simulators: the
+       CRC unit, common infrastructure, LPDDR port, ingest, the spectral and
+       cross-track stages and the lifting unit, the along-track stage,
+       cube writer and loader, sequencer, coder, lane, control, rate
+       allocator and the top-level ``registers`` test.
    * - CR-share
      - The share unit still computed a limit and an over-budget flag that
        nothing read once the rate allocator cut the cubes.

@@ -43,3 +43,9 @@ $(foreach bench,$(CODER_BENCH_NAMES),$(foreach seed,$(CODER_SEEDS),$(eval $(call
 
 test-coder: $(foreach bench,$(CODER_BENCH_NAMES),$(foreach seed,$(CODER_SEEDS),test-coder-$(bench)-$(seed)))
 test-coder-sim: $(foreach bench,$(CODER_BENCH_NAMES),$(foreach seed,$(CODER_SEEDS),test-coder-sim-$(bench)-$(seed)))
+
+UNIT_TESTS += test-coder-counts
+.PHONY: test-coder-counts
+test-coder-counts: test-coder test-coder-sim
+	$(call count_match,coder-counts,$(foreach bench,$(CODER_BENCH_NAMES),\
+	  $(foreach seed,$(CODER_SEEDS),$(RESULTS)/coder-$(bench)-$(seed):$(RESULTS)/coder-sim-$(bench)-$(seed))))

@@ -50,3 +50,8 @@ lint-common:
 	$(foreach top,$(COMMON_LINT_TOPS),\
 	  $(call elab_check,$(COMMON_FILELIST),$(firstword $(subst :, ,$(top))),\
 	    $(patsubst -G%,-G %,$(wordlist 2,9,$(subst :, ,$(top))))) &&) true
+
+UNIT_TESTS += test-common-counts
+.PHONY: test-common-counts
+test-common-counts: test-common
+	$(call count_match,common-counts,$(RESULTS)/common:$(RESULTS)/common-sim)

@@ -29,3 +29,8 @@ endef
 $(foreach seed,$(CONTROL_SEEDS),$(eval $(call control_seed,$(seed))))
 
 test-control: $(foreach seed,$(CONTROL_SEEDS),test-control-verilator-$(seed) test-control-sim-$(seed))
+
+UNIT_TESTS += test-control-counts
+.PHONY: test-control-counts
+test-control-counts: test-control
+	$(call count_match,control-counts,$(foreach seed,$(CONTROL_SEEDS),$(RESULTS)/control-$(seed):$(RESULTS)/control-sim-$(seed)))

@@ -28,3 +28,8 @@ endef
 $(foreach seed,$(CRC32_SEEDS),$(eval $(call crc32_seed,$(seed))))
 
 test-crc32: $(foreach seed,$(CRC32_SEEDS),test-crc32-verilator-$(seed) test-crc32-sim-$(seed))
+
+UNIT_TESTS += test-crc32-counts
+.PHONY: test-crc32-counts
+test-crc32-counts: test-crc32
+	$(call count_match,crc32-counts,$(foreach seed,$(CRC32_SEEDS),$(RESULTS)/crc32-$(seed):$(RESULTS)/crc32-sim-$(seed)))

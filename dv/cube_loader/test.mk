@@ -31,3 +31,8 @@ lint-cube-loader:
 	$(VERILATOR) --lint-only -Wall rtl/common/common.vlt -f $(COMMON_FILELIST) \
 	  -f $(MACRO_FILELIST) -f dv/cube_loader/rtl.f --top-module lmj_cube_loader
 	$(SLANG) -q -f $(COMMON_FILELIST) -f $(MACRO_FILELIST) -f dv/cube_loader/rtl.f --top lmj_cube_loader
+
+UNIT_TESTS += test-cube-loader-counts
+.PHONY: test-cube-loader-counts
+test-cube-loader-counts: test-cube-loader
+	$(call count_match,cube-loader-counts,$(RESULTS)/cube-loader:$(RESULTS)/cube-loader-sim)

@@ -42,3 +42,9 @@ lint-cube-writer:
 	$(VERILATOR) --lint-only -Wall rtl/common/common.vlt -f $(COMMON_FILELIST) \
 	  -f $(MACRO_FILELIST) -f dv/cube_writer/rtl.f --top-module lmj_cube_writer
 	$(SLANG) -q -f $(COMMON_FILELIST) -f $(MACRO_FILELIST) -f dv/cube_writer/rtl.f --top lmj_cube_writer
+
+UNIT_TESTS += test-cube-writer-counts
+.PHONY: test-cube-writer-counts
+test-cube-writer-counts: test-cube-writer
+	$(call count_match,cube-writer-counts,\
+	  $(foreach run,$(CUBE_WRITER_RUNS),$(RESULTS)/cube-writer-$(run):$(RESULTS)/cube-writer-sim-$(run)))

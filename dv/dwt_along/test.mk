@@ -93,3 +93,9 @@ test-dwt-along-sim-random: $(DWT_ALONG_BUILD)/l3_97_stall/stripe0.ref
 	$(call run_check,dwt-along-sim-random,$(call sim_command_random,$(DWT_ALONG_BUILD)/sim_random/files.f,tb,3,\
 	  lmj_dwt_along,-GLevel=3 $(dwt_along_args_l3_97_stall) \
 	  $(foreach stripe,0 1 2 3,+out$(stripe)=$(DWT_ALONG_BUILD)/l3_97_stall/stripe$(stripe).random)))
+
+UNIT_TESTS += test-dwt-along-counts
+.PHONY: test-dwt-along-counts
+test-dwt-along-counts: test-dwt-along test-dwt-along-sim
+	$(call count_match,dwt-along-counts,\
+	  $(foreach run,$(DWT_ALONG_SIM_RUNS),$(RESULTS)/dwt-along-$(run):$(RESULTS)/dwt-along-sim-$(run)))

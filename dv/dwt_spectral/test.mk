@@ -108,3 +108,23 @@ test-dwt-lift-sim:
 	    >$(DWT_LIFT_BUILD)/lift.log 2>&1; status=$$?; \
 	  $(DWT_LIFT_RUN) --build $(DWT_LIFT_BUILD) --case $(DWT_LIFT_SIM_CASE) \
 	    --check $(DWT_LIFT_BUILD)/lift.log && exit $$status ))
+
+# each case that also runs in the simulator: the testbench's own closing lines of the two runs
+DWT_COUNT_PAIRS = $(foreach stage,spectral cross,\
+  $(DWT_STAGE_BUILD)/$(stage)/$(DWT_SIM_CASE)/sim.log:$(DWT_SIM_BUILD)/$(stage).log \
+  $(DWT_STAGE_BUILD)/$(stage)/$(DWT_SIM97_CASE)/sim.log:$(DWT_SIM_BUILD)/$(stage)_97.log \
+  $(foreach level,$(DWT_SIM_LEVELS),\
+    $(DWT_STAGE_BUILD)/$(stage)/l$(level)_b16_full/sim.log:$(DWT_SIM_BUILD)/$(stage)_l$(level).log \
+    $(DWT_STAGE_BUILD)/$(stage)/l$(level)_mixed_full/sim.log:$(DWT_SIM_BUILD)/$(stage)_97_l$(level).log)) \
+  $(foreach level,1 2 3,$(foreach flip,$(DWT_ECC_FLIPS),\
+    $(DWT_STAGE_BUILD)/spectral/l$(level)_ecc_$(flip)/sim.log:$(DWT_SIM_BUILD)/spectral_ecc_$(flip)_l$(level).log)) \
+  $(DWT_LIFT_BUILD)/lift/$(DWT_LIFT_SIM_CASE)/sim.log:$(DWT_LIFT_BUILD)/lift.log
+
+UNIT_TESTS += test-dwt-counts
+.PHONY: test-dwt-counts
+test-dwt-counts: test-dwt-spectral test-dwt-cross test-dwt-spectral-sim test-dwt-cross-sim \
+  test-dwt-spectral-sim-97 test-dwt-cross-sim-97 test-dwt-lift test-dwt-lift-sim \
+  $(foreach stage,spectral cross,$(foreach level,$(DWT_SIM_LEVELS),\
+    test-dwt-$(stage)-sim-l$(level) test-dwt-$(stage)-sim-97-l$(level))) \
+  $(foreach level,1 2 3,$(foreach flip,$(DWT_ECC_FLIPS),test-dwt-spectral-sim-ecc-$(flip)-l$(level)))
+	$(call count_match,dwt-counts,$(DWT_COUNT_PAIRS))

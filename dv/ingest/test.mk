@@ -40,3 +40,8 @@ endef
 $(foreach run,$(INGEST_SIM_RUNS),$(eval $(call ingest_sim_run,$(run))))
 
 test-ingest-sim: $(foreach run,$(INGEST_SIM_RUNS),test-ingest-sim-$(run))
+
+UNIT_TESTS += test-ingest-counts
+.PHONY: test-ingest-counts
+test-ingest-counts: test-ingest test-ingest-sim
+	$(call count_match,ingest-counts,$(foreach run,$(INGEST_SIM_RUNS),$(RESULTS)/ingest-$(run):$(RESULTS)/ingest-sim-$(run)))

@@ -44,3 +44,8 @@ test-lane-four-state: $(LANE_BUILD)/files.f
 
 test-lane-coder-four-state: $(LANE_BUILD)/files.f
 	$(call run_check,lane-coder-sim,$(call sim_command,$<,tb_lane,1,$(lane_options_coder) $(LANE_DPI)))
+
+UNIT_TESTS += test-lane-counts
+.PHONY: test-lane-counts
+test-lane-counts: test-lane test-lane-coder test-lane-four-state test-lane-coder-four-state
+	$(call count_match,lane-counts,$(RESULTS)/lane:$(RESULTS)/lane-sim $(RESULTS)/lane-coder:$(RESULTS)/lane-coder-sim)

@@ -34,3 +34,8 @@ lint-lpddr-port:
 	$(SLANG) -q -f $(COMMON_FILELIST) $(LPDDR_PORT_RTL) --top lmj_lpddr_port
 	{ cat $(COMMON_FILELIST); echo $(LPDDR_PORT_RTL); } > $(LPDDR_PORT_BUILD)/elab.f
 	$(call elab_check,$(LPDDR_PORT_BUILD)/elab.f,lmj_lpddr_port,)
+
+UNIT_TESTS += test-lpddr-port-counts
+.PHONY: test-lpddr-port-counts
+test-lpddr-port-counts: test-lpddr-port
+	$(call count_match,lpddr-port-counts,$(RESULTS)/lpddr-port:$(RESULTS)/lpddr-port-sim)

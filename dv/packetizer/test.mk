@@ -32,3 +32,10 @@ endef
 $(foreach seed,$(PACKETIZER_SEEDS),$(eval $(call packetizer_seed,$(seed))))
 
 test-packetizer: $(foreach seed,$(PACKETIZER_SEEDS),test-packetizer-verilator-$(seed) test-packetizer-sim-$(seed))
+
+# every seed closes with the same number of checks in both simulators
+UNIT_TESTS += test-packetizer-counts
+.PHONY: test-packetizer-counts
+test-packetizer-counts: test-packetizer
+	$(call count_match,packetizer-counts,\
+	  $(foreach seed,$(PACKETIZER_SEEDS),$(RESULTS)/packetizer-$(seed):$(RESULTS)/packetizer-sim-$(seed)))

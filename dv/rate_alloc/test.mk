@@ -30,3 +30,10 @@ endef
 $(foreach seed,$(RATE_ALLOC_SEEDS),$(eval $(call rate_alloc_seed,$(seed))))
 
 test-rate-alloc: $(foreach seed,$(RATE_ALLOC_SEEDS),test-rate-alloc-verilator-$(seed) test-rate-alloc-sim-$(seed))
+
+# the simulator's runs start the unit from random state, and still close with the same count
+UNIT_TESTS += test-rate-alloc-counts
+.PHONY: test-rate-alloc-counts
+test-rate-alloc-counts: test-rate-alloc
+	$(call count_match,rate-alloc-counts,\
+	  $(foreach seed,$(RATE_ALLOC_SEEDS),$(RESULTS)/rate-alloc-$(seed):$(RESULTS)/rate-alloc-sim-$(seed)))

@@ -47,3 +47,9 @@ lint-sequencer:
 	$(VERILATOR) --lint-only -Wall rtl/common/common.vlt $(LMJ_PKG) $(STORE_SOURCES) \
 	  --top-module lmj_lane_store
 	$(SLANG) -q $(LMJ_PKG) $(STORE_SOURCES) --top lmj_lane_store
+
+UNIT_TESTS += test-sequencer-counts
+.PHONY: test-sequencer-counts
+test-sequencer-counts: test-sequencer
+	$(call count_match,sequencer-counts,\
+	  $(foreach seed,$(SEQUENCER_SEEDS),$(RESULTS)/sequencer-$(seed):$(RESULTS)/sequencer-sim-$(seed)))

@@ -48,7 +48,7 @@ TOP_RATE_TESTS := rate_fixed_half rate_fixed_one rate_fixed_two rate_lossless
 TOP_RATE192_TESTS := rate192_fixed_one rate192_lossless rate192_fixed_half rate192_fixed_two
 TOP_SIM_TESTS := registers
 
-.PHONY: test-top test-top-verilator test-top-sim test-top-long test-top-rate test-top-rate192 test-top-random-sim
+.PHONY: test-top test-top-verilator test-top-sim test-top-counts test-top-long test-top-rate test-top-rate192 test-top-random-sim
 
 $(TOP_BUILD)/engine/tb: $(TOP_TB_FILES) $(TOP_TB_INCLUDES) $(TOP_CXX_SOURCES) $(TOP_WAIVERS) $(TOP_FILELIST) $(TOP_RTL)
 	@mkdir -p $(@D)
@@ -73,16 +73,21 @@ TOP_LONGEST_FIRST := back_to_back main64_lossless main16_lossless ring_drop shor
   random_start flush_cut tiny_budget hot_pixel registers
 top_longest_first = $(filter-out $(TOP_LONGEST_FIRST),$(1)) $(filter $(1),$(TOP_LONGEST_FIRST))
 
-test-top: test-top-verilator test-top-sim
+test-top: test-top-verilator test-top-sim test-top-counts
 
 test-top-verilator: $(TOP_BUILD)/engine/tb
 	dv/top/run_tests.sh $(TOP_BUILD)/engine/tb $(TOP_BUILD)/ci $(TOP_SEED) $(TOP_JOBS) \
 	  "$(call top_longest_first,$(TOP_CI_TESTS))"
 
 # the simulator runs beside the Verilator tests, from its own build
-test-top-sim: $(TOP_BUILD)/files.f
-	$(foreach test,$(TOP_SIM_TESTS),\
-	  $(call sim_run,$(TOP_BUILD)/files.f,tb,$(TOP_SEED),$(TOP_CXX_SOURCES) +test=$(test)) &&) true
+test-top-sim: $(addprefix test-top-sim-,$(TOP_SIM_TESTS))
+
+test-top-sim-%: $(TOP_BUILD)/files.f
+	$(call run_check,top-sim-$*,$(call sim_command,$<,tb,$(TOP_SEED),$(TOP_CXX_SOURCES) +test=$*))
+
+# the same test closes with the same number of checks in both simulators
+test-top-counts: test-top-verilator test-top-sim
+	$(call count_match,top-counts,$(foreach test,$(TOP_SIM_TESTS),$(TOP_BUILD)/ci/$(test).log:$(RESULTS)/top-sim-$(test)))
 
 test-top-long: $(TOP_BUILD)/long-engine/tb
 	dv/top/run_tests.sh $(TOP_BUILD)/long-engine/tb $(TOP_BUILD)/long $(TOP_SEED) $(TOP_JOBS) \

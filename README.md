@@ -211,10 +211,8 @@ weakness found by reading.
 - `make test-lane` and `make test-sequencer` print the decisions per clock
   of a dense and a sparse cube but hold them to no bound, so a slower queue
   schedule would still pass those targets (it would show in the rate runs).
-- The packetizer and CRC benches run each seed in both simulators, but no
-  target compares the check counts of the two runs. Whether the
-  four-state simulator fails the top-level `registers` run on a violated
-  unique or priority case has not been confirmed.
+- Whether the four-state simulator fails the top-level `registers` run on a
+  violated unique or priority case has not been confirmed.
 - flush_cut reaches a cut inside a cube's flush only at a cube cap of one
   share. At the default cap every final pass falls below the threshold, and
   only two-byte flushes cut after their first byte were found.
@@ -238,9 +236,11 @@ The test command, which CI runs, is
 seed and case as its own make target, in parallel, with the top-level tests
 from one Verilator build, longest first, and `registers` also in the
 four-state simulator. A run passes only with exit status zero and a
-closing line `N passed, 0 failed`. `make elab` has the synthesis tool read
-the whole design and refuse latches, combinational loops, undriven or
-multiply driven nets and reads past the end of an array. `make formal` runs
+closing line `N passed, 0 failed`. Where a bench runs the same seed in both
+simulators, a target of its own (`test-packetizer-counts`, for example)
+fails unless the two closing lines give the same count. `make elab` has
+the synthesis tool read the whole design and refuse latches, combinational
+loops, undriven or multiply driven nets and reads past the end of an array. `make formal` runs
 the SymbiYosys proofs. `make coverage` merges the Verilator data of the same
 make and fails below 90% of lines or of branches (`doc/coverage.rst`).
 `make mutants` applies each row of `dv/mutants/mutants.tsv`, a table of
