@@ -15,12 +15,16 @@ TOP_WAIVERS := dv/top/tb.vlt $(wildcard rtl/lint.vlt rtl/*/*.vlt)
 TOP_MODEL_SOURCES := $(addprefix dv/model/,transform.cpp cube.cpp coder.cpp packet.cpp scene.cpp api.cpp)
 TOP_CXX_SOURCES := $(TOP_MODEL_SOURCES) dv/top/tb_top_dpi.cpp dv/top/tb_flush_dpi.cpp
 TOP_BUILD_JOBS ?= 0
+TOP_OBJECT_RULES := dv/top/engine_objects.mk
 # one build for every test: random_start picks random initial values at run time.
 # The engine's clocked and combinational logic comes out as functions of over a
 # megabyte each, which the compiler takes many minutes over, so they are split.
+# The files are compiled one by one at -O2, not in groups, so that the testbench's
+# largest file can take flags of its own from $(TOP_OBJECT_RULES).
 TOP_VERILATOR_FLAGS := --binary --timing --assert -j $(TOP_BUILD_JOBS) --top-module tb \
   --coverage-line --coverage-user --x-assign unique --x-initial unique \
-  --output-split-cfuncs 1000 -CFLAGS -std=c++17 -o tb
+  --output-split-cfuncs 1000 --output-groups 0 -CFLAGS -std=c++17 \
+  -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS -f -MAKEFLAGS $(abspath $(TOP_OBJECT_RULES)) -o tb
 
 # The long runs have a build of their own, without coverage, compiled at -O2 and on one
 # thread. Several threads of one run spin on each other once the machine is loaded, and a
@@ -50,7 +54,8 @@ TOP_SIM_TESTS := registers
 
 .PHONY: test-top test-top-verilator test-top-sim test-top-counts test-top-long test-top-rate test-top-rate192 test-top-random-sim
 
-$(TOP_BUILD)/engine/tb: $(TOP_TB_FILES) $(TOP_TB_INCLUDES) $(TOP_CXX_SOURCES) $(TOP_WAIVERS) $(TOP_FILELIST) $(TOP_RTL)
+$(TOP_BUILD)/engine/tb: $(TOP_TB_FILES) $(TOP_TB_INCLUDES) $(TOP_CXX_SOURCES) $(TOP_WAIVERS) $(TOP_FILELIST) $(TOP_RTL) \
+  $(TOP_OBJECT_RULES)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(TOP_VERILATOR_FLAGS) $(TOP_WAIVERS) \
 	  -f $(TOP_FILELIST) -f $(TOP_MACROS) -f dv/top/tb.f $(TOP_CXX_SOURCES) -Mdir $(@D)
