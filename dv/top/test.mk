@@ -70,12 +70,21 @@ $(TOP_BUILD)/files.f: $(TOP_FILELIST) $(TOP_MACROS) dv/top/tb.f
 	{ cat $(TOP_FILELIST) $(TOP_MACROS) dv/top/tb.f; } > $@
 
 # the runner starts tests in list order, so the longest go first and the short ones fill the
-# end; tests not named here start before them
-TOP_LONGEST_FIRST := back_to_back main64_lossless main16_lossless ring_drop short_line long_line \
-  missing_bands quality_top zero_region reset_coding reset_packetizing reset_transform \
-  reset_descriptor reset_ingest quality_zero slow_response ring_full quality_middle abort_ingest \
-  abort_coding abort_packetizing abort_transform main16_rate descriptor_error payload_error \
-  random_start flush_cut tiny_budget hot_pixel registers
+# end; tests not named here start before them. The order is that of the run times in a
+# full CI run.
+TOP_LONGEST_FIRST := filter_switch back_to_back reset_packetizing abort_packetizing \
+  reset_descriptor main64_lossless reset_coding reset_transform abort_coding abort_ingest \
+  ring_drop abort_transform reset_ingest main16_lossless quality_zero ecc_packet_buffer \
+  quality_top quality_middle main16_97_quality ecc_point_data long_line missing_bands short_line \
+  ecc_read_buffer overflow_last_stripe ecc_set_queue ecc_column_store ecc_double_cube_store \
+  ecc_double_pixel_list lpddr_error_packetizer ecc_line_store_level3 ecc_double_line_store \
+  ecc_line_store_level2 ecc_staging_buffer ecc_octree_store lpddr_error_cube_writer_decerr \
+  lpddr_error_cube_writer lpddr_error_stream_writer lpddr_error_cube_loader \
+  lpddr_error_stream_writer_decerr ecc_ingest_fifo ecc_row_buffer lpddr_error_packetizer_decerr \
+  ecc_single ecc_tail_store lpddr_error_cube_loader_decerr zero_region slow_response \
+  ecc_report_store ecc_point_ram main16_97_rate main16_rate ring_full random_start \
+  descriptor_error payload_error descriptor_error_decerr payload_error_decerr flush_cut \
+  tiny_budget hot_pixel registers
 top_longest_first = $(filter-out $(TOP_LONGEST_FIRST),$(1)) $(filter $(1),$(TOP_LONGEST_FIRST))
 
 test-top: test-top-verilator test-top-sim test-top-counts
