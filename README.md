@@ -220,10 +220,8 @@ weakness found by reading.
   start (6) have no figure in the specification and are held only by the
   lane's time per cube of 218,000 clocks, which the lane's dense cube meets
   with 189,345.
-- The packetizer and CRC benches run each seed in both simulators, but no
-  target compares the check counts of the two runs. Whether the
-  four-state simulator fails the top-level `registers` run on a violated
-  unique or priority case has not been confirmed.
+- Whether the four-state simulator fails the top-level `registers` run on a
+  violated unique or priority case has not been confirmed.
 - flush_cut reaches a cut inside a cube's flush only at a cube cap of one
   share. At the default cap every final pass falls below the threshold, and
   only two-byte flushes cut after their first byte were found.
@@ -247,9 +245,11 @@ The test command, which CI runs, is
 seed and case as its own make target, in parallel, with the top-level tests
 from one Verilator build, longest first, and `registers` also in the
 four-state simulator. A run passes only with exit status zero and a
-closing line `N passed, 0 failed`. `make elab` has the synthesis tool read
-the whole design and refuse latches, combinational loops, undriven or
-multiply driven nets and reads past the end of an array. `make formal` runs
+closing line `N passed, 0 failed`. Where a bench runs the same seed in both
+simulators, a target of its own (`test-packetizer-counts`, for example)
+fails unless the two closing lines give the same count. `make elab` has
+the synthesis tool read the whole design and refuse latches, combinational
+loops, undriven or multiply driven nets and reads past the end of an array. `make formal` runs
 the SymbiYosys proofs. `make coverage` merges the Verilator data of the same
 make and fails below 90% of lines or of branches (`doc/coverage.rst`).
 `make mutants` applies each row of `dv/mutants/mutants.tsv`, a table of
@@ -268,8 +268,9 @@ each, from a build of their own, `make synth` and `make synth-lane` synthesize t
 and the lane, `make pnr` and `make equiv` lay out units and check their
 routed netlists (`doc/synthesis.rst`), `make gates` runs the engine netlist
 through reset and `make gates-test` runs one top-level test on it.
-`.ci/run` ends with `N passed, N failed` over every run. The tools, their
-versions and which one runs each step are listed in `tools/README.rst`.
+`.ci/run` ends with its wall time in seconds and `N passed, N failed` over
+every run. The tools, their versions and which one runs each step are
+listed in `tools/README.rst`.
 
 The specification is in `doc/`: `interface.rst` for everything seen at the
 ports and registers, `algorithm.rst` for the transform, the coded stream,
