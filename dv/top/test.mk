@@ -15,12 +15,16 @@ TOP_WAIVERS := dv/top/tb.vlt $(wildcard rtl/lint.vlt rtl/*/*.vlt)
 TOP_MODEL_SOURCES := $(addprefix dv/model/,transform.cpp cube.cpp coder.cpp packet.cpp scene.cpp api.cpp)
 TOP_CXX_SOURCES := $(TOP_MODEL_SOURCES) dv/top/tb_top_dpi.cpp dv/top/tb_flush_dpi.cpp
 TOP_BUILD_JOBS ?= 0
+TOP_OBJECT_RULES := dv/top/engine_objects.mk
 # one build for every test: random_start picks random initial values at run time.
 # The engine's clocked and combinational logic comes out as functions of over a
 # megabyte each, which the compiler takes many minutes over, so they are split.
+# The files are compiled one by one at -O2, not in groups, so that the testbench's
+# largest file can take flags of its own from $(TOP_OBJECT_RULES).
 TOP_VERILATOR_FLAGS := --binary --timing --assert -j $(TOP_BUILD_JOBS) --top-module tb \
   --coverage-line --coverage-user --x-assign unique --x-initial unique \
-  --output-split-cfuncs 1000 -CFLAGS -std=c++17 -o tb
+  --output-split-cfuncs 1000 --output-groups 0 -CFLAGS -std=c++17 \
+  -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 -MAKEFLAGS -f -MAKEFLAGS $(abspath $(TOP_OBJECT_RULES)) -o tb
 
 # The long runs have a build of their own, without coverage, compiled at -O2 and on one
 # thread. Several threads of one run spin on each other once the machine is loaded, and a
@@ -48,9 +52,10 @@ TOP_RATE_TESTS := rate_fixed_half rate_fixed_one rate_fixed_two rate_lossless
 TOP_RATE192_TESTS := rate192_fixed_one rate192_lossless rate192_fixed_half rate192_fixed_two
 TOP_SIM_TESTS := registers
 
-.PHONY: test-top test-top-verilator test-top-sim test-top-long test-top-rate test-top-rate192 test-top-random-sim
+.PHONY: test-top test-top-verilator test-top-sim test-top-counts test-top-long test-top-rate test-top-rate192 test-top-random-sim
 
-$(TOP_BUILD)/engine/tb: $(TOP_TB_FILES) $(TOP_TB_INCLUDES) $(TOP_CXX_SOURCES) $(TOP_WAIVERS) $(TOP_FILELIST) $(TOP_RTL)
+$(TOP_BUILD)/engine/tb: $(TOP_TB_FILES) $(TOP_TB_INCLUDES) $(TOP_CXX_SOURCES) $(TOP_WAIVERS) $(TOP_FILELIST) $(TOP_RTL) \
+  $(TOP_OBJECT_RULES)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(TOP_VERILATOR_FLAGS) $(TOP_WAIVERS) \
 	  -f $(TOP_FILELIST) -f $(TOP_MACROS) -f dv/top/tb.f $(TOP_CXX_SOURCES) -Mdir $(@D)
@@ -65,24 +70,38 @@ $(TOP_BUILD)/files.f: $(TOP_FILELIST) $(TOP_MACROS) dv/top/tb.f
 	{ cat $(TOP_FILELIST) $(TOP_MACROS) dv/top/tb.f; } > $@
 
 # the runner starts tests in list order, so the longest go first and the short ones fill the
-# end; tests not named here start before them
-TOP_LONGEST_FIRST := back_to_back main64_lossless main16_lossless ring_drop short_line long_line \
-  missing_bands quality_top zero_region reset_coding reset_packetizing reset_transform \
-  reset_descriptor reset_ingest quality_zero slow_response ring_full quality_middle abort_ingest \
-  abort_coding abort_packetizing abort_transform main16_rate descriptor_error payload_error \
-  random_start flush_cut tiny_budget hot_pixel registers
+# end; tests not named here start before them. The order is that of the run times in a
+# full CI run.
+TOP_LONGEST_FIRST := filter_switch back_to_back reset_packetizing abort_packetizing \
+  reset_descriptor main64_lossless reset_coding reset_transform abort_coding abort_ingest \
+  ring_drop abort_transform reset_ingest main16_lossless quality_zero ecc_packet_buffer \
+  quality_top quality_middle main16_97_quality ecc_point_data long_line missing_bands short_line \
+  ecc_read_buffer overflow_last_stripe ecc_set_queue ecc_column_store ecc_double_cube_store \
+  ecc_double_pixel_list lpddr_error_packetizer ecc_line_store_level3 ecc_double_line_store \
+  ecc_line_store_level2 ecc_staging_buffer ecc_octree_store lpddr_error_cube_writer_decerr \
+  lpddr_error_cube_writer lpddr_error_stream_writer lpddr_error_cube_loader \
+  lpddr_error_stream_writer_decerr ecc_ingest_fifo ecc_row_buffer lpddr_error_packetizer_decerr \
+  ecc_single ecc_tail_store lpddr_error_cube_loader_decerr zero_region slow_response \
+  ecc_report_store ecc_point_ram main16_97_rate main16_rate ring_full random_start \
+  descriptor_error payload_error descriptor_error_decerr payload_error_decerr flush_cut \
+  tiny_budget hot_pixel registers
 top_longest_first = $(filter-out $(TOP_LONGEST_FIRST),$(1)) $(filter $(1),$(TOP_LONGEST_FIRST))
 
-test-top: test-top-verilator test-top-sim
+test-top: test-top-verilator test-top-sim test-top-counts
 
 test-top-verilator: $(TOP_BUILD)/engine/tb
 	dv/top/run_tests.sh $(TOP_BUILD)/engine/tb $(TOP_BUILD)/ci $(TOP_SEED) $(TOP_JOBS) \
 	  "$(call top_longest_first,$(TOP_CI_TESTS))"
 
 # the simulator runs beside the Verilator tests, from its own build
-test-top-sim: $(TOP_BUILD)/files.f
-	$(foreach test,$(TOP_SIM_TESTS),\
-	  $(call sim_run,$(TOP_BUILD)/files.f,tb,$(TOP_SEED),$(TOP_CXX_SOURCES) +test=$(test)) &&) true
+test-top-sim: $(addprefix test-top-sim-,$(TOP_SIM_TESTS))
+
+test-top-sim-%: $(TOP_BUILD)/files.f
+	$(call run_check,top-sim-$*,$(call sim_command,$<,tb,$(TOP_SEED),$(TOP_CXX_SOURCES) +test=$*))
+
+# the same test closes with the same number of checks in both simulators
+test-top-counts: test-top-verilator test-top-sim
+	$(call count_match,top-counts,$(foreach test,$(TOP_SIM_TESTS),$(TOP_BUILD)/ci/$(test).log:$(RESULTS)/top-sim-$(test)))
 
 test-top-long: $(TOP_BUILD)/long-engine/tb
 	dv/top/run_tests.sh $(TOP_BUILD)/long-engine/tb $(TOP_BUILD)/long $(TOP_SEED) $(TOP_JOBS) \

@@ -72,8 +72,8 @@ target named with each.
 
 | Figure | Result | Target |
 |---|---|---|
-| lane decisions per clock, dense and sparse cube | 0.996 and 0.964 | `make test-lane` |
-| sequencer decisions per clock, dense and sparse cube | 1.000 and 0.997 | `make test-sequencer` |
+| lane decisions per clock, dense and sparse cube | 0.996 and 0.966, with no idle clock in steady state | `make test-lane` |
+| sequencer decisions per clock, dense and sparse cube | 1.000 and 0.997, with no idle clock in steady state (seeds 1 to 3) | `make test-sequencer` |
 | cube writer, levels mixed, 40 to 300 cycle write latency | 703 input samples per 1,000 clocks | `make test-cube-writer` |
 | cube loader, back-to-back cubes | 4,682 clocks per cube | `make test-cube-loader` |
 | 9/7 fixed point against double precision, three scenes, 0.5 and 1.0 bits per sample | largest difference 0.028 dB, every scene within 0.1 dB | `make test-psnr` |
@@ -83,13 +83,18 @@ target named with each.
 | engine at 3.0 ns, slow corner (synthesis estimate) | +3 ps, met | `make synth` |
 | engine size | 455,065 cells, 578 macros holding 34.5 Mbit | `make synth` |
 | macro bits by group against the specification's budget | along-track 24.5 of 28.4, lanes 8.7 of 7.7, other 1.3 of 0.5, total 34.5 of 37 Mbit | `make synth` |
-| lane alone at 3.0 ns (synthesis estimate) | +14 ps worst slack, interval loop +662.4 ps | `make synth-lane` |
+| lane alone at 3.0 ns (synthesis estimate) | +9 ps worst slack, interval loop +595.3 ps | `make synth-lane` |
 | layout of every engine unit (ingest, LPDDR port, cube loader, cube writer, rate allocator, lane, stream arbiter, control, packetizer) and of the spectral, cross-track and along-track stages of all three levels, level-1 along-track at 32 bands, at 3.0 ns, WC and BC | 18 layouts, every net routed, no router DRC violation, worst setup +152.2 ps (lane, WC) and worst hold +9.6 ps (stream arbiter, BC) | `make pnr` |
 | routed netlists of those 18 layouts against their RTL | equivalent, exit status 0 for each | `make equiv` |
 | engine netlist from unknown state through reset | every valid, ready, PREADY, PSLVERR and interrupt output known after reset, 2,815 checks | `make gates` |
 | formal proofs | 57 proved: 28 of the FIFOs, arbiters and LPDDR port (unbounded), SECDED at 26 widths and the CRC-32 row sets against the bit-serial step (no state, depth 1 covers every input), the CRC-32 unit against its row sets (k-induction, k = 6), 5/3 lifting with its inverse (unbounded) | `make formal` |
 | mutation table, 58 deliberate one-line faults (29 rows of the first draws, 29 of the later one over the lifting, SECDED, rate allocator, CRC-32, ingest timeout and the engine's wiring) | 56 rows in CI: 52 killed, rows 57 and 58 proved equivalent by their own checks, rows 4 and 19 waived with reasons; of the two wiring rows run outside CI, row 64 killed and row 66 a listed survivor | `make mutants`, `make mutants MUTANT_UNITS=top` |
 | line and branch coverage of the RTL, unit and top-level tests | 98.2% of lines and 98.9% of branches (shared infrastructure, `rtl/common` and `rtl/top`, 83.2% of lines) | `make coverage` |
+
+The input FIFO entries of ingest gained stripe bits after the last runs of
+`make synth`, `make coverage` and `make gates`, so those rows are of the RTL
+before that change. The ingest layout and its equivalence were run again
+after it.
 
 The top-level runs below were measured at commit c8a5870, which carries the
 coder's decision register, from the build of `make test-top-rate` (one
@@ -184,12 +189,13 @@ weakness found by reading.
 - No top-level run has flipped a leaf word between its load and the
   sweep's read, so the load error set by a swept leaf is shown in the
   loader and lane testbenches only.
-- A two-bit error in an input FIFO word flags the stripe its entry acts on
-  and every later stripe of the job, also when only sample bits flipped. If
-  the flip turns an entry's kind into one that fills fewer positions, the
-  job waits for samples that never come until software writes ABORT, so a
-  job that stays active with an uncorrectable ingest error logged must be
-  aborted.
+- A two-bit error in an input FIFO word that turns an entry's kind into
+  another moves the later samples of its stripe, and that stripe is
+  published filled or cut to its size and flagged, not rebuilt. Ingest finds
+  the next stripe from two stripe-number bits carried by every entry, so
+  after an overflow that drops three or more stripes in a row, a flip of
+  the abort entry's word can leave later stripes of the job misplaced (the
+  ingest chapter, Memory errors). No test reaches that case.
 - When two levels of the spectral DWT report uncorrectable store errors in
   the same clock, the merged event keeps the lowest level's tag only, so
   the other level's stripe can go unflagged and unlogged. The top-level
@@ -205,16 +211,17 @@ weakness found by reading.
   first after a flip cannot be seen at the ports.
 - STAT_TRUNCATED, STAT_OVERLONG and STAT_SATURATED are checked in the
   control testbench only. A saturated coefficient, which neither filter can
-  produce, flags every packet of its stripe, not only its cube. No test
-  sends a saturated stripe through the packetizer, so header bit 2 on the
-  packets of such a stripe is untested.
-- `make test-lane` and `make test-sequencer` print the decisions per clock
-  of a dense and a sparse cube but hold them to no bound, so a slower queue
-  schedule would still pass those targets (it would show in the rate runs).
-- The packetizer and CRC benches run each seed in both simulators, but no
-  target compares the check counts of the two runs. Whether the
-  four-state simulator fails the top-level `registers` run on a violated
-  unique or priority case has not been confirmed.
+  produce, flags every packet of its stripe, not only its cube. The path is
+  tested in pieces. The control testbench checks that the stripe record
+  takes the flag, and the packetizer testbench checks header bit 2 on every
+  packet of a stripe whose record carries it and on no packet of the
+  stripes around it. No top-level test makes a saturated stripe.
+- The sequencer's idle clocks at the cube start (14) and at each plane
+  start (6) have no figure in the specification and are held only by the
+  lane's time per cube of 218,000 clocks, which the lane's dense cube meets
+  with 189,345.
+- Whether the four-state simulator fails the top-level `registers` run on a
+  violated unique or priority case has not been confirmed.
 - flush_cut reaches a cut inside a cube's flush only at a cube cap of one
   share. At the default cap every final pass falls below the threshold, and
   only two-byte flushes cut after their first byte were found.
@@ -238,9 +245,11 @@ The test command, which CI runs, is
 seed and case as its own make target, in parallel, with the top-level tests
 from one Verilator build, longest first, and `registers` also in the
 four-state simulator. A run passes only with exit status zero and a
-closing line `N passed, 0 failed`. `make elab` has the synthesis tool read
-the whole design and refuse latches, combinational loops, undriven or
-multiply driven nets and reads past the end of an array. `make formal` runs
+closing line `N passed, 0 failed`. Where a bench runs the same seed in both
+simulators, a target of its own (`test-packetizer-counts`, for example)
+fails unless the two closing lines give the same count. `make elab` has
+the synthesis tool read the whole design and refuse latches, combinational
+loops, undriven or multiply driven nets and reads past the end of an array. `make formal` runs
 the SymbiYosys proofs. `make coverage` merges the Verilator data of the same
 make and fails below 90% of lines or of branches (`doc/coverage.rst`).
 `make mutants` applies each row of `dv/mutants/mutants.tsv`, a table of
@@ -259,8 +268,9 @@ each, from a build of their own, `make synth` and `make synth-lane` synthesize t
 and the lane, `make pnr` and `make equiv` lay out units and check their
 routed netlists (`doc/synthesis.rst`), `make gates` runs the engine netlist
 through reset and `make gates-test` runs one top-level test on it.
-`.ci/run` ends with `N passed, N failed` over every run. The tools, their
-versions and which one runs each step are listed in `tools/README.rst`.
+`.ci/run` ends with its wall time in seconds and `N passed, N failed` over
+every run. The tools, their versions and which one runs each step are
+listed in `tools/README.rst`.
 
 The specification is in `doc/`: `interface.rst` for everything seen at the
 ports and registers, `algorithm.rst` for the transform, the coded stream,
