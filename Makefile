@@ -40,11 +40,11 @@ note=""; test $$status -eq 0 || note=", exit status $$status"; test -n "$$line" 
 test -z "$$note" -o $$failed -gt 0 || failed=1; \
 known=$$(awk '$$1 == "$(1)"' dv/known_failures.txt); label="$(1)"; counted="$$passed passed, $$failed failed"; \
 test -z "$$known" -o $$failed -gt 0 || note="$$note, passes but is listed as a known failure"; \
-test -z "$$known" -o $$failed -eq 0 || { label="known issue: $(1)"; counted="0 passed, 0 failed"; }; \
+test -z "$$known" -o -z "$$line" -o $$failed -eq 0 || { label="known issue: $(1)"; counted="0 passed, 0 failed"; }; \
 echo "$$counted" >$(RESULTS)/$(1); \
 echo "$$label: $$passed passed, $$failed failed$$note"; \
 sed -n -E '/per clock|per 1000 clocks|clocks per cube/s/^/  /p' $$log; \
-test $$failed -eq 0 || { grep -m 10 -E 'ERROR|Error|FAIL|fatal|Assertion' $$log | sed 's/^/  /'; test -n "$$known"; }
+test $$failed -eq 0 || { grep -m 10 -E 'ERROR|Error|FAIL|fatal|Assertion' $$log | sed 's/^/  /'; test -n "$$known" -a -n "$$line"; }
 endef
 
 # count_match: name, pairs FIRST:SECOND of result files or transcripts, the same seed's run in

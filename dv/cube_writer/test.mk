@@ -50,4 +50,4 @@ UNIT_TESTS += test-cube-writer-counts
 .PHONY: test-cube-writer-counts
 test-cube-writer-counts: test-cube-writer
 	$(call count_match,cube-writer-counts,\
-	  $(foreach run,$(CUBE_WRITER_RUNS),$(RESULTS)/cube-writer-$(run):$(RESULTS)/cube-writer-sim-$(run)))
+	  $(foreach run,alone port,$(RESULTS)/cube-writer-$(run):$(RESULTS)/cube-writer-sim-$(run)))
