@@ -14,7 +14,7 @@ module tb
 
   localparam cfg_t Cfg = writer_cfg();
   localparam int unsigned Ids = 4;
-  localparam int unsigned Stripes = 7;
+  localparam int unsigned Stripes = 8;
   localparam int unsigned Bands = 16;
   localparam int unsigned Cubes = Bands;
   localparam int unsigned StripeBytes = Cubes * CubeBytes;
@@ -507,14 +507,45 @@ module tb
 
   // each level takes a sample a clock and emits pair m with every sample of line
   // 2m + 2 (the last with line Y - 1), so a stalled pair stalls its input, and
-  // levels 2 and 3 take only the LLL samples passed on from the level above
+  // levels 2 and 3 take only the LLL samples passed on from the level above.
+  // A 9/7 level emits pair m with line 2m + 4, pair Y/2 - 2 with line Y - 1 and
+  // pair Y/2 - 1 from its tail after the last line, one a clock. With a next-port
+  // limit a level waits while that many LLL samples are queued for the level below.
   int unsigned level_credit[4];
+  int unsigned next_limit;
   longint unsigned transform_samples;
   longint unsigned transform_clocks;
   int unsigned transform_pairs;
   int unsigned transform_stalls;
 
-  task automatic transform_level(input int unsigned stripe, input int unsigned level);
+  task automatic emit_pair(input int unsigned stripe, input int unsigned level,
+                           input int unsigned band, input int unsigned x, input int unsigned m,
+                           input int unsigned total, inout int unsigned sent);
+    dwt_pair_t beat;
+    if (level < 3 && next_limit != 0 && is_lll(level, band, x, m)) begin
+      while (level_credit[level+1] >= next_limit) begin
+        if (level == 1) transform_stalls++;
+        @(posedge clk);
+      end
+    end
+    beat = make_pair(stripe, level, band, x, m);
+    beat.first = (sent == 0);
+    beat.last = (sent + 1 == total);
+    pair[level-1] <= beat;
+    pair_valid[level-1] <= 1'b1;
+    @(posedge clk);
+    while (!pair_ready[level-1]) begin
+      if (level == 1) transform_stalls++;
+      @(posedge clk);
+    end
+    pair_valid[level-1] <= 1'b0;
+    if (level == 1) transform_pairs++;
+    if (level < 3 && is_lll(level, band, x, m)) level_credit[level+1]++;
+    sent++;
+  endtask
+
+  task automatic transform_level(input int unsigned stripe, input int unsigned level,
+                                 input bit filter97);
     int unsigned nb, w, y, total, sent;
     longint unsigned start;
     nb = level_nb(level);
@@ -526,33 +557,21 @@ module tb
     for (int unsigned line = 0; line < y; line++) begin
       bit emits;
       int unsigned m;
-      emits = (line >= 2 && line % 2 == 0) || (line == y - 1);
-      m = (line == y - 1) ? y / 2 - 1 : line / 2 - 1;
+      if (filter97) begin
+        emits = (line >= 4 && line % 2 == 0) || (line == y - 1);
+        m = (line == y - 1) ? y / 2 - 2 : line / 2 - 2;
+      end else begin
+        emits = (line >= 2 && line % 2 == 0) || (line == y - 1);
+        m = (line == y - 1) ? y / 2 - 1 : line / 2 - 1;
+      end
       for (int unsigned band = 0; band < nb; band++) begin
         for (int unsigned x = 0; x < w; x++) begin
           if (level > 1) begin
             while (level_credit[level] == 0) @(posedge clk);
             level_credit[level]--;
           end
-          if (emits) begin
-            dwt_pair_t beat;
-            beat = make_pair(stripe, level, band, x, m);
-            beat.first = (sent == 0);
-            beat.last = (sent + 1 == total);
-            pair[level-1] <= beat;
-            pair_valid[level-1] <= 1'b1;
-            @(posedge clk);
-            while (!pair_ready[level-1]) begin
-              if (level == 1) transform_stalls++;
-              @(posedge clk);
-            end
-            pair_valid[level-1] <= 1'b0;
-            if (level == 1) transform_pairs++;
-            if (level < 3 && is_lll(level, band, x, m)) level_credit[level+1]++;
-            sent++;
-          end else begin
-            @(posedge clk);
-          end
+          if (emits) emit_pair(stripe, level, band, x, m, total, sent);
+          else @(posedge clk);
         end
       end
     end
@@ -560,17 +579,26 @@ module tb
       transform_samples = longint'(y) * nb * w;
       transform_clocks  = cycle - start;
     end
+    if (filter97) begin
+      for (int unsigned band = 0; band < nb; band++) begin
+        for (int unsigned x = 0; x < w; x++) begin
+          emit_pair(stripe, level, band, x, y / 2 - 1, total, sent);
+        end
+      end
+    end
     fed_levels[stripe]++;
   endtask
 
-  task automatic drive_transform(input int unsigned stripe);
+  task automatic drive_transform(input int unsigned stripe, input bit filter97,
+                                 input int unsigned limit);
     level_credit = '{default: 0};
+    next_limit = limit;
     transform_pairs = 0;
     transform_stalls = 0;
     fork
-      transform_level(stripe, 1);
-      transform_level(stripe, 2);
-      transform_level(stripe, 3);
+      transform_level(stripe, 1, filter97);
+      transform_level(stripe, 2, filter97);
+      transform_level(stripe, 3, filter97);
     join
   endtask
 
@@ -714,7 +742,10 @@ module tb
     longint unsigned start_cycle, end_cycle;
     int unsigned crossings;
     int unsigned alone_rate, mixed_rate, sample_rate;
+    bit case97;
 
+    // +case97 runs the 9/7 stripe alone
+    case97 = $test$plusargs("case97");
     if (!$value$plusargs("seed=%d", seed)) seed = 20260;
     void'($value$plusargs("latency_min=%d", latency_min));
     void'($value$plusargs("latency_max=%d", latency_max));
@@ -734,115 +765,135 @@ module tb
     repeat (5) @(posedge clk);
     check(idle, "writer idle after reset");
 
-    // stripe 0: level 1 alone at one pair a clock, then levels 2 and 3
-    make_stripe(0, 1, 3'd2, 0);
-    l1_pairs = 0;
-    l1_stalls = 0;
-    start_cycle = cycle;
-    drive_level(0, 1, 1'b0);
-    end_cycle = cycle;
-    fork
-      drive_level(0, 2, 1'b0);
-      drive_level(0, 3, 1'b0);
-    join
-    wait_done(3'd2, 1, "clean stripe");
-    check(!last_done[2].lpddr_error && !last_done[2].saturated, "clean stripe: no flags");
-    check(done_outstanding[2] == 0, "clean stripe: done after its last write response");
-    check_image(0, "clean stripe");
-    crossings = expected_crossings();
-    check(crossings > 0 && page_pairs >= crossings, $sformatf(
-          "clean stripe: %0d runs cross 4 KB, %0d split bursts seen", crossings, page_pairs));
-    alone_rate = (1000 * l1_pairs) / (l1_pairs + l1_stalls);
-    $display("level 1 alone: %0d pairs in %0d clocks, %0d stall clocks, %0d pairs per 1000 clocks",
-             l1_pairs, end_cycle - start_cycle, l1_stalls, alone_rate);
-    check(alone_rate >= 500, $sformatf(
+    if (!case97) begin
+      // stripe 0: level 1 alone at one pair a clock, then levels 2 and 3
+      make_stripe(0, 1, 3'd2, 0);
+      l1_pairs = 0;
+      l1_stalls = 0;
+      start_cycle = cycle;
+      drive_level(0, 1, 1'b0);
+      end_cycle = cycle;
+      fork
+        drive_level(0, 2, 1'b0);
+        drive_level(0, 3, 1'b0);
+      join
+      wait_done(3'd2, 1, "clean stripe");
+      check(!last_done[2].lpddr_error && !last_done[2].saturated, "clean stripe: no flags");
+      check(done_outstanding[2] == 0, "clean stripe: done after its last write response");
+      check_image(0, "clean stripe");
+      crossings = expected_crossings();
+      check(crossings > 0 && page_pairs >= crossings, $sformatf(
+            "clean stripe: %0d runs cross 4 KB, %0d split bursts seen", crossings, page_pairs));
+      alone_rate = (1000 * l1_pairs) / (l1_pairs + l1_stalls);
+      $display(
+          "level 1 alone: %0d pairs in %0d clocks, %0d stall clocks, %0d pairs per 1000 clocks",
+          l1_pairs, end_cycle - start_cycle, l1_stalls, alone_rate);
+      check(
+          alone_rate >= 500, $sformatf(
           "level 1 alone: %0d pairs per 1000 clocks, one coefficient a clock needs 500", alone_rate
           ));
 
-    // stripe 1: the three levels as the transform emits them
-    make_stripe(1, 0, 3'd4, 0);
-    drive_transform(1);
-    wait_done(3'd4, 1, "transform stripe");
-    check(!last_done[4].lpddr_error && !last_done[4].saturated, "transform stripe: no flags");
-    check(done_outstanding[4] == 0, "transform stripe: done after its last write response");
-    check_image(1, "transform stripe");
-    mixed_rate  = (1000 * transform_pairs) / (transform_pairs + transform_stalls);
-    sample_rate = int'((1000 * transform_samples) / transform_clocks);
-    $display("levels mixed: %0d level-1 pairs per 1000 clocks, %0d input samples per 1000 clocks",
-             mixed_rate, sample_rate);
-    check(mixed_rate >= 500, $sformatf(
-          "levels mixed: %0d level-1 pairs per 1000 clocks, one coefficient a clock needs 500",
-          mixed_rate
-          ));
-    check(transform_pairs == Bands * 512 * 16, $sformatf(
-          "transform stripe: %0d level-1 pairs", transform_pairs));
-    check(id_bursts[0] > 0 && id_bursts[1] > 0 && id_bursts[2] > 0 && id_bursts[3] > 0, $sformatf(
-          "bursts by id: %0d %0d %0d %0d", id_bursts[0], id_bursts[1], id_bursts[2], id_bursts[3]));
-    check(max_in_flight <= MaxWrites, $sformatf(
-          "%0d writes in flight at most, limit %0d", max_in_flight, MaxWrites));
+      // stripe 1: the three levels as the transform emits them
+      make_stripe(1, 0, 3'd4, 0);
+      drive_transform(1, 1'b0, 0);
+      wait_done(3'd4, 1, "transform stripe");
+      check(!last_done[4].lpddr_error && !last_done[4].saturated, "transform stripe: no flags");
+      check(done_outstanding[4] == 0, "transform stripe: done after its last write response");
+      check_image(1, "transform stripe");
+      mixed_rate  = (1000 * transform_pairs) / (transform_pairs + transform_stalls);
+      sample_rate = int'((1000 * transform_samples) / transform_clocks);
+      $display("levels mixed: %0d level-1 pairs per 1000 clocks, %0d input samples per 1000 clocks",
+               mixed_rate, sample_rate);
+      check(mixed_rate >= 500, $sformatf(
+            "levels mixed: %0d level-1 pairs per 1000 clocks, one coefficient a clock needs 500",
+            mixed_rate
+            ));
+      check(transform_pairs == Bands * 512 * 16, $sformatf(
+            "transform stripe: %0d level-1 pairs", transform_pairs));
+      check(id_bursts[0] > 0 && id_bursts[1] > 0 && id_bursts[2] > 0 && id_bursts[3] > 0, $sformatf(
+            "bursts by id: %0d %0d %0d %0d", id_bursts[0], id_bursts[1], id_bursts[2], id_bursts[3]
+            ));
+      check(max_in_flight <= MaxWrites, $sformatf(
+            "%0d writes in flight at most, limit %0d", max_in_flight, MaxWrites));
 
-    // a fixed latency neither reorders responses nor fills the limit
-    if (latency_max > latency_min) begin
-      check(overtakes > 0, $sformatf("%0d write responses overtook an older burst", overtakes));
-      check(max_in_flight == MaxWrites, $sformatf("write limit of %0d reached", MaxWrites));
+      // a fixed latency neither reorders responses nor fills the limit
+      if (latency_max > latency_min) begin
+        check(overtakes > 0, $sformatf("%0d write responses overtook an older burst", overtakes));
+        check(max_in_flight == MaxWrites, $sformatf("write limit of %0d reached", MaxWrites));
+      end
+
+      // stripe 2: the three levels at once, saturation, an error and held responses
+      make_stripe(2, 2, 3'd5, 6);
+      error_serial = burst_serial + 500;
+      hold_b = 1'b0;
+      l1_pairs = 0;
+      l1_stalls = 0;
+      run_stripe(2, 1'b0);
+      $display("levels at once: %0d level-1 pairs per 1000 clocks",
+               (1000 * l1_pairs) / (l1_pairs + l1_stalls));
+      hold_b = 1'b1;
+      repeat (HoldClocks) @(posedge clk);
+      check(outstanding[2] > 0, "held responses: writes still outstanding");
+      check(done_count[5] == 0, "held responses: no done while responses are held");
+      hold_b = 1'b0;
+      wait_done(3'd5, 1, "error stripe");
+      check(last_done[5].lpddr_error, "error stripe: lpddr_error flagged");
+      check(last_done[5].saturated, "error stripe: saturation flagged");
+      check(done_outstanding[5] == 0, "error stripe: done after its last write response");
+      check_image(2, "error stripe");
+
+      // stripe 3: aborted part way, then stripe 4 on the same tag
+      make_stripe(3, 1, 3'd1, 0);
+      run_stripe(3, 1'b1);
+      repeat (2000) @(posedge clk);
+      check(abort_count[1] == 1, "aborted stripe: abort reported");
+      check(done_count[1] == 0, "aborted stripe: no done");
+      make_stripe(4, 1, 3'd1, 0);
+      run_stripe(4, 1'b0);
+      wait_done(3'd1, 1, "stripe after abort");
+      check(!last_done[1].lpddr_error && !last_done[1].saturated, "stripe after abort: no flags");
+      check_image(4, "stripe after abort");
+
+      // stripes 5 and 6 overlap, level 1 still on the first while 2 and 3 are on the second
+      make_stripe(5, 0, 3'd6, 0);
+      make_stripe(6, 2, 3'd7, 0);
+      fork
+        begin
+          drive_level(5, 1, 1'b0);
+          drive_level(6, 1, 1'b0);
+        end
+        begin
+          drive_level(5, 2, 1'b0);
+          drive_level(6, 2, 1'b0);
+        end
+        begin
+          drive_level(5, 3, 1'b0);
+          drive_level(6, 3, 1'b0);
+        end
+      join
+      wait_done(3'd6, 1, "first overlapped stripe");
+      wait_done(3'd7, 1, "second overlapped stripe");
+      check(done_outstanding[6] == 0 && done_outstanding[7] == 0,
+            "overlapped stripes: done after their last write responses");
+      check(!last_done[6].lpddr_error && !last_done[7].lpddr_error, "overlapped stripes: no flags");
+      check_image(5, "first overlapped stripe");
+      check_image(6, "second overlapped stripe");
+    end else begin
+      // stripe 7: 9/7 emission at one sample a clock with the top-level memory model's
+      // response delay, each level held by a full next port of 12 LLL samples
+      latency_min = 2;
+      latency_max = 81;
+      make_stripe(7, 1, 3'd3, 0);
+      drive_transform(7, 1'b1, 12);
+      wait_done(3'd3, 1, "9/7 stripe");
+      check(!last_done[3].lpddr_error && !last_done[3].saturated, "9/7 stripe: no flags");
+      check_image(7, "9/7 stripe");
+      $display("9/7 levels mixed: %0d input samples per 1000 clocks, %0d stall clocks",
+               (1000 * transform_samples) / (transform_samples + transform_stalls),
+               transform_stalls);
+      check(transform_stalls == 0, $sformatf(
+            "9/7 stripe: the transform input waited %0d clocks", transform_stalls));
     end
-
-    // stripe 2: the three levels at once, saturation, an error and held responses
-    make_stripe(2, 2, 3'd5, 6);
-    error_serial = burst_serial + 500;
-    hold_b = 1'b0;
-    l1_pairs = 0;
-    l1_stalls = 0;
-    run_stripe(2, 1'b0);
-    $display("levels at once: %0d level-1 pairs per 1000 clocks",
-             (1000 * l1_pairs) / (l1_pairs + l1_stalls));
-    hold_b = 1'b1;
-    repeat (HoldClocks) @(posedge clk);
-    check(outstanding[2] > 0, "held responses: writes still outstanding");
-    check(done_count[5] == 0, "held responses: no done while responses are held");
-    hold_b = 1'b0;
-    wait_done(3'd5, 1, "error stripe");
-    check(last_done[5].lpddr_error, "error stripe: lpddr_error flagged");
-    check(last_done[5].saturated, "error stripe: saturation flagged");
-    check(done_outstanding[5] == 0, "error stripe: done after its last write response");
-    check_image(2, "error stripe");
-
-    // stripe 3: aborted part way, then stripe 4 on the same tag
-    make_stripe(3, 1, 3'd1, 0);
-    run_stripe(3, 1'b1);
-    repeat (2000) @(posedge clk);
-    check(abort_count[1] == 1, "aborted stripe: abort reported");
-    check(done_count[1] == 0, "aborted stripe: no done");
-    make_stripe(4, 1, 3'd1, 0);
-    run_stripe(4, 1'b0);
-    wait_done(3'd1, 1, "stripe after abort");
-    check(!last_done[1].lpddr_error && !last_done[1].saturated, "stripe after abort: no flags");
-    check_image(4, "stripe after abort");
-
-    // stripes 5 and 6 overlap, level 1 still on the first while 2 and 3 are on the second
-    make_stripe(5, 0, 3'd6, 0);
-    make_stripe(6, 2, 3'd7, 0);
-    fork
-      begin
-        drive_level(5, 1, 1'b0);
-        drive_level(6, 1, 1'b0);
-      end
-      begin
-        drive_level(5, 2, 1'b0);
-        drive_level(6, 2, 1'b0);
-      end
-      begin
-        drive_level(5, 3, 1'b0);
-        drive_level(6, 3, 1'b0);
-      end
-    join
-    wait_done(3'd6, 1, "first overlapped stripe");
-    wait_done(3'd7, 1, "second overlapped stripe");
-    check(done_outstanding[6] == 0 && done_outstanding[7] == 0,
-          "overlapped stripes: done after their last write responses");
-    check(!last_done[6].lpddr_error && !last_done[7].lpddr_error, "overlapped stripes: no flags");
-    check_image(5, "first overlapped stripe");
-    check_image(6, "second overlapped stripe");
 
     repeat (100) @(posedge clk);
     check(idle, "writer idle at the end");
@@ -854,8 +905,10 @@ module tb
           "%0d clocks with an accepted burst and no write data offered", data_gaps));
     check(events_after_idle == 0, $sformatf(
           "%0d done or abort events in the clock after idle", events_after_idle));
-    check(saturated_made != 0 && saturated_seen == saturated_made, $sformatf(
-          "%0d coefficients saturated, %0d counted", saturated_made, saturated_seen));
+    if (!case97) begin
+      check(saturated_made != 0 && saturated_seen == saturated_made, $sformatf(
+            "%0d coefficients saturated, %0d counted", saturated_made, saturated_seen));
+    end
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
