@@ -148,12 +148,22 @@ weakness found by reading.
   write data of the sequencer's queue RAMs. The estimate of `make
   synth-lane` does not time that net, and the layout's repair closes it
   (+152.2 ps setup at WC in `make pnr-lane`).
-- quality192_97 of `make test-top-long` fails: in a 9/7 fixed-quality job of
-  2 stripes of 192 bands sent at one sample per clock, stripe 0 is
-  published and the second stripe is never coded, so the job hangs until
-  software aborts it (`dv/top/FAILURES.rst`, F-5, seen on commit c8a5870
-  after 77.7 million clocks). The cause has not been traced. The same job
-  with the 5/3 filter and the 9/7 fixed-rate job at the flight rate pass.
+- The engine does not hold one input sample per clock in the 9/7 mix, which
+  the architecture asks of the transform so that the sensor's peak rate
+  never backs up into ingest. The cube writer holds the transform input in
+  about 0.5% of clocks while all 16 writes (the specification's limit) are in
+  flight, so a long enough run at one sample per clock overflows the input
+  FIFO and a stripe is dropped with reason 2 in the error log, STAT_DROPPED
+  and the drop interrupt. The job still ends and the engine goes idle.
+  quality192_97 of `make test-top-long` (2 stripes of 192 bands at one
+  sample per clock) loses its second stripe this way and then waits for its
+  packets until the job timeout (`dv/top/FAILURES.rst`, F-5). The 9/7 runs of
+  `make test-cube-writer` (the four listed in `dv/known_failures.txt`) show
+  994 input samples per 1,000 clocks and fail as known issues. At the
+  specification's 100 Msamples/s no stripe is dropped (main192_97_rate), and
+  the same job at up to 96 bands passes at one sample per clock. A user who
+  needs the full peak rate must keep bursts at one sample per clock shorter
+  than the input FIFO absorbs, about 16,384 samples of backlog.
 - The lanes hold 8.7 Mbit of macros against their line of 7.7 in the
   specification's budget (leaf stores fill 75% of their macro bits, octree
   stores 67%), and the ingest FIFO fills 58% of its macros. The engine's
@@ -164,8 +174,8 @@ weakness found by reading.
 - The cube writer sustains 703 input samples per 1,000 clocks when LPDDR
   write responses take 40 to 300 clocks, below one sample per clock,
   because the specification's limit of 16 writes outstanding bounds it. With
-  the 2 to 81 clocks of the top-level LPDDR model it sustains 999
-  (`make test-cube-writer`).
+  the 2 to 81 clocks of the top-level LPDDR model it sustains 999 in the 5/3
+  order and 994 in the 9/7 order (`make test-cube-writer`).
 - The engine is laid out unit by unit, never whole. Its own glue has no
   layout, and the level-1 along-track stage was laid out at 32 bands, not at
   the default 256. The stream arbiter, with 2,092 ports and about 1,500
