@@ -162,8 +162,9 @@ weakness found by reading.
   994 input samples per 1,000 clocks and fail as known issues. At the
   specification's 100 Msamples/s no stripe is dropped (main192_97_rate), and
   the same job at up to 96 bands passes at one sample per clock. A user who
-  needs the full peak rate must keep bursts at one sample per clock shorter
-  than the input FIFO absorbs, about 16,384 samples of backlog.
+  needs the full peak rate must keep runs at one sample per clock below about
+  three million samples (2 stripes of 96 bands), so that the backlog stays
+  within the input FIFO's 16,384 entries.
 - The lanes hold 8.7 Mbit of macros against their line of 7.7 in the
   specification's budget (leaf stores fill 75% of their macro bits, octree
   stores 67%), and the ingest FIFO fills 58% of its macros. The engine's
