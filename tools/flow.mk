@@ -15,10 +15,12 @@ ASAP7_SLOW_LIBS ?= $(sort $(wildcard $(ASAP7_LIB_DIR)/asap7sc7p5t_*_RVT_SS_*.lib
 ASAP7_MACRO_LIBS ?= $(wildcard $(ASAP7_LIB_DIR)/fakeram7_*.lib $(ASAP7_LIB_DIR)/fakeregfile_*.lib)
 
 # A run passes only when the simulator exits cleanly and the testbench
-# prints its closing line with no failures.
+# prints its closing line with no failures. A violated unique or priority
+# decision is only a warning of the simulator, so its report fails the run.
 define lmj_sim_closing
 out=$$($(1) 2>&1); status=$$?; printf '%s\n' "$$out"; \
 test $$status -eq 0 || { echo "simulator exit status $$status"; exit 1; }; \
+! printf '%s\n' "$$out" | grep -q ': warning: violation: ' || { echo "violated unique or priority decision"; exit 1; }; \
 printf '%s\n' "$$out" | grep -Eq '^[0-9]+ passed, 0 failed' \
   || { echo "no clean closing line"; exit 1; }
 endef
