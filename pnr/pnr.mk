@@ -149,15 +149,13 @@ GATE_TEST_SOURCES := $(wildcard dv/top/*.sv dv/top/*.svh dv/top/*.cpp dv/model/*
 
 .PHONY: gates-test
 
-# The memory error tests flip bits through the RTL's hierarchy, which the netlist
-# lacks, so a copy of the testbench leaves those flips out. The copy also prints
-# the clock count every GATE_TEST_PROGRESS clocks.
+# The memory error tests reach into the RTL's hierarchy, which the netlist lacks,
+# so a copy of the testbench deletes the blocks guarded by TB_NETLIST. The copy also prints the clock count every GATE_TEST_PROGRESS clocks.
 $(GATES_BUILD)/test/files.f: $(GATES_NETLIST) $(GATE_TEST_SOURCES)
 	@rm -rf $(@D)/src
 	@mkdir -p $(@D)/src
 	@cp dv/top/*.sv dv/top/*.svh $(@D)/src/
-	@sed -i '/^  \/\/ One or two stored bits/,/^  \/\/ LPDDR traffic seen at the port/{/LPDDR traffic/!d}' \
-	  $(@D)/src/tb_tests_errors.svh
+	@sed -i '/^`ifndef TB_NETLIST$$/,/^`endif$$/d' $(@D)/src/*.sv $(@D)/src/*.svh
 	@! grep -q 'u_dut\.' $(@D)/src/*.sv* || { echo "the testbench still reaches into the engine"; exit 1; }
 	@sed -i -e 's#`include "dv/top/#`include "$(abspath $(@D))/src/#' \
 	  -e 's/^endmodule/  initial forever begin\n    wait_cycles($(GATE_TEST_PROGRESS));\n    $$display("gate level: clock %0d, %0d beats", cycle, u_sensor.beats);\n  end\n\nendmodule/' \

@@ -82,6 +82,13 @@
   int flip_first_row = 0;
   int flip_last_row = 0;
 
+  // two data bits of every point word of one lane, flipped once
+  event flip_point_data;
+  int point_lane = 0;
+
+  // The flips below reach into the engine's hierarchy. The gate-level copy of the testbench
+  // deletes every block guarded by TB_NETLIST, because the netlist has no such names.
+`ifndef TB_NETLIST
   // One or two stored bits of every word. Stored bits 0 and 1 are data bits 0 and 1 of the word
   // in the macro of column 0, so both fall in one SECDED word.
   for (genvar store = 0; store < AlongStores; store++) begin : g_flip_along
@@ -294,10 +301,6 @@
 `undef TB_FLIP_TILES
 `undef TB_FLIP_FLOPS
 
-  // two data bits of every point word of one lane, flipped once
-  event flip_point_data;
-  int point_lane = 0;
-
   for (genvar lane = 0; lane < 4; lane++) begin : g_flip_point_data
     always @(flip_point_data) begin
       if (lane == point_lane) begin
@@ -310,6 +313,8 @@
       end
     end
   end
+
+`endif
 
   // slot and offset of each lane's last stream burst; area 1 starts at slot 256
   localparam int unsigned AreaSlots = 256;
@@ -666,6 +671,11 @@
   logic [255:0] packet_buffer_word[PacketBufferWords];
   bit packet_buffer_held[PacketBufferWords];
 
+  // two Hamming bits of one packet buffer word
+  event flip_packet_word;
+  int packet_word_address = 0;
+
+`ifndef TB_NETLIST
   always @(posedge clk) begin
     if (rst_n && u_dut.u_packetizer.u_word_buffer.u_ram.req_i) begin
       int address;
@@ -678,6 +688,14 @@
       end
     end
   end
+
+  always @(flip_packet_word) begin
+    u_dut.u_packetizer.u_word_buffer.u_ram.gen_macros.gen_row[0].gen_column[9].u_macro.gen_macro.
+        u_macro.flip_bit(6'(packet_word_address), 5'(4));
+    u_dut.u_packetizer.u_word_buffer.u_ram.gen_macros.gen_row[0].gen_column[9].u_macro.gen_macro.
+        u_macro.flip_bit(6'(packet_word_address), 5'(5));
+  end
+`endif
 
   // held packet buffer word that holds the given bus word in either half, or -1
   function automatic int packet_buffer_find(input logic [127:0] word);
@@ -746,10 +764,8 @@
       tb_expect_flags(job.job_id, stripe + 1, cubes - 1, TrailerEcc, 3);
       reg_read(RegStatEccUncorrected, previous);
       @(negedge clk);
-      u_dut.u_packetizer.u_word_buffer.u_ram.gen_macros.gen_row[0].gen_column[9].u_macro.gen_macro.
-          u_macro.flip_bit(6'(address), 5'(4));
-      u_dut.u_packetizer.u_word_buffer.u_ram.gen_macros.gen_row[0].gen_column[9].u_macro.gen_macro.
-          u_macro.flip_bit(6'(address), 5'(5));
+      packet_word_address = address;
+      ->flip_packet_word;
       tb_check(packet_buffer_held[address], $sformatf(
                "packet buffer word %0d read before its flip", address));
     end

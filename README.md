@@ -165,10 +165,10 @@ weakness found by reading.
   layout, and the level-1 along-track stage was laid out at 32 bands, not at
   the default 256. The stream arbiter, with 2,092 ports and about 1,500
   cells, is laid out at 5% utilization so that its pins fit the die edge.
-- `make gates-test` does not run on this tree: the packet buffer test now
-  watches the buffer's RAM port and flips its bits through the RTL's
-  hierarchy, outside the part of the testbench that the gate-level copy
-  leaves out, so the copy is refused. Its figure is of earlier RTL.
+- `make gates-test` has not been run on the netlist of this tree, and its
+  figure is of earlier RTL. Its copy of the testbench is made on this tree
+  and, given the RTL in place of the netlist, runs `registers` in the
+  simulator with 307 passed, 0 failed.
 - The gate-level top-level test (`make gates-test`) takes about 45 minutes
   and is not part of CI. Tests that flip memory bits reach into the RTL's
   hierarchy and cannot run on the netlist.
