@@ -446,10 +446,13 @@ that none fails on it.
      - The selects were unknown only before the testbench's first reset.
        Both decodes are qualified by the valid or open-cube condition their
        results are used under.
-     - Not confirmed. The top-level ``registers`` test runs in the
-       simulator under ``make test-top`` and is judged by its exit status and
-       closing line only. No target looks for the report in its log, and
-       whether the simulator fails the run on it was not confirmed.
+     - ``make test-top-sim`` (``registers``). A throwaway module with a
+       violated ``unique case``, and another with a violated ``priority
+       case``, were run through the project's simulator command. The
+       simulator gave each report as a warning and exited with status
+       zero, so both runs passed. Every judged simulator run now also fails
+       on such a report, and both modules then failed. ``registers`` passes
+       with no such report in its log.
    * - CR-eccall
      - Top-level injection reached only three kinds of memory, so an
        uncorrectable error in the ingest FIFO, the spectral stores, the
