@@ -341,10 +341,10 @@ netlist, in the same simulator and from unknown values. The test is
 ``hot_pixel`` by default (``GATE_TEST``, with ``GATE_TEST_SEED``), because it
 runs every unit on one lossless stripe of 16 bands and checks every sample
 of the stripe after decoding. The testbench's memory error tests flip bits
-through the RTL's hierarchy, which the netlist does not have. A copy of the
-testbench in the build folder deletes the blocks guarded by ``TB_NETLIST``,
-which hold those flips, and the copy is refused if any name inside the
-engine is left. Only
+through the RTL's hierarchy, which the netlist does not have, and its check
+of the stripe records reads them there. A copy of the testbench in the build
+folder deletes the blocks guarded by ``TB_NETLIST``, which hold all of
+these, and the copy is refused if any name inside the engine is left. Only
 tests without memory errors can run this way. The copy prints the clock count
 every ``GATE_TEST_PROGRESS`` clocks, and each line of the log starts with
 the wall time. The watchdog is set to ``GATE_TEST_CYCLES`` clocks (one

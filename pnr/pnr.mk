@@ -149,8 +149,9 @@ GATE_TEST_SOURCES := $(wildcard dv/top/*.sv dv/top/*.svh dv/top/*.cpp dv/model/*
 
 .PHONY: gates-test
 
-# The memory error tests reach into the RTL's hierarchy, which the netlist lacks,
-# so a copy of the testbench deletes the blocks guarded by TB_NETLIST. The copy also prints the clock count every GATE_TEST_PROGRESS clocks.
+# The memory error tests and the stripe record check reach into the RTL's hierarchy,
+# which the netlist lacks, so a copy of the testbench deletes the blocks guarded by
+# TB_NETLIST. The copy also prints the clock count every GATE_TEST_PROGRESS clocks.
 $(GATES_BUILD)/test/files.f: $(GATES_NETLIST) $(GATE_TEST_SOURCES)
 	@rm -rf $(@D)/src
 	@mkdir -p $(@D)/src

@@ -125,6 +125,58 @@ module tb;
       .rsp_o (mass_rsp)
   );
 
+`ifndef TB_NETLIST
+  // Only a stripe that the model flags saturated may hold the flag in its record. The flag of a
+  // stripe that is never published reaches no port, so every record is read inside the engine,
+  // freed ones included, and each coefficient event adds one counted check of its record.
+  localparam int unsigned RecordSlots = DefaultCfg.record_slots;
+  int unsigned saturated_failures = 0;
+  bit record_pending = 1'b0;
+  bit record_aborted = 1'b0;
+  tag_t record_tag = '0;
+
+  always @(negedge clk) begin
+    stripe_rec_t record;
+    int model;
+    if (record_pending) begin
+      record = u_dut.records[record_tag];
+      model  = tb_stripe_saturated(int'(record.job), int'(record.stripe));
+      tb_check(record.flags.saturated == (model == 1), $sformatf(
+               "record %0d, job %0d stripe %0d: saturated %0b after its coefficients, model %0d",
+               record_tag,
+               record.job,
+               record.stripe,
+               record.flags.saturated,
+               model
+               ));
+      if (record_aborted) begin
+        $display("record %0d of job %0d stripe %0d, aborted in the transform: saturated %0b",
+                 record_tag, record.job, record.stripe, record.flags.saturated);
+      end
+    end
+    record_pending = rst_n && u_dut.coef_event.valid;
+    record_aborted = !u_dut.coef_done.valid;
+    record_tag = u_dut.coef_event.tag;
+
+    for (int slot = 0; slot < RecordSlots; slot++) begin
+      record = u_dut.records[slot];
+      if (rst_n && record.flags.saturated && saturated_failures < 10) begin
+        model = tb_stripe_saturated(int'(record.job), int'(record.stripe));
+        if (model != 1) begin
+          tb_check(1'b0, $sformatf(
+                   "record %0d, job %0d stripe %0d: saturated, model %0d",
+                   slot,
+                   record.job,
+                   record.stripe,
+                   model
+                   ));
+          saturated_failures++;
+        end
+      end
+    end
+  end
+`endif
+
   // register access
   task automatic reg_write(input logic [11:0] address, input logic [31:0] data);
     bit slverr;

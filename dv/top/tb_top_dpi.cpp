@@ -621,6 +621,14 @@ void tb_fault(int kind, int line, int band, int length) {
 
 unsigned tb_stripe_flags(int job_id, int stripe) { return stripe_flags[key_of(job_id, stripe, 0)]; }
 
+// header bit 2 of the model's packets of a stripe: 1 when set, 0 when clear, -1 for no such stripe
+int tb_stripe_saturated(int job_id, int stripe) {
+  auto found = expected_index.find(key_of(uint32_t(job_id), uint32_t(stripe), 0));
+  if (found == expected_index.end()) return -1;
+  const std::vector<uint8_t> &packet = expected[found->second].packet;
+  return packet.size() > 28 && (packet[28] & 4) != 0 ? 1 : 0;
+}
+
 int tb_sample(int slot, int line, int band, int pixel) {
   const JobData &job = jobs[slot];
   const size_t index = (size_t(line) * job.bands + unsigned(band)) * kPixels + unsigned(pixel);

@@ -148,6 +148,10 @@ package tb_top_pkg;
     input int job_id,
     input int stripe
   );
+  import "DPI-C" function int tb_stripe_saturated(
+    input int job_id,
+    input int stripe
+  );
   import "DPI-C" function int tb_sample(
     input int slot,
     input int line,

@@ -88,7 +88,7 @@ target named with each.
 | routed netlists of those 18 layouts against their RTL | equivalent, exit status 0 for each | `make equiv` |
 | engine netlist from unknown state through reset | every valid, ready, PREADY, PSLVERR and interrupt output known after reset, 2,815 checks | `make gates` |
 | formal proofs | 57 proved: 28 of the FIFOs, arbiters and LPDDR port (unbounded), SECDED at 26 widths and the CRC-32 row sets against the bit-serial step (no state, depth 1 covers every input), the CRC-32 unit against its row sets (k-induction, k = 6), 5/3 lifting with its inverse (unbounded) | `make formal` |
-| mutation table, 58 deliberate one-line faults (29 rows of the first draws, 29 of the later one over the lifting, SECDED, rate allocator, CRC-32, ingest timeout and the engine's wiring) | 56 rows in CI: 52 killed, rows 57 and 58 proved equivalent by their own checks, rows 4 and 19 waived with reasons; of the two wiring rows run outside CI, row 64 killed and row 66 a listed survivor | `make mutants`, `make mutants MUTANT_UNITS=top` |
+| mutation table, 58 deliberate one-line faults (29 rows of the first draws, 29 of the later one over the lifting, SECDED, rate allocator, CRC-32, ingest timeout and the engine's wiring) | 56 rows in CI: 52 killed, rows 57 and 58 proved equivalent by their own checks, rows 4 and 19 waived with reasons; of the two wiring rows run outside CI, row 64 killed in an earlier run of six tests and row 66 killed by the check of the stripe records in the top-level testbench | `make mutants`, `make mutants MUTANT_UNITS=top` |
 | line and branch coverage of the RTL, unit and top-level tests | 98.2% of lines and 98.9% of branches (shared infrastructure, `rtl/common` and `rtl/top`, 83.2% of lines) | `make coverage` |
 
 The top-level runs below were measured at commit c8a5870, which carries the
@@ -171,14 +171,14 @@ weakness found by reading.
   simulator with 307 passed, 0 failed.
 - The gate-level top-level test (`make gates-test`) takes about 45 minutes
   and is not part of CI. Tests that flip memory bits reach into the RTL's
-  hierarchy and cannot run on the netlist.
-- Mutant 66 (the saturated flag of a stripe aborted in the transform, in the
-  engine's wiring) survives the six tests of `test-top-mutants` and five more
-  top-level tests. The flag goes only into the record of a dropped stripe,
-  which is never published, but no test or proof shows it; it is listed in
-  `dv/mutants/known_survivors.txt`. Row 65 left the table because it does
-  not build, so the second draw holds 29 rows. The wiring rows run outside
-  CI.
+  hierarchy and cannot run on the netlist, and the copy of the testbench
+  that it runs has no check of the stripe records.
+- Row 65 left the mutation table because it does not build, so the second
+  draw holds 29 rows. The wiring rows run outside CI.
+- The saturated flag of a stripe aborted in the transform goes only into the
+  record of that stripe, which is never published, so no port shows it.
+  Only the top-level check of the stripe records inside the engine sees it,
+  and that check cannot run on the netlist.
 - A pass recorder point corrupted after its last check read and before the
   read that sends it goes out as read, with the cube flagged only.
 - No top-level run has flipped a leaf word between its load and the
@@ -251,7 +251,7 @@ counted apart from those and passes only when its equivalence check
 (`dv/mutants/equiv/ID.eqy`, the unit against the mutated copy) exits with
 status zero in the same run.
 The rows over the engine's own wiring (`rtl/top`) each rebuild the
-top-level testbench and run six top-level tests (`test-top-mutants`), so
+top-level testbench and run seven top-level tests (`test-top-mutants`), so
 they run outside CI with `make mutants MUTANT_UNITS=top`.
 Outside CI, `make test-top-long`, `make test-top-rate` and `make
 test-top-rate192` run the long top-level jobs side by side, one thread
