@@ -131,9 +131,13 @@ module tb;
   // freed ones included, and each coefficient event adds one counted check of its record.
   localparam int unsigned RecordSlots = DefaultCfg.record_slots;
   int unsigned saturated_failures = 0;
+  bit records_reset = 1'b0;
   bit record_pending = 1'b0;
   bit record_aborted = 1'b0;
   tag_t record_tag = '0;
+
+  // a random start gives the records random contents until the first reset
+  always @(negedge rst_n) records_reset = 1'b1;
 
   always @(negedge clk) begin
     stripe_rec_t record;
@@ -154,13 +158,13 @@ module tb;
                  record_tag, record.job, record.stripe, record.flags.saturated);
       end
     end
-    record_pending = rst_n && u_dut.coef_event.valid;
+    record_pending = records_reset && rst_n && u_dut.coef_event.valid;
     record_aborted = !u_dut.coef_done.valid;
     record_tag = u_dut.coef_event.tag;
 
     for (int slot = 0; slot < RecordSlots; slot++) begin
       record = u_dut.records[slot];
-      if (rst_n && record.flags.saturated && saturated_failures < 10) begin
+      if (records_reset && rst_n && record.flags.saturated && saturated_failures < 10) begin
         model = tb_stripe_saturated(int'(record.job), int'(record.stripe));
         if (model != 1) begin
           tb_check(1'b0, $sformatf(
