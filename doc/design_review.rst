@@ -452,7 +452,10 @@ that none fails on it.
        simulator gave each report as a warning and exited with status
        zero, so both runs passed. Every judged simulator run now also fails
        on such a report, and both modules then failed. ``registers`` passes
-       with no such report in its log.
+       with no such report in its log. ``make test-top-random-sim``
+       (outside CI) now fails on the stream writer's decode at time 0,
+       before the first reset, where a random start leaves its state
+       register at an encoding that is not idle and that no item matches.
    * - CR-eccall
      - Top-level injection reached only three kinds of memory, so an
        uncorrectable error in the ingest FIFO, the spectral stores, the
