@@ -7,30 +7,77 @@ module lmj_ecc_merge #(
     output lmj_pkg::ecc_event_t             event_o
 );
 
-  lmj_pkg::ecc_event_t merged;
+  localparam int unsigned Tags = 2 ** lmj_pkg::TagWidth;
+
+  logic single;
+  logic double;
+  logic [Tags-1:0] named;
+  logic [Tags-1:0] owed;
+  logic [Tags-1:0] sent;
+  lmj_pkg::tag_t sent_tag;
+  logic [Tags-1:0] owed_q;
   lmj_pkg::ecc_event_t event_q;
 
-  // the lowest source with a tagged double error names the stripe
+  // counts of the clock, and every stripe named in it
   always_comb begin
-    merged = '0;
-    for (int source = Count - 1; source >= 0; source--) begin
-      merged.single = merged.single || events_i[source].single;
-      merged.double = merged.double || events_i[source].double;
-      if (events_i[source].double && events_i[source].has_tag) begin
-        merged.has_tag = 1'b1;
-        merged.tag = events_i[source].tag;
+    single = 1'b0;
+    double = 1'b0;
+    named  = '0;
+    for (int unsigned source = 0; source < Count; source++) begin
+      single = single || events_i[source].single;
+      double = double || events_i[source].double;
+      if (events_i[source].has_tag) begin
+        named[events_i[source].tag] = 1'b1;
       end
     end
   end
 
+  assign owed = owed_q | named;
+
+  // An event names one stripe, so stripes named in one clock are sent one a clock, in
+  // turn over the tags. A tag named again while it waits is sent once, which flags and
+  // logs the same stripe as sending it twice.
+  lmj_rr_arbiter #(
+      .Count(Tags)
+  ) u_arbiter (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .request_i    (owed),
+      .enable_i     (1'b1),
+      .grant_o      (sent),
+      .grant_index_o(sent_tag)
+  );
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      owed_q  <= '0;
       event_q <= '0;
     end else begin
-      event_q <= merged;
+      owed_q  <= owed & ~sent;
+      event_q <= '{single: single, double: double, has_tag: owed != '0, tag: sent_tag};
     end
   end
 
   assign event_o = event_q;
+
+`ifndef SYNTHESIS
+  localparam int unsigned WaitWidth = lmj_pkg::TagWidth + 1;
+
+  logic [WaitWidth-1:0] wait_q[Tags];
+
+  for (genvar tag = 0; tag < Tags; tag++) begin : gen_wait
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        wait_q[tag] <= '0;
+      end else begin
+        wait_q[tag] <= owed_q[tag] && !sent[tag] ? wait_q[tag] + 1'b1 : '0;
+      end
+    end
+
+    assert_tag_sent :
+    assert property (@(posedge clk_i) disable iff (!rst_ni) wait_q[tag] < WaitWidth'(Tags - 1))
+    else $error("stripe tag %0d waited %0d clocks after its first", tag, wait_q[tag]);
+  end
+`endif
 
 endmodule
