@@ -15,13 +15,13 @@ FORMAL_PROOFS := \
   lpddr_port:w_burst stream_arbiter:w_burst \
   fifo:depth4 fifo:depth3 fifo:depth1 \
   fifo_sram:depth16 fifo_sram:depth32 \
-  rr_arbiter:count4 rr_arbiter:count3 rr_arbiter:count5 \
+  rr_arbiter:count4 rr_arbiter:count3 rr_arbiter:count5 ecc_merge:count3 ecc_merge:count6 \
   $(addprefix lpddr_port:,r_ready_high reads_limit writes_limit r_routed r_payload ar_order \
     aw_order b_one_client b_routed ar_hold aw_hold w_hold) \
   $(addprefix stream_arbiter:,aw_order w_after_aw b_routed b_payload aw_hold w_burst_order2) \
   lift:reconstruct crc32:steps crc32:unit
 
-FORMAL_SIM_UNITS := fifo fifo_sram rr_arbiter lpddr_port stream_arbiter secded crc32 lift
+FORMAL_SIM_UNITS := fifo fifo_sram rr_arbiter ecc_merge lpddr_port stream_arbiter secded crc32 lift
 FORMAL_WAIVERS := rtl/common/common.vlt formal/formal.vlt
 
 formal_status = $(FORMAL_BUILD)/$(subst :,/,$(1)).result
