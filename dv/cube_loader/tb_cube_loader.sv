@@ -65,7 +65,10 @@ module tb;
   bit double_tagged;
   tag_t double_tag;
 
+  bit [(1 << TagWidth)-1:0] named_tags = '0;
+
   always @(posedge clk) begin
+    if (rst_n && ecc_event.has_tag) named_tags[ecc_event.tag] = 1'b1;
     if (rst_n && ecc_event.single) single_events++;
     if (rst_n && ecc_event.double) begin
       double_events++;
@@ -282,12 +285,30 @@ module tb;
   bit leaf_double[Lanes][LeafWords];
   logic [2:0] leaf_check[Lanes];
 
+  // A staging word flipped for a collision answers the swept lane's leaf read of the clock
+  // before its own read as uncorrectable. The staging check comes two clocks after its read
+  // and the leaf check three, so both errors reach the loader in one clock.
+  int collide_slot = -1;
+  int unsigned collide_marks = 0;
+  int unsigned collisions = 0;
+  bit [Lanes-1:0] leaf_read_q = '0;
+
   always @(posedge clk) begin
+    bit staging_collide;
+    staging_collide = rst_n && collide_slot >= 0 && dut.staging_read
+        && int'(dut.read_ptr_q) == collide_slot;
     for (int unsigned lane = 0; lane < Lanes; lane++) begin
       bit double_read;
+      bit mark;
       double_read = rst_n && fill[lane].valid && fill[lane].kind == FillLeaf && !fill[lane].we
           && leaf_double[lane][fill[lane].addr];
-      leaf_check[lane] <= rst_n ? {leaf_check[lane][1:0], double_read} : '0;
+      mark = staging_collide && leaf_read_q[lane] && dut.sweep_busy
+          && dut.sweep_lane == LaneWidth'(lane);
+      if (mark) collide_marks++;
+      leaf_check[lane] <= rst_n ? {leaf_check[lane][1], leaf_check[lane][0] | mark, double_read}
+                                : '0;
+      leaf_read_q[lane] <= rst_n && fill[lane].valid && fill[lane].kind == FillLeaf
+          && !fill[lane].we;
       if (double_read) begin
         leaf_flip_reads++;
         leaf_flip_swept = dut.sweep_busy && dut.sweep_lane == LaneWidth'(lane);
@@ -304,6 +325,11 @@ module tb;
           leaf_flips_done++;
         end
       end
+    end
+    if (staging_collide) collide_slot = -1;
+    if (rst_n && dut.staging_ecc_double && dut.sweep_ecc_double
+        && dut.handoff_job.tag != dut.sweep_ecc_tag) begin
+      collisions++;
     end
   end
 
@@ -326,6 +352,7 @@ module tb;
   bit flip_due = 1'b0;
   int unsigned flip_slot;
   int unsigned flips_done = 0;
+  bit collide = 1'b0;
   bit flip_unpacker_idle;
   bit flip_head_valid;
   tag_t flip_head_tag;
@@ -357,6 +384,7 @@ module tb;
   always @(negedge clk) begin
     if (flip_due) begin
       flip_staging(flip_slot);
+      if (collide) collide_slot = int'(flip_slot);
       flip_due = 1'b0;
       flips_done++;
       flip_unpacker_idle = dut.unpack_idle;
@@ -773,6 +801,33 @@ module tb;
           double_tag,
           double_tagged
           ));
+
+    // a staging word of cube 5 and a leaf word of cube 4, swept on lane 0, uncorrectable in one
+    // clock: both cubes take the load error, the error counts once and both tags are named
+    @(negedge clk);
+    collide = 1'b1;
+    flip_beat = 4;
+    flip_index = 5;
+    named_tags = '0;
+    send_job(4, 0, 1'b1, 3'd4);
+    send_job(5, 1, 1'b1, 3'd5);
+    wait_loaded(2 * Jobs + 12);
+    collide = 1'b0;
+    check(flips_done == 3 && collide_marks == 1, $sformatf(
+          "staging word of cube 5 flipped (%0d flips) and read during the sweep of cube 4 (%0d)",
+          flips_done,
+          collide_marks
+          ));
+    check(collisions == 1, $sformatf(
+          "%0d clocks with staging and leaf errors of two cubes", collisions));
+    check(loaded_count == 2 * Jobs + 12, "cubes 4 and 5 loaded after the collision");
+    check(double_events == 5 && single_events == 0, $sformatf(
+          "%0d uncorrectable and %0d corrected errors after the collision",
+          double_events,
+          single_events
+          ));
+    check(named_tags == 8'b0011_0000, $sformatf(
+          "tags %b named after the collision, expected those of cubes 4 and 5", named_tags));
 
     repeat (5) @(posedge clk);
     check(idle, "idle at the end");

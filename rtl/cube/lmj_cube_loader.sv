@@ -188,23 +188,31 @@ module lmj_cube_loader
   );
 
   // memory errors, tagged with the cube that took the word
-  ecc_event_t ecc_q;
+  ecc_event_t [1:0] ecc_source;
 
-  // Errors of one clock count once, so a staging word's tag goes ahead of a swept leaf's.
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ecc_q <= '0;
-    end else begin
-      ecc_q <= '{
+  assign ecc_source[0] = '{
           single: staging_ecc_single,
-          double: staging_ecc_double || sweep_ecc_double,
-          has_tag: staging_ecc_double || sweep_ecc_double,
-          tag: staging_ecc_double ? handoff_job.tag : sweep_ecc_tag
+          double: staging_ecc_double,
+          has_tag: staging_ecc_double,
+          tag: handoff_job.tag
       };
-    end
-  end
+  assign ecc_source[1] = '{
+          single: 1'b0,
+          double: sweep_ecc_double,
+          has_tag: sweep_ecc_double,
+          tag: sweep_ecc_tag
+      };
 
-  assign ecc_o = ecc_q;
+  // A staging word and a swept leaf word can fail in one clock for cubes of two stripes.
+  // The error counts once, and the second stripe is named a clock later.
+  lmj_ecc_merge #(
+      .Count(2)
+  ) u_ecc_merge (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .events_i(ecc_source),
+      .event_o (ecc_o)
+  );
 
   assign staging_read = unpack_room && (stored_q != '0);
 
