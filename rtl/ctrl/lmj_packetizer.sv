@@ -300,10 +300,11 @@ module lmj_packetizer #(
 
   // Corrected words count at the ram read. An uncorrectable ram word counts when its older entry
   // leaves the buffer, so the event names the packet that takes it, or untagged when an abort
-  // clears it first. The report store's tag goes first, then the read buffer's.
+  // clears it first. Stripes named in one clock go to control one a clock.
+  localparam int unsigned EccSources = 4;
+
   logic read_ecc_taken;
-  ecc_event_t ecc_d;
-  ecc_event_t ecc_q;
+  ecc_event_t [EccSources-1:0] ecc_source;
 
   assign read_ecc_taken = read_pop && read_ecc_first && !flush_q;
 
@@ -340,46 +341,35 @@ module lmj_packetizer #(
     end
   end
 
-  always_comb begin
-    ecc_d = '{
-        single: read_ecc_single || word_ecc_single || report_ecc.single,
-        double:
-        report_ecc.double
-        ||
-        read_ecc_taken
-        ||
-        writer_ecc_double
-        ||
-        read_ecc_dropped
-        ||
-        word_ecc_dropped,
-        has_tag: 1'b0,
-        tag: '0
-    };
-    if (report_ecc.double) begin
-      ecc_d.has_tag = report_ecc.has_tag;
-      ecc_d.tag = report_ecc.tag;
-    end else if (read_ecc_taken) begin
-      ecc_d.has_tag = 1'b1;
-      ecc_d.tag = assembler_tag;
-    end else if (writer_ecc_double) begin
-      ecc_d.has_tag = 1'b1;
-      ecc_d.tag = writer_ecc_tag;
-    end else if (!ecc_d.double && second_stripe_q) begin
-      ecc_d.has_tag = 1'b1;
-      ecc_d.tag = second_stripe_tag_q;
-    end
-  end
+  // the report store, the buffers' older entries, their untagged drops and second stripes
+  assign ecc_source[0] = report_ecc;
+  assign ecc_source[1] = '{
+          single: read_ecc_single,
+          double: read_ecc_taken || read_ecc_dropped,
+          has_tag: read_ecc_taken,
+          tag: assembler_tag
+      };
+  assign ecc_source[2] = '{
+          single: word_ecc_single,
+          double: writer_ecc_double || word_ecc_dropped,
+          has_tag: writer_ecc_double,
+          tag: writer_ecc_tag
+      };
+  assign ecc_source[3] = '{
+          single: 1'b0,
+          double: 1'b0,
+          has_tag: second_stripe_q,
+          tag: second_stripe_tag_q
+      };
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      ecc_q <= '0;
-    end else begin
-      ecc_q <= ecc_d;
-    end
-  end
-
-  assign ecc_o = ecc_q;
+  lmj_ecc_merge #(
+      .Count(EccSources)
+  ) u_ecc_merge (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .events_i(ecc_source),
+      .event_o (ecc_o)
+  );
 
   assign idle_o = reader_idle && assembler_idle && writer_idle && (read_count == '0)
                 && (word_count == '0) && !aborting_q;
