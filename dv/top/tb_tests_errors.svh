@@ -1204,6 +1204,219 @@
     u_sensor.send_lines(job.slot, 0, job.stripes * StripeLines, job.bands);
   endtask
 
+  // Spectral stores of two levels read in one clock for words of two stripes. Each level's
+  // column and tail store reads are watched, and at the first clock in which two levels read
+  // words of different stripes, both words get two flipped Hamming bits at the negedge before
+  // the read.
+  localparam int unsigned SpectralLevels = 3;
+
+  bit levels_armed = 1'b0;
+  bit levels_flipped = 1'b0;
+  int levels_pair[2];
+  int levels_store[2];
+  tag_t levels_tag[2];
+  int unsigned levels_coincident = 0;
+  bit spectral_read[SpectralLevels][2];
+  int spectral_address[SpectralLevels][2];
+  tag_t spectral_tag[SpectralLevels][2];
+  int ecc_logged[$];
+
+  for (genvar level = 0; level < SpectralLevels; level++) begin : g_spectral_reads
+    assign spectral_read[level][0] = u_dut.g_level[level].u_spectral.u_column_store.u_ram.req_i &&
+        !u_dut.g_level[level].u_spectral.u_column_store.u_ram.we_i;
+    assign spectral_address[level][0] =
+        int'(u_dut.g_level[level].u_spectral.u_column_store.u_ram.addr_i);
+    assign spectral_tag[level][0] = u_dut.g_level[level].u_spectral.lane_q[0].tag;
+    assign spectral_read[level][1] = u_dut.g_level[level].u_spectral.u_tail_store.u_ram.req_i &&
+        !u_dut.g_level[level].u_spectral.u_tail_store.u_ram.we_i;
+    assign spectral_address[level][1] =
+        int'(u_dut.g_level[level].u_spectral.u_tail_store.u_ram.addr_i);
+    assign spectral_tag[level][1] = u_dut.g_level[level].u_spectral.slot_q[0].beat.tag;
+  end
+
+  // the Hamming bits of the TB_FLIP_TILES lines of each store
+  task automatic flip_spectral_word(input int level, input int store, input int address);
+    case ({level[1:0], store[0]})
+      3'b000: begin
+        u_dut.g_level[0].u_spectral.u_column_store.u_ram.gen_macros.gen_row[0].gen_column[0].
+            u_macro.gen_macro.u_macro.flip_bit(8'(address), 8'(240));
+        u_dut.g_level[0].u_spectral.u_column_store.u_ram.gen_macros.gen_row[0].gen_column[0].
+            u_macro.gen_macro.u_macro.flip_bit(8'(address), 8'(241));
+      end
+      3'b001: begin
+        u_dut.g_level[0].u_spectral.u_tail_store.u_ram.gen_macros.gen_row[0].gen_column[0].
+            u_macro.gen_macro.u_macro.flip_bit(8'(address), 8'(192));
+        u_dut.g_level[0].u_spectral.u_tail_store.u_ram.gen_macros.gen_row[0].gen_column[0].
+            u_macro.gen_macro.u_macro.flip_bit(8'(address), 8'(193));
+      end
+      3'b010: begin
+        u_dut.g_level[1].u_spectral.u_column_store.u_ram.gen_macros.gen_row[0].gen_column[3].
+            u_macro.gen_macro.u_macro.flip_bit(7'(address), 6'(48));
+        u_dut.g_level[1].u_spectral.u_column_store.u_ram.gen_macros.gen_row[0].gen_column[3].
+            u_macro.gen_macro.u_macro.flip_bit(7'(address), 6'(49));
+      end
+      3'b011: begin
+        u_dut.g_level[1].u_spectral.u_tail_store.u_ram.gen_macros.gen_row[0].gen_column[3].
+            u_macro.gen_macro.u_macro.flip_bit(7'(address), 6'(0));
+        u_dut.g_level[1].u_spectral.u_tail_store.u_ram.gen_macros.gen_row[0].gen_column[3].
+            u_macro.gen_macro.u_macro.flip_bit(7'(address), 6'(1));
+      end
+      3'b100: begin
+        u_dut.g_level[2].u_spectral.u_column_store.u_ram.gen_macros.gen_row[0].gen_column[8].
+            u_macro.gen_macro.u_macro.flip_bit(6'(address), 5'(16));
+        u_dut.g_level[2].u_spectral.u_column_store.u_ram.gen_macros.gen_row[0].gen_column[8].
+            u_macro.gen_macro.u_macro.flip_bit(6'(address), 5'(17));
+      end
+      default: begin
+        u_dut.g_level[2].u_spectral.u_tail_store.u_ram.gen_macros.gen_row[0].gen_column[9].
+            u_macro.gen_macro.u_macro.flip_bit(6'(address), 5'(3));
+        u_dut.g_level[2].u_spectral.u_tail_store.u_ram.gen_macros.gen_row[0].gen_column[9].
+            u_macro.gen_macro.u_macro.flip_bit(6'(address), 5'(4));
+      end
+    endcase
+  endtask
+
+  always @(negedge clk) begin
+    if (levels_armed) begin
+      for (int first = 0; first < SpectralLevels && levels_armed; first++) begin
+        for (int second = first + 1; second < SpectralLevels && levels_armed; second++) begin
+          for (int store = 0; store < 4 && levels_armed; store++) begin
+            if (spectral_read[first][store/2] && spectral_read[second][store%2] &&
+                spectral_tag[first][store/2] != spectral_tag[second][store%2]) begin
+              levels_pair = '{first, second};
+              levels_store = '{store / 2, store % 2};
+              levels_tag = '{spectral_tag[first][store/2], spectral_tag[second][store%2]};
+              flip_spectral_word(first, store / 2, spectral_address[first][store/2]);
+              flip_spectral_word(second, store % 2, spectral_address[second][store%2]);
+              levels_armed = 1'b0;
+              levels_flipped = 1'b1;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  always @(posedge clk) begin
+    if (rst_n && levels_flipped && u_dut.spectral_ecc[levels_pair[0]].double &&
+        u_dut.spectral_ecc[levels_pair[1]].double &&
+        u_dut.spectral_ecc[levels_pair[0]].tag == levels_tag[0] &&
+        u_dut.spectral_ecc[levels_pair[1]].tag == levels_tag[1]) begin
+      levels_coincident++;
+    end
+    if (rst_n && u_dut.u_control.log_write && int'(u_dut.u_control.log_d.reason) == ReasonEcc) begin
+      ecc_logged.push_back(int'(u_dut.u_control.log_d.stripe));
+    end
+  end
+
+  // From the start of stripe 1 until two levels read words of different stripes in one clock.
+  // Both levels must report in one clock, and both stripes must be logged with reason 8 and
+  // flagged from some cube to their end. The data read stays correct, so every packet must be
+  // the model's and the third stripe clean.
+  task automatic test_ecc_spectral_levels();
+    job_t job;
+    logic [31:0] previous;
+    logic [31:0] data;
+    longint unsigned first_beat;
+    longint unsigned deadline;
+    longint unsigned stripe_beats;
+    int stripes[2];
+    int cubes;
+    int first_flagged[3];
+    int flagged[3];
+    bit gap[3];
+    program_rings(32'h0100_0000, 1024);
+    job = make_job(0, PatternScene, 16, 3, JobLossless, 140);
+    prepare(job);
+    cubes = job.packets / job.stripes;
+    stripe_beats = longint'(StripeLines) * job.bands * Pixels;
+    stripes = '{-1, -1};
+    program_job(job);
+    start_when_accepted(job, 100000);
+    consumer_on = 1'b1;
+    u_sensor.rate_permille = 1000;
+    first_beat = u_sensor.beats;
+    deadline = cycle + job_timeout(job);
+    fork
+      u_sensor.send_lines(job.slot, 0, job.stripes * StripeLines, job.bands);
+      begin
+        while (u_sensor.beats < first_beat + stripe_beats && cycle < deadline) wait_cycles(1);
+        reg_read(RegStatEccUncorrected, previous);
+        ecc_logged.delete();
+        @(negedge clk);
+        levels_armed = 1'b1;
+        while (!levels_flipped && u_sensor.beats < first_beat + 2 * stripe_beats &&
+               cycle < deadline) begin
+          wait_cycles(1);
+        end
+        levels_armed = 1'b0;
+        tb_check(levels_flipped, "no clock in which two spectral levels read words of two stripes");
+        if (levels_flipped) begin
+          for (int index = 0; index < 2; index++) begin
+            stripes[index] = int'(u_dut.u_control.records[levels_tag[index]].stripe);
+            tb_expect_flags(job.job_id, stripes[index], -1, TrailerEcc, 1);
+          end
+          $display("levels %0d and %0d (stores %0d and %0d) read stripes %0d and %0d, clock %0d",
+                   levels_pair[0] + 1, levels_pair[1] + 1, levels_store[0], levels_store[1],
+                   stripes[0], stripes[1], cycle);
+          expect_rise(RegStatEccUncorrected, previous, 40000, "two spectral levels");
+        end
+      end
+    join
+    finish_error_job(job);
+
+    tb_check(levels_coincident == 1, $sformatf(
+             "%0d clocks with the errors of both levels, expected 1", levels_coincident));
+    $display("stripes logged with reason 8: %p", ecc_logged);
+    foreach (stripes[index]) begin
+      bit logged;
+      logged = 1'b0;
+      foreach (ecc_logged[entry]) logged |= ecc_logged[entry] == stripes[index];
+      tb_check(stripes[index] >= 0 && logged, $sformatf("stripe %0d not logged with reason 8",
+                                                        stripes[index]));
+    end
+    reg_read(RegIrqStatus, data);
+    tb_check(data[IrqEcc], $sformatf("IRQ_STATUS %08x without the ECC bit", data));
+
+    for (int stripe = 0; stripe < job.stripes; stripe++) begin
+      first_flagged[stripe] = -1;
+      flagged[stripe] = 0;
+      gap[stripe] = 1'b0;
+    end
+    for (int index = 0; index < job.packets; index++) begin
+      bit [127:0] descriptor;
+      int stripe;
+      tb_mem_read(MemMass, DescBase + 16 * index, descriptor);
+      stripe = int'(descriptor[72+:16]);
+      if (descriptor[64+:8] != 8'(job.job_id) || stripe >= job.stripes) begin
+        tb_check(0, $sformatf("descriptor %0d names job %0d stripe %0d", index, descriptor[64+:8],
+                              stripe));
+        continue;
+      end
+      if (descriptor[96]) begin
+        if (first_flagged[stripe] < 0) first_flagged[stripe] = int'(descriptor[88+:8]);
+        flagged[stripe]++;
+      end else if (first_flagged[stripe] >= 0) begin
+        gap[stripe] = 1'b1;
+      end
+    end
+    for (int stripe = 0; stripe < job.stripes; stripe++) begin
+      $display("flagged packets: %0d in stripe %0d, from cube %0d", flagged[stripe], stripe,
+               first_flagged[stripe]);
+      if (stripe == stripes[0] || stripe == stripes[1]) begin
+        tb_check(flagged[stripe] != 0, $sformatf("no packet of stripe %0d flagged", stripe));
+        tb_check(!gap[stripe], $sformatf(
+                 "stripe %0d has an unflagged packet after cube %0d was flagged", stripe,
+                 first_flagged[stripe]));
+      end else begin
+        tb_check(flagged[stripe] == 0, $sformatf("%0d packets of stripe %0d flagged",
+                                                 flagged[stripe], stripe));
+      end
+      tb_check(tb_stripe_published(job.job_id, stripe) == cubes, $sformatf(
+               "stripe %0d not whole", stripe));
+    end
+  endtask
+
   function automatic int ecc_memory(input string name);
     case (name)
       "ecc_ingest_fifo": return FlipIngestFifo;
@@ -1241,6 +1454,7 @@
       "ecc_set_queue", "ecc_point_ram", "ecc_read_buffer", "ecc_packet_buffer", "ecc_report_store":
       test_ecc_memory(ecc_memory(name));
       "ecc_point_data": test_point_data();
+      "ecc_spectral_levels": test_ecc_spectral_levels();
       default: tb_check(0, {"unknown test ", name});
     endcase
   endtask
