@@ -210,8 +210,9 @@ multiplier is used.
        every asserted ``double`` one to STAT_ECC_UNCORRECTED. Any ``double``
        sets IRQ_STATUS bit 4 and logs reason 8, and ``has_tag`` flags the
        named record. An event with ``has_tag`` and without ``double`` names
-       one more stripe of an error already counted (only the packetizer
-       sends one). It is logged, flags its record and sets IRQ_STATUS bit 4,
+       one more stripe of an error already counted (the packetizer's second
+       stripe, or a stripe that ``lmj_ecc_merge`` sends after the clock of
+       its error). It is logged, flags its record and sets IRQ_STATUS bit 4,
        but is not counted.
    * - records_o
      - out

@@ -246,5 +246,8 @@ clocks after the read. The last leaf completes three sets, and their octree
 writes keep the sweep running until that leaf's flag is back, so no flag
 arrives after FillDone. Octree words of the buffer being loaded are only
 written, never read. When a staging word and a leaf read are uncorrectable
-in the same clock, both cubes take the load error, and the single event
-carries the staging word's tag.
+in the same clock, both cubes take the load error. The staging and sweep
+events are joined by ``lmj_ecc_merge``, so the error is counted once and
+both tags are sent, the second one clock after the first. Both stripes are
+then logged and flagged, and each cube's packet has trailer bits 1 and 2, as
+after a single error.

@@ -665,3 +665,38 @@ that none fails on it.
        tail rows, and requires the log of stripe 0 (it failed on the earlier
        RTL with stripe 1 logged). ``ecc_column_store`` flips words a quarter
        into stripe 1 and does not reach the boundary.
+   * - CR-levelmerge
+     - When two levels of the spectral DWT reported uncorrectable store
+       errors of different stripes in one clock, the engine's merge kept the
+       lowest level's tag only, so the other stripe was neither logged nor
+       flagged and its packets could be published unflagged. The along-track
+       levels, the cube writer's row buffers and the packetizer joined their
+       events the same way, and the packetizer dropped a second-stripe entry
+       that met another of its errors.
+     - serious
+     - ``lmj_ecc_merge`` keeps one bit per tag for the stripes named and
+       not yet sent and sends one a clock, in turn over the tags, so every
+       named stripe is logged and flagged within seven clocks. Counts are
+       merged in their clock as before. The packetizer joins its four
+       sources with the same module.
+     - ``test-common`` (the merge under bursts of up to six named stripes
+       a clock, which fails when a waiting tag is dropped), the proofs
+       ``ecc_merge:count3`` and ``ecc_merge:count6`` with their simulation in
+       both simulators, and the top-level ``ecc_spectral_levels`` test (seed
+       1), in which levels 1 and 2 read column words of stripes 1 and 0 in
+       one clock and both stripes are logged and flag all 16 of their
+       packets.
+   * - CR-loadertwo
+     - When a staging word and a swept leaf word of the cube loader were
+       both uncorrectable in one clock, both cubes took the load error but
+       the event carried only the staging word's tag, so the swept cube's
+       stripe was not logged and its packets carried trailer bit 2 without
+       bit 1.
+     - moderate
+     - The staging and sweep events are joined by ``lmj_ecc_merge``. The
+       error counts once, and the second tag follows one clock later.
+     - ``test-cube-loader`` in both simulators: a leaf read of cube 4's
+       sweep is answered uncorrectable so that its check meets the check of
+       a flipped staging word of cube 5. The case requires both checks in
+       one clock, the load error on both cubes, one count and both tags
+       named, and it fails on the earlier loader with only cube 5's tag.

@@ -407,6 +407,11 @@ later, because the two words can belong to different stripes. That clock is
 always free, because neither store is read on two clocks in a row. Both
 errors are then counted in STAT_ECC_UNCORRECTED.
 
+The engine joins the events of the three levels with ``lmj_ecc_merge``. When
+two levels report uncorrectable errors of different stripes in one clock,
+the error is counted once and both stripes are logged and flagged, the
+second one clock after the first.
+
 Latency
 ~~~~~~~
 
@@ -602,6 +607,13 @@ band-lines of stripe 1. In the ``both`` case the two stores fail in the same
 clock of band-line 1 of stripe 1, and the testbench requires that this
 happened. These cases also require that no corrected or untagged error is
 reported, and every other case requires that no error is reported at all.
+
+This testbench runs one stage, so errors of two levels in one clock are
+made at the top level instead. The ``ecc_spectral_levels`` test flips two
+Hamming bits in a word of each of two levels just before the clock in which
+both levels read words of different stripes, and requires both events in
+one clock, both stripes logged with reason 8, and both flagged from some
+cube to the end of the stripe.
 
 ``make test-dwt-spectral`` and ``make test-dwt-cross`` run the cases in
 Verilator. In their last run every case passed, and the largest difference

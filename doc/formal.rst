@@ -1,8 +1,8 @@
 Formal proofs
 =============
 
-The FIFOs, the round-robin arbiter, the LPDDR port and the stream arbiter are
-proved with SymbiYosys at small sizes, and the SECDED code and the 5/3
+The FIFOs, the round-robin arbiter, the memory error merge, the LPDDR port
+and the stream arbiter are proved with SymbiYosys at small sizes, and the SECDED code and the 5/3
 lifting step at their full sizes, as is the CRC-32 unit. Each unit has a folder in ``formal/``
 with a wrapper module, ``lmj_<unit>_formal``, which instantiates the unit,
 drives it from client and controller models and holds the properties, and a
@@ -60,7 +60,7 @@ Results
 
 Every proof of this table is unbounded, by k-induction (smtbmc with Yices) or
 by PDR (abc pdr). For k-induction, k is also the depth of the base case checked from
-reset. ``make formal`` runs all 57 tasks and fails on any that fails, stays
+reset. ``make formal`` runs all 59 tasks and fails on any that fails, stays
 undecided or times out (``FORMAL_TIMEOUT``, 900 s by default).
 
 ================== ============================ ================================================= ===============
@@ -74,6 +74,10 @@ lmj_fifo_sram      Depth 16 and 32, 2-bit       the same, without the exact flow
 lmj_rr_arbiter     Count 4, 3 and 5             at most one grant, only to a requester, a grant   PDR
                                                 whenever enabled and requested, a waiting request
                                                 is passed over at most Count - 1 times
+lmj_ecc_merge      Count 3 and 6                the counts are the OR of the previous clock, a    PDR
+                                                tag is sent only when an input named it, a tag is
+                                                sent in every clock while one waits, and no named
+                                                tag waits more than seven clocks
 lmj_lpddr_port     2 reads and 2 writes         ``r_ready`` high, read and write bursts within    PDR
                    outstanding                  their limits, read beats and write responses
                                                 reach the client of their top ID bits unchanged,
@@ -270,8 +274,9 @@ wrappers from a seeded generator for 20,000 clocks, with a second reset in
 mid-traffic, and varies the load every few hundred clocks so that queues fill
 and drain. A run fails if a property was never exercised: no chosen item
 checked, a FIFO never full, empty or flushed, an arbiter never granted with
-every request up, the port's limits never reached, or the stream arbiter's
-order queue never full.
+every request up, a merge whose tags never waited behind one another or never
+reached the wait bound, the port's limits never reached, or the stream
+arbiter's order queue never full.
 
 ================ ==================================================
 Folder           Configurations
@@ -279,6 +284,7 @@ Folder           Configurations
 fifo             Depth 4, 3 and 1
 fifo_sram        Depth 16 and 32
 rr_arbiter       Count 4, 3 and 5
+ecc_merge        Count 3 and 6, bursts of named stripes
 lpddr_port       limits 2 and 2, limits 4 and 5, in-order controller
 stream_arbiter   OrderDepth 4 and 2
 secded           every width of the table above, 4,000 words each

@@ -189,9 +189,22 @@ Memory error events
 A unit reports the events of its RAMs to control as one ``lmj_pkg::ecc_event_t``
 (``single``, ``double``, ``has_tag`` and ``tag``), registered in the unit.
 ``lmj_ecc_merge`` joins ``Count`` such events into one in a register. The
-merged ``single`` and ``double`` are the OR of the inputs, and the tag is that
-of the lowest-numbered input with a tagged ``double``. The control port and
-the outcome of each event are specified in the interface chapter.
+merged ``single`` and ``double`` are the OR of the inputs of the clock. Every
+input with ``has_tag`` names a stripe, and the merged event can carry one.
+The merge therefore keeps one bit per tag value for the stripes named and not
+yet sent, and sends one of them each clock, chosen in turn over the eight tag
+values by ``lmj_rr_arbiter``. A tag named while nothing waits is sent in the
+next clock, as a single event would be. Tags named in one clock follow one
+another, a tag waits at most seven clocks, and a tag named again while it
+waits is sent once. Because the counts are not delayed, a tag sent in a later
+clock names one more stripe of an error already counted, which the event
+type allows. The control port and the outcome of each event are specified in
+the interface chapter.
+
+The merge joins the three levels of each transform step in the engine, the
+six row buffers of the cube writer, the staging buffer and the sweep in the
+cube loader, and the report store, the two buffers and the second-stripe
+event in the packetizer.
 
 FIFOs
 -----
@@ -375,8 +388,11 @@ In the 32-entry deep FIFO test about 2 % of clocks flip one bit of a RAM
 word that has not been flipped since its last write. Every entry must still
 leave the FIFO unchanged, at least one corrected error must be reported and no
 uncorrectable one. ``lmj_ecc_merge`` is driven with random events from six
-sources and compared
-with a reference merge in the testbench. The unit testbenches of ingest, the
+sources, with bursts in which most sources name a stripe in every clock. The
+testbench requires the OR of the counts one clock later, no tag that no event
+named, a tag in every clock while one waits, and no wait longer than seven
+clocks. An assertion in the module checks the same bound, and the formal
+chapter proves these properties. The unit testbenches of ingest, the
 transform stages, the cube writer and loader, the sequencer and the lane
 assert that no memory error is reported while nothing flips a stored bit.
 

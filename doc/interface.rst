@@ -683,9 +683,12 @@ merged), the cube writer, the cube loader, each of the four lanes and the
 packetizer. A lane store word that the loader's sweep reads with an
 uncorrectable error is reported by the cube loader, and a corrected one by
 the lane. Events of different sources in one clock all count, and events of
-one source in one clock count once. When several sources report an
-uncorrectable error in one clock, the error log takes the first of them in
-the order just given.
+one source in one clock count once. Uncorrectable errors of one source in
+one clock can belong to two or more stripes (two transform levels, or the
+loader's staging buffer and sweep). Every such stripe is then logged with
+reason 8 and flagged, one stripe a clock, and the later entries are not
+counted again. When several sources report an uncorrectable error in one
+clock, the error log takes the first of them in the order just given.
 
 A stripe is flagged in its record, so trailer bit 1 is set in the packets of
 the stripe that start after the flag reaches control. Packets of the stripe
@@ -707,7 +710,8 @@ stripe's record and sets IRQ_STATUS bit 4, but STAT_ECC_UNCORRECTED does not
 step again. When both packets belong to one stripe, one entry is written.
 Because the error log keeps the last event, ERROR_LOG then names the second
 stripe until a later event replaces it. A second entry that meets another
-uncorrectable error of the packetizer in the same clock is not written.
+uncorrectable error of the packetizer in the same clock is written a clock
+later.
 
 A two-bit error in a word of the input FIFO marks both of its entries, and
 ingest uses a marked entry as read. A flipped entry kind can move every
