@@ -682,10 +682,11 @@ that none fails on it.
      - ``test-common`` (the merge under bursts of up to six named stripes
        a clock, which fails when a waiting tag is dropped), the proofs
        ``ecc_merge:count3`` and ``ecc_merge:count6`` with their simulation in
-       both simulators, and the top-level ``ecc_spectral_levels`` test (seed
-       1), in which levels 1 and 2 read column words of stripes 1 and 0 in
-       one clock and both stripes are logged and flag all 16 of their
-       packets.
+       both simulators, and the top-level ``ecc_spectral_levels`` test
+       (seeds 1 and 2), in which levels 1 and 2 read column words of stripes
+       1 and 0 in one clock and both stripes are logged and flag all 16 of
+       their packets. With the earlier merge the same test logged stripe 1
+       alone and published all 16 packets of stripe 0 unflagged.
    * - CR-loadertwo
      - When a staging word and a swept leaf word of the cube loader were
        both uncorrectable in one clock, both cubes took the load error but
