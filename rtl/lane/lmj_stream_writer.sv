@@ -197,6 +197,9 @@ module lmj_stream_writer #(
         WrIdle, WrFinish: begin
           beat_push = 1'b0;
         end
+        default: begin
+          beat_push = 1'b0;
+        end
       endcase
     end
   end

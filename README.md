@@ -189,11 +189,6 @@ weakness found by reading.
   and is not part of CI. Tests that flip memory bits reach into the RTL's
   hierarchy and cannot run on the netlist, and the copy of the testbench
   that it runs has no check of the stripe records.
-- `make test-top-random-sim` (outside CI) fails with seed 1. The engine
-  starts from random values, and at time 0, before the first reset, the
-  stream writer's state register holds an encoding that is not idle and
-  that no item of its unique case matches. A judged simulator run fails on
-  that report.
 - Row 65 left the mutation table because it does not build, so the second
   draw holds 29 rows. The wiring rows run outside CI.
 - The saturated flag of a stripe aborted in the transform goes only into the
