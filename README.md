@@ -87,7 +87,7 @@ target named with each.
 | layout of every engine unit (ingest, LPDDR port, cube loader, cube writer, rate allocator, lane, stream arbiter, control, packetizer) and of the spectral, cross-track and along-track stages of all three levels, level-1 along-track at 32 bands, at 3.0 ns, WC and BC | 18 layouts, every net routed, no router DRC violation, worst setup +152.2 ps (lane, WC) and worst hold +9.6 ps (stream arbiter, BC) | `make pnr` |
 | routed netlists of those 18 layouts against their RTL | equivalent, exit status 0 for each | `make equiv` |
 | engine netlist from unknown state through reset | every valid, ready, PREADY, PSLVERR and interrupt output known after reset, 2,815 checks | `make gates` |
-| formal proofs | 57 proved: 28 of the FIFOs, arbiters and LPDDR port (unbounded), SECDED at 26 widths and the CRC-32 row sets against the bit-serial step (no state, depth 1 covers every input), the CRC-32 unit against its row sets (k-induction, k = 6), 5/3 lifting with its inverse (unbounded) | `make formal` |
+| formal proofs | 59 proved: 28 of the FIFOs, arbiters and LPDDR port (unbounded), the error merge with 3 and 6 sources (unbounded, no waiting tag lost), SECDED at 26 widths and the CRC-32 row sets against the bit-serial step (no state, depth 1 covers every input), the CRC-32 unit against its row sets (k-induction, k = 6), 5/3 lifting with its inverse (unbounded) | `make formal` |
 | mutation table, 58 deliberate one-line faults (29 rows of the first draws, 29 of the later one over the lifting, SECDED, rate allocator, CRC-32, ingest timeout and the engine's wiring) | 56 rows in CI: 52 killed, rows 57 and 58 proved equivalent by their own checks, rows 4 and 19 waived with reasons; of the two wiring rows run outside CI, row 64 killed in an earlier run of six tests and row 66 killed by the check of the stripe records in the top-level testbench | `make mutants`, `make mutants MUTANT_UNITS=top` |
 | line and branch coverage of the RTL, unit and top-level tests | 98.2% of lines and 98.9% of branches (shared infrastructure, `rtl/common` and `rtl/top`, 83.2% of lines) | `make coverage` |
 
@@ -207,16 +207,15 @@ weakness found by reading.
   after an overflow that drops three or more stripes in a row, a flip of
   the abort entry's word can leave later stripes of the job misplaced (the
   ingest chapter, Memory errors). No test reaches that case.
-- When two levels of the spectral DWT report uncorrectable store errors in
-  the same clock, the merged event keeps the lowest level's tag only, so
-  the other level's stripe can go unflagged and unlogged. The top-level
-  tail store test reaches a stripe boundary (stripe 0's tail rows read in
-  stripe 1), but the column store's boundary read is shown in the spectral
-  testbench only.
-- When a staging word and a swept leaf word of the cube loader are both
-  uncorrectable in one clock, both cubes take the load error, but the event
-  carries only the staging word's tag. The swept cube's stripe is then not
-  logged, and its packets carry trailer bit 2 without bit 1.
+- Uncorrectable errors of two sources in one clock flag both stripes, but
+  the error log is written once a clock and takes only the first of them in
+  the order of the interface chapter. Stripes hit by one source in one clock
+  (two transform levels, or the cube loader's staging buffer and sweep) are
+  each logged and flagged, one a clock, and count once in
+  STAT_ECC_UNCORRECTED.
+- The top-level tail store test reaches a stripe boundary (stripe 0's tail
+  rows read in stripe 1), but the column store's boundary read is shown in
+  the spectral testbench only.
 - The report store test requires the flag from the first flagged cube to the
   end of the stripe, not on one named packet, because which report is read
   first after a flip cannot be seen at the ports.
