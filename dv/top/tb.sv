@@ -1318,6 +1318,7 @@ module tb;
 
   `include "dv/top/tb_tests_97.svh"
   `include "dv/top/tb_tests_flush.svh"
+  `include "dv/top/tb_tests_random.svh"
 
   initial begin
     rst_n = 1'b1;
@@ -1327,7 +1328,16 @@ module tb;
     expect_error_desc = -1;
     if (!$value$plusargs("test=%s", test_name)) test_name = "main16_lossless";
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    // random_jobs_N is random_jobs with seed N, so that the test lists can name seeds
+    if (test_name.len() > 12 && test_name.substr(0, 11) == "random_jobs_") begin
+      seed = test_name.substr(12, test_name.len() - 1).atoi();
+      test_name = "random_jobs";
+    end
     tb_seed(seed);
+
+    // The generator's seeds N and N + 1 give one sequence, one draw apart, so random_jobs
+    // spreads its seeds far apart in that sequence.
+    if (test_name == "random_jobs") tb_seed(seed * 32'h9E37_79B1);
     $display("test %s, seed %0d", test_name, seed);
 
     // power-on reset falls before the first clock edge, so that rst_ni itself has an edge
@@ -1422,6 +1432,7 @@ module tb;
                          JobFixedRate : JobFixedQuality);
       end
       "filter_switch": test_filter_switch();
+      "random_jobs": test_random_jobs();
       default: tb_check(0, {"unknown test ", test_name});
     endcase
 

@@ -804,6 +804,18 @@ int tb_stripe_published(int job_id, int stripe) {
   return count;
 }
 
+// published packets of a job (what 0), those cut short of their stream (1) and those with the
+// slot overflow flag (2)
+int tb_job_count(int job_id, int what) {
+  int count = 0;
+  for (const Expected &e : expected) {
+    if (e.job_id != (uint32_t(job_id) & 0xFF) || e.retired || !e.seen) continue;
+    const uint8_t *p = e.packet.data();
+    if (what == 0 || (what == 1 && get32(p + 20) < get32(p + 24)) || (what == 2 && (p[28] & 8) != 0)) count++;
+  }
+  return count;
+}
+
 // a stripe the engine dropped is not expected, and none of its packets may appear later
 void tb_drop_stripe(int job_id, int stripe) {
   for (Expected &e : expected)
