@@ -126,6 +126,7 @@
     wait_cycles(2000);
     consumer_on = 1'b0;
     wait_cycles(consume_interval + 1000);
+    consume_batch = 0;
     consume_once();
 
     absent = 0;
