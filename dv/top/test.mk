@@ -52,7 +52,8 @@ TOP_RATE_TESTS := rate_fixed_half rate_fixed_one rate_fixed_two rate_lossless
 TOP_RATE192_TESTS := rate192_fixed_one rate192_lossless rate192_fixed_half rate192_fixed_two
 TOP_SIM_TESTS := registers
 
-.PHONY: test-top test-top-verilator test-top-sim test-top-counts test-top-long test-top-rate test-top-rate192 test-top-random-sim
+.PHONY: test-top test-top-verilator test-top-sim test-top-counts test-top-long test-top-rate test-top-rate192 test-top-random-sim \
+  test-top-random
 
 $(TOP_BUILD)/engine/tb: $(TOP_TB_FILES) $(TOP_TB_INCLUDES) $(TOP_CXX_SOURCES) $(TOP_WAIVERS) $(TOP_FILELIST) $(TOP_RTL) \
   $(TOP_OBJECT_RULES)
@@ -116,6 +117,12 @@ test-top-rate: $(TOP_BUILD)/long-engine/tb
 test-top-rate192: $(TOP_BUILD)/long-engine/tb
 	dv/top/run_tests.sh $(TOP_BUILD)/long-engine/tb $(TOP_BUILD)/rate192 $(TOP_SEED) $(TOP_JOBS) \
 	  "$(TOP_RATE192_TESTS)" +max_cycles=2000000000
+
+# random job sequences, seeds 1 to 10 by name
+TOP_RANDOM_TESTS ?= $(foreach seed,1 2 3 4 5 6 7 8 9 10,random_jobs_$(seed))
+test-top-random: $(TOP_BUILD)/engine/tb
+	dv/top/run_tests.sh $(TOP_BUILD)/engine/tb $(TOP_BUILD)/random $(TOP_SEED) $(TOP_JOBS) \
+	  "$(TOP_RANDOM_TESTS)"
 
 # the engine from a random start state in the simulator
 test-top-random-sim: $(TOP_BUILD)/files.f
