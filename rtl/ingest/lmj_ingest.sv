@@ -62,6 +62,9 @@ module lmj_ingest #(
   logic assembly_ecc_double;
   logic assembly_ecc_has_tag;
   tag_t assembly_ecc_tag;
+  logic abort_written;
+  logic abort_read;
+  logic [StripeNumWidth-1:0] aborts_queued_q;
 
   // tready is low only in reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -141,6 +144,22 @@ module lmj_ingest #(
   // every entry of the job has been written and read
   assign input_done = !check_active && !check_valid && (fifo_count == '0);
 
+  // An abort entry read with a mark is never acted on, so it stays counted for the rest of the job.
+  // The line check writes at most one abort entry per stripe, so the count cannot wrap.
+  assign abort_written = check_valid && check_ready && (check_entry.kind == EntryAbort);
+  assign abort_read = fifo_valid && fifo_ready && !fifo_error && (fifo_entry.kind == EntryAbort);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aborts_queued_q <= '0;
+    end else if (abort_i || job_start_i) begin
+      aborts_queued_q <= '0;
+    end else begin
+      aborts_queued_q <= aborts_queued_q + StripeNumWidth'(abort_written)
+                       - StripeNumWidth'(abort_read);
+    end
+  end
+
   lmj_ingest_assembly #(
       .Cfg    (Cfg),
       .entry_t(entry_t)
@@ -153,6 +172,7 @@ module lmj_ingest #(
       .entry_error_i      (fifo_error),
       .entry_error_first_i(fifo_error_first),
       .input_done_i       (input_done),
+      .abort_queued_i     (aborts_queued_q != '0),
       .job_start_i        (job_start_i),
       .job_rec_i          (job_rec_i),
       .job_stripes_i      (job_stripes_i),
@@ -232,6 +252,10 @@ module lmj_ingest #(
   assert_ecc_count_once :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !(assembly_ecc_double && dropped_q))
   else $error("two uncorrectable words reported in one clock");
+
+  assert_abort_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_read |-> aborts_queued_q != '0)
+  else $error("abort entry read that was never counted");
 
   assert_ecc_tag_double :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ecc_o.has_tag |-> ecc_o.double)

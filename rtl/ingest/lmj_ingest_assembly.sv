@@ -10,6 +10,7 @@ module lmj_ingest_assembly #(
     input  logic                                                 entry_error_i,
     input  logic                                                 entry_error_first_i,
     input  logic                                                 input_done_i,
+    input  logic                                                 abort_queued_i,
     input  logic                                                 job_start_i,
     input  lmj_pkg::stripe_rec_t                                 job_rec_i,
     input  logic                   [lmj_pkg::StripeNumWidth-1:0] job_stripes_i,
@@ -75,6 +76,8 @@ module lmj_ingest_assembly #(
   logic ecc_used_q;
   // no clean sample of the stripe has followed the last uncorrectable entry
   logic ecc_suspect_q;
+  // an uncorrectable entry was read while an abort entry was queued
+  logic abort_lost_q;
 
   logic last_band;
   logic last_pixel;
@@ -290,6 +293,7 @@ module lmj_ingest_assembly #(
       marker_tag_q <= '0;
       ecc_used_q <= 1'b0;
       ecc_suspect_q <= 1'b0;
+      abort_lost_q <= 1'b0;
     end else if (abort_i) begin
       busy_q <= 1'b0;
       started_q <= 1'b0;
@@ -298,6 +302,7 @@ module lmj_ingest_assembly #(
       sample_done_q <= 1'b0;
       ecc_used_q <= 1'b0;
       ecc_suspect_q <= 1'b0;
+      abort_lost_q <= 1'b0;
       if (busy_q && started_q && active_q) begin
         marker_pending_q <= 1'b1;
         marker_tag_q <= tag_q;
@@ -316,6 +321,7 @@ module lmj_ingest_assembly #(
       sample_done_q <= 1'b0;
       ecc_used_q <= 1'b0;
       ecc_suspect_q <= 1'b0;
+      abort_lost_q <= 1'b0;
     end else begin
       if (marker_pending_q && out_room) begin
         marker_pending_q <= 1'b0;
@@ -327,6 +333,12 @@ module lmj_ingest_assembly #(
         ecc_suspect_q <= 1'b1;
       end else if (advance && entry_done_sample && !starting) begin
         ecc_suspect_q <= 1'b0;
+      end
+
+      // The entry may have been that abort entry. Its stripes then come from later entries, whose
+      // two stripe bits can alias after three or more drops, so the rest of the job is flagged.
+      if (bad_used && abort_queued_i) begin
+        abort_lost_q <= 1'b1;
       end
 
       if (advance) begin
@@ -461,7 +473,7 @@ module lmj_ingest_assembly #(
           flag_set_q.ecc_error <= 1'b1;
           flag_tag_q <= use_tag;
         end
-        if (advance && starting && stripe_grant_i && ecc_suspect_q) begin
+        if (advance && starting && stripe_grant_i && (ecc_suspect_q || abort_lost_q)) begin
           flag_set_q.ecc_error <= 1'b1;
           flag_tag_q <= grant_tag_i;
         end
@@ -554,7 +566,8 @@ module lmj_ingest_assembly #(
 
   assert_ecc_flags_next :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    advance && starting && stripe_grant_i && ecc_suspect_q && !abort_i && !job_start_i
+    advance && starting && stripe_grant_i && (ecc_suspect_q || abort_lost_q) && !abort_i
+    && !job_start_i
     |=> flag_set_o.ecc_error && flag_tag_o == $past(
       grant_tag_i
   ))
@@ -562,8 +575,12 @@ module lmj_ingest_assembly #(
 
   assert_ecc_used_per_job :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    job_start_i || abort_i |=> !ecc_used_q && !ecc_suspect_q)
+    job_start_i || abort_i |=> !ecc_used_q && !ecc_suspect_q && !abort_lost_q)
   else $error("uncorrectable entry carried into the next job");
+
+  assert_abort_lost_after_error :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_lost_q |-> ecc_used_q)
+  else $error("lost abort entry assumed without an uncorrectable entry");
 
   assert_resync_after_error :
   assert property (@(posedge clk_i) disable iff (!rst_ni) resync_fill || resync_drop |-> ecc_used_q)
