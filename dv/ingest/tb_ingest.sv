@@ -141,6 +141,8 @@ module tb;
   // stripes whose samples a flipped kind may have moved: flagged always, or exact unless flagged
   bit loose[int];
   bit loose_if_flagged[int];
+  // clocks of fill the job may still owe when its input ends
+  int drain_extra;
   int expected_discards;
   int expected_overlong_flags;
   int seen_overlong_flags;
@@ -527,6 +529,7 @@ module tb;
     loose.delete();
     loose_if_flagged.delete();
     data_errors.delete();
+    drain_extra = 0;
     counting_samples = 1'b0;
     flip_armed = 1'b0;
     flip_flag = 1'b0;
@@ -592,7 +595,7 @@ module tb;
     bit records_ok;
     bit flags_ok;
     cycles = 0;
-    while (cycles < DrainCycles && !(cb.ingest_idle && cur_stripe >= stripes)) begin
+    while (cycles < DrainCycles + drain_extra && !(cb.ingest_idle && cur_stripe >= stripes)) begin
       while (cur_stripe < stripes && no_grant.exists(cur_stripe)) cur_stripe++;
       @(cb);
       cycles++;
@@ -776,20 +779,26 @@ module tb;
   // Two bits of the first entry of one kind flipped, so that it is read as another kind, in a
   // job of three stripes whose only line fault (fault_line) makes that kind. The output stalls
   // 500 positions before the fault line, so the fifo runs through its ram from there. An abort
-  // entry comes from an overflow 6,000 beats before the end of stripe 1, and stripe 2 is sent at
-  // the flight rate so that it finds room. The first sample of stripe 2 is then written while the
-  // ram still holds words, so the abort entry is paired and read from the ram.
+  // entry comes from an overflow 6,000 beats before the end of stripe 1. The output stays
+  // stalled until the input is 4,000 beats before the end of the last of the dropped stripes,
+  // and the next stripe is sent at the flight rate so that it finds room. Its first sample is
+  // then written while the ram still holds words, so the abort entry is paired and read from
+  // the ram.
   // The stripe the entry acts on must be flagged, the next stripe exact unless it is flagged
-  // too, every other stripe exact and unflagged, and the job must end without ABORT.
+  // too, or every later stripe after an abort entry, every other stripe exact and unflagged, and
+  // the job must end without ABORT.
   task automatic kind_case(input string name, input lmj_ingest_pkg::entry_kind_e kind,
-                           input int bit0, input int bit1, input int fault_line);
+                           input int bit0, input int bit1, input int fault_line,
+                           input int dropped = 1, input int stripe_count = 3);
     int stripe_positions;
     int line_positions;
     int stall_position;
     int stall_clocks;
     int landed;
-    new_job(16, 3);
-    counting_samples = 1'b1;
+    new_job(16, stripe_count);
+    // Counting samples repeat every 16,384 positions, one stripe at 16 bands, so a stripe moved
+    // whole would go unseen. An abort entry is found by its kind and needs no count.
+    counting_samples = (kind != lmj_ingest_pkg::EntryAbort);
     stripe_positions = StripeLines * bands * Pixels;
     line_positions = bands * Pixels;
     landed = fault_line / StripeLines;
@@ -797,11 +806,11 @@ module tb;
     stall_clocks = 3000;
     if (kind == lmj_ingest_pkg::EntryAbort) begin
       stall_position = (landed + 1) * stripe_positions - Cfg.ingest_fifo_depth - 6000;
-      stall_clocks   = Cfg.ingest_fifo_depth + 2000;
+      stall_clocks   = Cfg.ingest_fifo_depth + 2000 + (dropped - 1) * stripe_positions;
     end
     start_job();
     for (int line = 0; line < job_lines; line++) begin
-      if (kind == lmj_ingest_pkg::EntryAbort && line >= (landed + 1) * StripeLines) begin
+      if (kind == lmj_ingest_pkg::EntryAbort && line >= (landed + dropped) * StripeLines) begin
         push_line(line, bands, .rate(FlightRate));
       end else if (line != fault_line && line != fault_line + 1) begin
         push_line(line, bands);
@@ -825,6 +834,12 @@ module tb;
     end
     loose[landed] = 1'b1;
     if (landed + 1 < stripes) loose_if_flagged[landed+1] = 1'b1;
+    if (kind == lmj_ingest_pkg::EntryAbort) begin
+      for (int stripe = landed + 2; stripe < stripes; stripe++) loose_if_flagged[stripe] = 1'b1;
+    end
+    // Later entries land dropped stripes early and up to one more stripe of them is thrown away,
+    // so up to dropped + 1 stripes are filled after the input ends.
+    if (dropped > 1) drain_extra = (dropped + 1) * stripe_positions;
     flip_kind = int'(kind);
     flip_bits = '{bit0, bit1};
     flip_position = fault_line * line_positions + 7 * Pixels + 100;
@@ -1049,6 +1064,14 @@ module tb;
                 4, 80);
       kind_case("flag read as an abort", lmj_ingest_pkg::EntryFlag, 16, 17, 40);
       kind_case("abort read as a flag", lmj_ingest_pkg::EntryAbort, 16, 17, 40);
+    end
+
+    if (run == 0 || run == 5) begin
+      // the two stripe bits of the later entries alias after three or four drops in a row
+      kind_case("abort of three dropped stripes read as a flag", lmj_ingest_pkg::EntryAbort, 16, 17,
+                40, 3, 7);
+      kind_case("abort of four dropped stripes read as a sample", lmj_ingest_pkg::EntryAbort, 16,
+                18, 40, 4, 7);
     end
 
     check(ready_errors == 0, $sformatf("tready low %0d times outside reset", ready_errors));

@@ -7,8 +7,9 @@ INGEST_FILES = dv/ingest/files.f
 # run 2: clean 192 bands, 96 missing at the flight rate, 191 missing
 # run 3: uncorrectable fifo word read ahead, in a granted and in a dropped stripe
 # run 4: uncorrectable fifo word read as another kind, one case for each kind
-INGEST_RUNS = 1 2 3 4
-INGEST_SIM_RUNS = 1 3 4
+# run 5: abort entry of three and of four stripes dropped in a row read as another kind
+INGEST_RUNS = 1 2 3 4 5
+INGEST_SIM_RUNS = 1 3 4 5
 
 UNIT_TESTS += test-ingest test-ingest-sim
 COVERAGE_DATA += $(foreach run,$(INGEST_RUNS),$(INGEST_BUILD)/coverage_$(run).dat)
