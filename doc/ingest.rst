@@ -288,7 +288,8 @@ The stripe that a marked entry acts on is flagged. A stripe that starts
 before an unmarked sample has followed the marked entry in its own stripe
 is flagged as well, because the marked entry may have been its first entry
 and its samples may then have moved. Every other stripe of the job is
-emitted exactly as without the error. A marked sample whose kind was not
+emitted exactly as without the error, unless the marked entry may have been
+an abort entry (see below). A marked sample whose kind was not
 hit therefore leaves every other position of its stripe in place, while a
 hit kind moves the stripe's later samples up to the stripe's end.
 
@@ -326,13 +327,18 @@ stripe that starts with that entry, so control finds the stripe's job and
 stripe number when it logs the error. The event also has no tag when
 abort_i empties the FIFO before the older entry leaves it.
 
-An abort entry that is marked is not acted on, so its stripe is not dropped
-or logged with reason 2. The stripe is filled to its end instead, flagged
-``fill`` and ``ecc_error``. Because the stripe bits count modulo 4, the
-following stripes are in step again only when that abort entry closed at
-most two stripes. An overflow that drops three or more stripes in a row,
-with its abort entry in the uncorrectable word, can leave later stripes of
-the job misplaced.
+An abort entry that is marked is not acted on, so the stripes it names are
+not dropped or logged with reason 2. They are emitted whole instead, from
+the entries that follow and from fill. Because the stripe bits count modulo
+4, the entries that follow can land in a wrong stripe without a step that
+shows it once the abort entry named three or more stripes. The unit
+therefore counts the abort entries written into the FIFO and not yet read
+without a mark. The count is cleared by abort_i and at job start. When a
+marked entry is used while the count is not zero, the entry may have been
+an abort entry, and every stripe of the job that starts after it is flagged
+``ecc_error``. Getting back in step is unchanged, so the job still ends on
+its own. The rule also flags stripes that are exact, for example when the
+abort entry was queued behind the marked entry and is read clean later.
 
 Verification
 ------------
@@ -387,7 +393,15 @@ counters, the error log and the return to idle.
        the entry flagged, the next stripe exact unless flagged, every other
        stripe exact and unflagged, and one uncorrectable event logged with
        the entry's stripe
+   * - 5
+     - two jobs of seven stripes at 16 bands, each with an overflow late in
+       stripe 1 that drops three and four stripes in a row, and two bits
+       flipped in the word of its abort entry so that the entry is read as
+       a flag and as a sample. Each job must end without ABORT and without a
+       marker, with every stripe emitted whole and in place, stripe 1
+       flagged, every later stripe exact or flagged, and one uncorrectable
+       event logged with stripe 1
 
-``make test-ingest`` runs all four in Verilator with line coverage, and
-``make test-ingest-sim`` runs the first, the third and the fourth in the
-four-state simulator.
+``make test-ingest`` runs all five in Verilator with line coverage, and
+``make test-ingest-sim`` runs all but the second in the four-state
+simulator.

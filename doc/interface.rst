@@ -716,11 +716,13 @@ later samples of its stripe, and ingest then fills the stripe to its end or
 throws away its surplus entries, so every stripe still has its full size
 and the job ends without ABORT. Ingest flags the stripe that a marked entry
 acts on, and the next stripe as well when it starts before an unmarked
-sample has followed the marked entry. Later stripes are exact. The error is
-logged with reason 8 and the job and stripe that the older entry of the
-word acts on when it leaves the FIFO. The ingest chapter lists the stripe
-that each kind of entry acts on, the cases logged without a tag and the
-case of an overflow that drops three or more stripes.
+sample has followed the marked entry. Later stripes are exact, except when
+an abort entry of an overflow was in the FIFO as the marked entry was read.
+The marked entry may then have been that abort entry, and every later
+stripe of the job is flagged. The error is logged with reason 8 and the job
+and stripe that the older entry of the word acts on when it leaves the
+FIFO. The ingest chapter lists the stripe that each kind of entry acts on
+and the cases logged without a tag.
 
 .. list-table:: Stripe flagged on an uncorrectable error
    :header-rows: 1

@@ -91,10 +91,10 @@ target named with each.
 | mutation table, 58 deliberate one-line faults (29 rows of the first draws, 29 of the later one over the lifting, SECDED, rate allocator, CRC-32, ingest timeout and the engine's wiring) | 56 rows in CI: 52 killed, rows 57 and 58 proved equivalent by their own checks, rows 4 and 19 waived with reasons; of the two wiring rows run outside CI, row 64 killed and row 66 a listed survivor | `make mutants`, `make mutants MUTANT_UNITS=top` |
 | line and branch coverage of the RTL, unit and top-level tests | 98.2% of lines and 98.9% of branches (shared infrastructure, `rtl/common` and `rtl/top`, 83.2% of lines) | `make coverage` |
 
-The input FIFO entries of ingest gained stripe bits after the last runs of
-`make synth`, `make coverage` and `make gates`, so those rows are of the RTL
-before that change. The ingest layout and its equivalence were run again
-after it.
+The input FIFO entries of ingest gained stripe bits, and ingest a count of
+the abort entries in its FIFO, after the last runs of `make synth`,
+`make coverage` and `make gates`, so those rows are of the RTL before these
+changes. The ingest layout and its equivalence were run again after them.
 
 The top-level runs below were measured at commit c8a5870, which carries the
 coder's decision register, from the build of `make test-top-rate` (one
@@ -191,11 +191,10 @@ weakness found by reading.
   loader and lane testbenches only.
 - A two-bit error in an input FIFO word that turns an entry's kind into
   another moves the later samples of its stripe, and that stripe is
-  published filled or cut to its size and flagged, not rebuilt. Ingest finds
-  the next stripe from two stripe-number bits carried by every entry, so
-  after an overflow that drops three or more stripes in a row, a flip of
-  the abort entry's word can leave later stripes of the job misplaced (the
-  ingest chapter, Memory errors). No test reaches that case.
+  published filled or cut to its size and flagged, not rebuilt. When an
+  abort entry of an overflow is in the FIFO as such a word is read, the
+  word may have held it, so every later stripe of the job is flagged as
+  well, exact ones included (the ingest chapter, Memory errors).
 - When two levels of the spectral DWT report uncorrectable store errors in
   the same clock, the merged event keeps the lowest level's tag only, so
   the other level's stripe can go unflagged and unlogged. The top-level
