@@ -64,7 +64,10 @@ module lmj_ingest #(
   tag_t assembly_ecc_tag;
   logic abort_written;
   logic abort_read;
-  logic [StripeNumWidth-1:0] aborts_queued_q;
+  logic abort_written_q;
+  logic abort_read_q;
+  logic [StripeNumWidth-1:0] aborts_counted_q;
+  logic [StripeNumWidth-1:0] aborts_queued;
 
   // tready is low only in reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -146,17 +149,26 @@ module lmj_ingest #(
 
   // An abort entry read with a mark is never acted on, so it stays counted for the rest of the job.
   // The line check writes at most one abort entry per stripe, so the count cannot wrap.
+  // Writes and reads are registered before the count to keep the entry decode and the pop off the
+  // adder. An entry written or read in this clock is never the one the assembly uses now.
   assign abort_written = check_valid && check_ready && (check_entry.kind == EntryAbort);
   assign abort_read = fifo_valid && fifo_ready && !fifo_error && (fifo_entry.kind == EntryAbort);
+  assign aborts_queued = aborts_counted_q + StripeNumWidth'(abort_written_q)
+                       - StripeNumWidth'(abort_read_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      aborts_queued_q <= '0;
+      abort_written_q <= 1'b0;
+      abort_read_q <= 1'b0;
+      aborts_counted_q <= '0;
     end else if (abort_i || job_start_i) begin
-      aborts_queued_q <= '0;
+      abort_written_q <= 1'b0;
+      abort_read_q <= 1'b0;
+      aborts_counted_q <= '0;
     end else begin
-      aborts_queued_q <= aborts_queued_q + StripeNumWidth'(abort_written)
-                       - StripeNumWidth'(abort_read);
+      abort_written_q <= abort_written;
+      abort_read_q <= abort_read;
+      aborts_counted_q <= aborts_queued;
     end
   end
 
@@ -172,7 +184,7 @@ module lmj_ingest #(
       .entry_error_i      (fifo_error),
       .entry_error_first_i(fifo_error_first),
       .input_done_i       (input_done),
-      .abort_queued_i     (aborts_queued_q != '0),
+      .abort_queued_i     (aborts_queued != '0),
       .job_start_i        (job_start_i),
       .job_rec_i          (job_rec_i),
       .job_stripes_i      (job_stripes_i),
@@ -254,7 +266,7 @@ module lmj_ingest #(
   else $error("two uncorrectable words reported in one clock");
 
   assert_abort_count :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_read |-> aborts_queued_q != '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_read |-> aborts_queued != '0)
   else $error("abort entry read that was never counted");
 
   assert_ecc_tag_double :
