@@ -212,7 +212,7 @@ The minimum delays of zero take the neighbouring unit's register as
 launching at the clock's ideal edge, with no clock-to-output time and none of
 its own clock tree, which is stricter than any neighbour in the engine. Hold
 at the inputs, the reset's removal included, then costs buffers: the
-ingest unit's layout inserted 1,425 hold buffers, 996 with the clock tree and 429 after global routing. The reset reaches every flip-flop of a unit and is not buffered
+ingest unit's layout inserted 1,177 hold buffers, 907 with the clock tree and 270 after global routing. The reset reaches every flip-flop of a unit and is not buffered
 until placement, so until then it is a false path and only data pins are
 timed. The placement's design repair builds the reset's buffer tree, and
 ``pnr/time_reset.tcl`` takes the false path back before the clock tree is
@@ -264,7 +264,7 @@ that ``make equiv-UNIT`` proved the same routed netlist equal to its RTL
 ================== =============== ======= ====== =============== === ============== ============== ===========
 Unit               Die (um)        Cells   Macros Routed nets     DRC WC setup, hold BC setup, hold Equivalence
 ================== =============== ======= ====== =============== === ============== ============== ===========
-``ingest``         266.68 x 266.68 6,009   8      6,359/6,359     0   +892.0, +66.2  +1461.9, +22.7 passed
+``ingest``         266.74 x 266.74 5,947   8      6,297/6,297     0   +931.7, +68.8  +1384.4, +22.9 passed
 ``lpddr_port``     57.58 x 57.58   7,393   0      8,614/8,614     0   +1468.7, +66.7 +1638.6, +23.4 passed
 ``cube_loader``    100.19 x 100.19 20,887  6      21,862/21,862   0   +1065.9, +67.7 +1749.6, +28.4 passed
 ``cube_writer``    226.95 x 226.95 101,829 24     102,947/102,947 0   +1029.8, +55.6 +1735.7, +16.5 passed
@@ -304,7 +304,10 @@ The cube loader, the lane and control were laid out again after the loader's
 staging error flag and sweep load error, the coder's decision register, the
 lane store's fill-read flag and the registered statistics steps of control.
 The ingest unit was laid out again once its input FIFO entries carried stripe
-bits, so that an uncorrectable word no longer leaves a job waiting. The spectral stages of the three levels were laid out
+bits, so that an uncorrectable word no longer leaves a job waiting, and again
+once it counted the abort entries in its FIFO. A first layout of the count,
+with the entry decode and the FIFO pop feeding its adder directly, had
++647.5 ps setup at WC, and the count's inputs were registered. The spectral stages of the three levels were laid out
 again once a store error was tagged with the stripe whose word was read.
 Control's worst setup path at WC now runs from the descriptor ring's write
 pointer (``dring_wr_i``) into a registered statistics step
