@@ -182,7 +182,7 @@ package lmj_pkg;
   } ecc_event_t;
 
   // units that report memory errors, in the order of control's event port
-  localparam int unsigned EccUnits = 10;
+  localparam int unsigned EccUnits = 12;
   localparam int unsigned EccIngest = 0;
   localparam int unsigned EccSpectral = 1;
   localparam int unsigned EccAlong = 2;
@@ -190,6 +190,7 @@ package lmj_pkg;
   localparam int unsigned EccCubeLoader = 4;
   localparam int unsigned EccLaneFirst = 5;
   localparam int unsigned EccPacketizer = 9;
+  localparam int unsigned EccRateAllocFirst = 10;
 
   // coefficients clipped by the cube writer in one clock, two per level
   localparam int unsigned SaturatedCountWidth = 3;

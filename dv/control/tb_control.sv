@@ -831,7 +831,7 @@ module tb;
             "tag and buffer of the dropped stripe offered again");
     end
 
-    // the packetizer is the tenth source, last in the log order, and its tag flags the stripe
+    // the packetizer is the tenth source, and its tag flags the stripe
     begin
       tag_t packet_tag;
       tag_t second_tag;
@@ -883,6 +883,46 @@ module tb;
       repeat (50) @(posedge clk_i);
       check(!records[packet_tag].valid && !records[second_tag].valid,
             "stripes of the packetizer test freed");
+    end
+
+    // the rate allocator's two histograms, last in the log order, each naming its own stripe
+    begin
+      tag_t even_tag;
+      tag_t odd_tag;
+      logic [1:0] even_buffer;
+      logic [1:0] odd_buffer;
+      start_stripe(6, 1'b0, ModeFixedRate, 4096, 16, 8'd4, even_tag, even_buffer);
+      start_stripe(7, 1'b0, ModeFixedRate, 4096, 16, 8'd4, odd_tag, odd_buffer);
+      check(!records[even_tag].flags.ecc_error && !records[odd_tag].flags.ecc_error,
+            "fresh records of the histogram test have no memory error");
+      ecc[EccRateAllocFirst]   <= '{single: 1'b0, double: 1'b1, has_tag: 1'b1, tag: even_tag};
+      ecc[EccRateAllocFirst+1] <= '{single: 1'b0, double: 1'b1, has_tag: 1'b1, tag: odd_tag};
+      @(posedge clk_i);
+      ecc <= '0;
+      @(posedge clk_i);
+      check(records[even_tag].flags.ecc_error && records[odd_tag].flags.ecc_error,
+            "errors of both histograms in one clock flag both stripes");
+      expect_reg(12'h078, 32'd9, "errors of both histograms in one clock both counted");
+      expect_reg(12'h058, {8'h5a, 16'd6, 8'd8}, "even histogram logged ahead of the odd one");
+      ecc[EccRateAllocFirst+1] <= '{single: 1'b1, default: '0};
+      @(posedge clk_i);
+      ecc <= '0;
+      @(posedge clk_i);
+      expect_reg(12'h074, 32'd6, "histogram corrected error counted");
+
+      drop_valid <= 1'b1;
+      drop_tagged <= 1'b1;
+      drop_tag <= even_tag;
+      @(posedge clk_i);
+      drop_tag <= odd_tag;
+      @(posedge clk_i);
+      drop_valid <= 1'b0;
+      drop_tagged <= 1'b0;
+      finish_coefficients(even_tag);
+      finish_coefficients(odd_tag);
+      repeat (50) @(posedge clk_i);
+      check(!records[even_tag].valid && !records[odd_tag].valid,
+            "stripes of the histogram test freed");
     end
 
     // job end by the last packet and by a dropped last stripe

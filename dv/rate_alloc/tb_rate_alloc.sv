@@ -62,6 +62,7 @@ module tb;
   alloc_result_t [1:0] result;
   logic [1:0] result_release;
   logic idle;
+  ecc_event_t [1:0] ecc;
 
   lmj_rate_alloc #(
       .Cfg(Cfg)
@@ -77,7 +78,8 @@ module tb;
       .result_valid_o  (result_valid),
       .result_o        (result),
       .result_release_i(result_release),
-      .idle_o          (idle)
+      .idle_o          (idle),
+      .ecc_o           (ecc)
   );
 
   // results
@@ -487,6 +489,175 @@ module tb;
     end
   end
 
+  // memory errors in the histogram macros, three rows of 128 words and two columns each
+  localparam int unsigned Words = Bins / 2;
+  localparam int unsigned MacroRows = 3;
+  localparam int unsigned MacroDepth = 128;
+  localparam int unsigned EccLatency = 3;
+
+  typedef enum int unsigned {
+    WordClean,
+    WordSingle,
+    WordDouble
+  } word_state_e;
+
+  typedef enum int unsigned {
+    FlipSingle,
+    FlipDouble,
+    FlipRestore
+  } flip_kind_e;
+
+  word_state_e word_state[2][Words];
+  word_state_e expected_event[EccLatency][2];
+  bit flip_word[2][Words];
+  int unsigned flip_column = 0;
+  int unsigned flip_bits = 0;
+  int unsigned flip_index[2] = '{0, 0};
+  event flip_event;
+  bit tag_expected[2] = '{0, 0};
+  tag_t expected_tag[2];
+  int unsigned single_events[2] = '{0, 0};
+  int unsigned double_events[2] = '{0, 0};
+  int unsigned double_clocks_both = 0;
+
+  // A single flip takes data bit 0 and is corrected. A double flip takes two check bits, stored
+  // bits 64 and 65 in column 1, so the data read stays exact and the results can still be checked.
+  for (genvar parity = 0; parity < 2; parity++) begin : gen_flip
+    for (genvar row = 0; row < MacroRows; row++) begin : gen_row
+      for (genvar column = 0; column < 2; column++) begin : gen_column
+        always @(flip_event) begin
+          if (flip_column == column) begin
+            for (int unsigned word = 0; word < MacroDepth; word++) begin
+              if (flip_word[parity][row*MacroDepth+word]) begin
+                for (int unsigned index = 0; index < flip_bits; index++) begin
+                  dut.gen_histogram[parity].u_histogram.gen_regfiles.gen_row[row].gen_column[column].
+                      u_macro.gen_macro.u_macro.flip_bit(
+                      7'(word), 6'(flip_index[index]));
+                end
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  task automatic flip_histograms(input flip_kind_e kind);
+    @(negedge clk_i);
+    for (int unsigned parity = 0; parity < 2; parity++) begin
+      for (int unsigned word = 0; word < Words; word++) begin
+        case (kind)
+          FlipRestore: flip_word[parity][word] = (word_state[parity][word] == WordSingle);
+          default: flip_word[parity][word] = (word_state[parity][word] == WordClean);
+        endcase
+        if (flip_word[parity][word]) begin
+          word_state[parity][word] = (kind == FlipSingle) ? WordSingle
+                                   : (kind == FlipDouble) ? WordDouble : WordClean;
+        end
+      end
+    end
+    flip_column = (kind == FlipDouble) ? 1 : 0;
+    flip_bits   = (kind == FlipDouble) ? 2 : 1;
+    flip_index  = '{0, 1};
+    ->flip_event;
+    @(posedge clk_i);
+  endtask
+
+  // every read of a flipped word gives one event on its histogram's output three clocks later,
+  // and a write puts the word back; a read and a write of one word in one clock read the old word
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      foreach (expected_event[stage, parity]) expected_event[stage][parity] = WordClean;
+    end else begin
+      for (int unsigned parity = 0; parity < 2; parity++) begin
+        word_state_e want;
+        want = expected_event[EccLatency-1][parity];
+        if (ecc[parity].single || ecc[parity].double || ecc[parity].has_tag || want != WordClean)
+        begin
+          check(
+              ecc[parity].single == (want == WordSingle) &&
+                ecc[parity].double == (want == WordDouble),
+              $sformatf(
+              "histogram %0d: ecc single %0b double %0b, expected %s",
+              parity,
+              ecc[parity].single,
+              ecc[parity].double,
+              want.name()
+              ));
+          check(
+              ecc[parity].has_tag == (want == WordDouble && tag_expected[parity]) &&
+                (!ecc[parity].has_tag || ecc[parity].tag == expected_tag[parity]),
+              $sformatf(
+              "histogram %0d: ecc tag %0b %0d, expected %0b %0d",
+              parity,
+              ecc[parity].has_tag,
+              ecc[parity].tag,
+              tag_expected[parity],
+              expected_tag[parity]
+              ));
+          if (ecc[parity].single) single_events[parity]++;
+          if (ecc[parity].double) double_events[parity]++;
+        end
+      end
+      if (ecc[0].double && ecc[1].double) double_clocks_both++;
+      for (int stage = EccLatency - 1; stage > 0; stage--) begin
+        expected_event[stage] = expected_event[stage-1];
+      end
+      for (int unsigned parity = 0; parity < 2; parity++) begin
+        expected_event[0][parity] = WordClean;
+        if (dut.ram_rd_req[parity]) begin
+          expected_event[0][parity] = word_state[parity][dut.ram_rd_addr[parity]];
+        end
+        if (dut.ram_wr_req[parity]) word_state[parity][dut.ram_wr_addr[parity]] = WordClean;
+      end
+    end
+  end
+
+  task automatic wait_records(input int unsigned first, input int unsigned count);
+    longint unsigned start;
+    start = cycle;
+    while ((stripes[first].records_taken < count || stripes[first+1].records_taken < count) &&
+           cycle - start < Timeout) begin
+      @(posedge clk_i);
+    end
+    check(stripes[first].records_taken >= count && stripes[first+1].records_taken >= count,
+          $sformatf("memory errors: %0d records of both stripes taken", count));
+  endtask
+
+  // Two stripes of 48 cubes build at once. Single flips in every word of both histograms, put
+  // back once a third of the records are in, then double flips read by the updates and by both
+  // scans. The results must stay exact, and every double error must name its stripe.
+  task automatic memory_errors();
+    int unsigned first;
+    bit clean;
+    first = stripes.size();
+    single_events = '{0, 0};
+    double_events = '{0, 0};
+    start_stripe(ModeFixedRate, 48, 7, 3000);
+    start_stripe(ModeFixedRate, 48, 7, 3000);
+    for (int unsigned index = first; index < first + 2; index++) begin
+      tag_expected[stripes[index].parity] = 1'b1;
+      expected_tag[stripes[index].parity] = stripes[index].tag;
+    end
+    wait_records(first, 4);
+    flip_histograms(FlipSingle);
+    wait_records(first, 16);
+    flip_histograms(FlipRestore);
+    flip_histograms(FlipDouble);
+    take_results(scheduled);
+    tag_expected = '{0, 0};
+    $display("memory errors: %0d and %0d single, %0d and %0d double, both histograms in %0d clocks",
+             single_events[0], single_events[1], double_events[0], double_events[1],
+             double_clocks_both);
+    for (int unsigned parity = 0; parity < 2; parity++) begin
+      check(single_events[parity] != 0, $sformatf("histogram %0d: single errors seen", parity));
+      check(double_events[parity] != 0, $sformatf("histogram %0d: double errors seen", parity));
+    end
+    clean = 1'b1;
+    foreach (word_state[parity, word]) clean &= (word_state[parity][word] == WordClean);
+    check(clean, "memory errors: every flipped word read or written by the scans");
+  endtask
+
   // stimulus
   initial begin
     rst_ni = 1'b0;
@@ -511,6 +682,9 @@ module tb;
     run_stripes(6, 1'b1);
     release_delay = 10;
     wait_idle("after the stripes");
+
+    memory_errors();
+    wait_idle("after the memory errors");
 
     // abort with records of two stripes in flight, the lanes finishing theirs
     start_stripe(ModeFixedRate, 32, 7, 0);

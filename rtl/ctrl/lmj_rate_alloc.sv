@@ -16,7 +16,8 @@ module lmj_rate_alloc #(
     output logic                 [      1:0] result_valid_o,
     output result_t              [      1:0] result_o,
     input  logic                 [      1:0] result_release_i,
-    output logic                             idle_o
+    output logic                             idle_o,
+    output lmj_pkg::ecc_event_t  [      1:0] ecc_o
 );
 
   import lmj_pkg::*;
@@ -672,6 +673,28 @@ module lmj_rate_alloc #(
     assign result_o[parity] = result_q[parity];
   end
 
+  // Memory errors, one event per histogram. A parity's tag holds from its stripe's first segment
+  // to the end of its scan, which covers every read and the two clocks of the ram's check, so the
+  // event takes the tag of the stripe whose threshold the word feeds.
+  ecc_event_t [1:0] ecc_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ecc_q <= '0;
+    end else begin
+      for (int unsigned parity = 0; parity < 2; parity++) begin
+        ecc_q[parity] <= '{
+            single: ram_ecc_single[parity],
+            double: ram_ecc_double[parity],
+            has_tag: ram_ecc_double[parity] && open_q[parity] && !aborting_q && !abort_i,
+            tag: tag_q[parity]
+        };
+      end
+    end
+  end
+
+  assign ecc_o = ecc_q;
+
   // The clearing after reset or abort does not count, because it ends long before a lane can
   // deliver a record, and the engine reports idle from reset on.
   assign idle_o = !aborting_q && queues_empty && front_idle && pipe_idle
@@ -709,10 +732,10 @@ module lmj_rate_alloc #(
         && front_distortion_q > u_slope.prev_distortion_q)
   else $error("hull points do not rise");
 
-  assert_ecc_quiet :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    ram_ecc_single == '0 && ram_ecc_double == '0)
-  else $error("histogram ram reported an ecc error");
+  assert_read_in_open_stripe :
+  assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i || aborting_q)
+    (ram_rd_req & ~open_q) == '0)
+  else $error("histogram read outside an open stripe");
 `endif
 
 endmodule

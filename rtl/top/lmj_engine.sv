@@ -514,7 +514,8 @@ module lmj_engine #(
       .result_valid_o  (alloc_valid),
       .result_o        (alloc),
       .result_release_i(alloc_release),
-      .idle_o          (alloc_idle)
+      .idle_o          (alloc_idle),
+      .ecc_o           (ecc_events[EccRateAllocFirst+:2])
   );
 
   assign packetizer_idle = packet_idle && alloc_idle;
