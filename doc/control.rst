@@ -205,7 +205,8 @@ multiplier is used.
    * - ecc_i
      - in
      - one ``ecc_event_t`` per source in the order of ``lmj_pkg`` (``EccIngest``
-       to ``EccPacketizer``), each with ``single``, ``double``, ``has_tag`` and
+       to ``EccPacketizer``, then the two histograms of the rate allocator
+       from ``EccRateAllocFirst``), each with ``single``, ``double``, ``has_tag`` and
        ``tag``. Every asserted ``single`` adds one to STAT_ECC_CORRECTED and
        every asserted ``double`` one to STAT_ECC_UNCORRECTED. Any ``double``
        sets IRQ_STATUS bit 4 and logs reason 8, and ``has_tag`` flags the
@@ -455,6 +456,8 @@ edges, so both simulators run the same checks for a seed.
 The control testbench also checks the packetizer as the tenth memory error
 source (its tag flags the record, and a lane's error in the same clock is
 logged ahead of it) and its event with a tag and without ``double``, which
-must flag and log its stripe and set IRQ_STATUS bit 4 without a count. It
-then checks the three counters after STAT_MASS_ERRORS, and their
+must flag and log its stripe and set IRQ_STATUS bit 4 without a count.
+Errors of both rate allocator histograms in one clock must flag both
+stripes and count twice, and the even histogram's stripe is logged. It then
+checks the three counters after STAT_MASS_ERRORS, and their
 saturation at 2^32 - 1 from a forced value near it.

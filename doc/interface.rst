@@ -677,10 +677,10 @@ entries in each RAM word, and the packetizer's read buffer and packet buffer
 hold two bus words. An uncorrectable error in such a RAM word is counted
 when the first of its two entries or bus words leaves the memory, so the
 event can name the stripe or packet that takes it, or without a tag when an
-abort clears the memory first. Ten sources report to control: ingest, the
-spectral DWT (three levels merged), the along-track DWT (three levels
-merged), the cube writer, the cube loader, each of the four lanes and the
-packetizer. A lane store word that the loader's sweep reads with an
+abort clears the memory first. Twelve sources report to control: ingest,
+the spectral DWT (three levels merged), the along-track DWT (three levels
+merged), the cube writer, the cube loader, each of the four lanes, the
+packetizer and each of the rate allocator's two slope histograms. A lane store word that the loader's sweep reads with an
 uncorrectable error is reported by the cube loader, and a corrected one by
 the lane. Events of different sources in one clock all count, and events of
 one source in one clock count once. When several sources report an
@@ -778,6 +778,12 @@ case of an overflow that drops three or more stripes.
      - packetizer
      - the stripe of each packet that takes a bus word of the RAM word, and
        trailer bit 1 of each such packet
+   * - slope histograms
+     - rate allocator
+     - the fixed-rate stripe whose histogram word was read, while its
+       segments are added or its threshold is searched. The error reaches
+       the record before the threshold is found, so every packet of the
+       stripe has trailer bit 1, and the threshold and leftover can be wrong
 
 Interrupt
 ---------

@@ -145,6 +145,20 @@ the results and any scan at once. The allocator then takes and discards
 hull beats until every lane is idle (``lanes_idle_i``), because lanes finish
 the cubes they hold, and clears both histograms in the same way.
 
+Memory errors
+-------------
+
+Each histogram reports the errors of its reads to control on its own
+``ecc_o`` event, three clocks after the read. An uncorrectable error carries
+the tag of the stripe open on that parity. The tag holds from the stripe's
+first segment to the end of its scan, so it covers every update and scan
+read of the stripe, and the stripe's record is flagged before its result is
+valid. The word is used as read, so the threshold and leftover of that
+stripe can be wrong. An error read during an abort carries no tag. An
+update writes the word back with new check bits and the scan writes it back
+as zero, so a flipped word is not seen again after the read that follows
+those writes.
+
 Ports
 -----
 
@@ -182,6 +196,10 @@ Ports
        result held. The clearing of the histograms does not count, because
        it ends long before a lane can deliver a record, so the engine is
        idle from reset on.
+   * - ecc_o
+     - out
+     - one ``ecc_event_t`` per histogram, indexed by parity, to control's
+       sources ``EccRateAllocFirst`` and ``EccRateAllocFirst`` + 1
 
 Packetizer
 ----------
@@ -228,13 +246,21 @@ with records of two stripes in flight, a reset in mid-traffic, and that no
 beat is taken in reset or in the 384 clocks of clearing after it, from the
 first clock on, while the allocator reports idle. The search latency is measured on stripes sent alone.
 
+Memory errors are injected into the histogram macros while two stripes of
+48 cubes build. A data bit of every word of both histograms is flipped and
+later put back where no write has replaced it, and then two check bits of
+every word are flipped, which leaves the data exact, so the results must
+still equal the reference. A model of the words flipped, read and written
+predicts every event on ``ecc_o``, its kind and its tag, clock by clock,
+and every flipped word must be read or written by the end of both scans.
+
 .. list-table::
    :header-rows: 1
 
    * - Run
      - Result
    * - ``make test-rate-alloc``, six seeds, both simulators
-     - every check passed (6,518 to 12,533 per seed)
+     - every check passed (8,653 to 14,620 per seed)
    * - search latency of a stripe sent alone
      - 398 clocks
    * - largest result latency with other records and scans in progress

@@ -56,7 +56,7 @@ control: APB4 registers, job start and abort, stripe records, dispatch, statisti
 - Packets with header, trailer and CRC-32, a data ring and a descriptor ring
   with producer and consumer pointers, and an interrupt.
 - SECDED on every on-chip RAM, in the RAM wrappers, with corrected and
-  uncorrectable errors of ten sources counted, logged and flagged on their
+  uncorrectable errors of twelve sources counted, logged and flagged on their
   stripe or packet, and LPDDR error responses (SLVERR or DECERR) flagged on
   their cube. The along-track stores keep eight 21-bit values a word and the
   sequencer's queues two entries a word, so the macros fit the
