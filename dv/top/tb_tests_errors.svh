@@ -73,6 +73,8 @@
   localparam int FlipReadBuffer = 14;
   localparam int FlipPacketBuffer = 15;
   localparam int FlipReportStore = 16;
+  localparam int FlipHistogram = 17;
+  localparam int FlipHistogramEven = 18;
 
   event flip_request;
   event flip_clear;
@@ -292,6 +294,15 @@
   `TB_FLIP_TILES(g_flip_reports, FlipReportStore,
                  u_dut.u_packetizer.u_reader.u_reports.u_store.gen_regfiles, 4, 128, 7, 6, 0, 43, 0,
                  44, wr_req_i, wr_req_i, wr_addr_i)
+
+  // rate allocator histograms, 64 data bits in two regfile columns, stripe 1's taking the test's
+  // double flips and stripe 0's its single flips
+  `TB_FLIP_TILES(g_flip_histogram_even, FlipHistogramEven,
+                 u_dut.u_rate_alloc.gen_histogram[0].u_histogram.gen_regfiles, 3, 128, 7, 6, 1, 0, 1,
+                 1, wr_req_i, wr_req_i, wr_addr_i)
+  `TB_FLIP_TILES(g_flip_histogram, FlipHistogram,
+                 u_dut.u_rate_alloc.gen_histogram[1].u_histogram.gen_regfiles, 3, 128, 7, 6, 1, 0, 1,
+                 1, wr_req_i, wr_req_i, wr_addr_i)
 
 `undef TB_FLIP_TILES
 `undef TB_FLIP_FLOPS
@@ -779,7 +790,9 @@
   // be the first flagged. The packet buffer test runs four stripes and then flips one word split
   // over the last packet of stripe 1 or 2 and the first of the next stripe. A recorder error ends
   // the cube's hull early, so the data of the flagged packets of a fixed-rate stripe is not
-  // compared.
+  // compared. The rate allocator's histograms are flipped in the parity of the stripe named, and
+  // the error reaches the record before the stripe's threshold is found, so every packet of
+  // stripe 1 must carry the flag over the model's data.
   task automatic test_ecc_memory(input int memory);
     localparam int MaxStripes = 4;
     job_t job;
@@ -804,16 +817,19 @@
     bit gap[MaxStripes];
     int clean_stripes;
     int cubes;
+    int single_memory;
     longint unsigned stripe_beats;
     program_rings(32'h0100_0000, 1024);
     job = make_job(0, PatternScene, 16, memory == FlipPacketBuffer ? MaxStripes : 2,
-                   memory == FlipPoints || memory == FlipReportStore ? JobFixedRate : JobLossless,
+                   memory == FlipPoints || memory == FlipReportStore || memory == FlipHistogram ?
+                       JobFixedRate : JobLossless,
                    120 + memory);
     prepare(job);
     cubes = job.packets / job.stripes;
     stripe_beats = longint'(StripeLines) * job.bands * Pixels;
     boundary_flip = memory == FlipTailStore;
     packet_named = memory == FlipReadBuffer || memory == FlipPacketBuffer;
+    single_memory = memory == FlipHistogram ? FlipHistogramEven : memory;
     split_stripe = -1;
     staging_first = -1;
     staging_last = -1;
@@ -829,6 +845,8 @@
       tb_expect_flags(job.job_id, 1, -1, TrailerEcc | TrailerLpddrCube, 1);
     end else if (memory == FlipIngestFifo) begin
       tb_expect_flags(job.job_id, 1, -1, TrailerEcc, 4);
+    end else if (memory == FlipHistogram) begin
+      tb_expect_flags(job.job_id, 1, -1, TrailerEcc, 3);
     end else begin
       tb_expect_flags(job.job_id, 1, -1, TrailerEcc, memory == FlipPoints ? 2 : 1);
     end
@@ -849,14 +867,14 @@
         flip_first_row = 0;
         flip_last_row = memory == FlipReportStore ? 1 : 255;
         wait_memory_stripe(memory, 0, job, first_beat, deadline);
-        flip_until_counted(memory, 1'b0, job, deadline);
+        flip_until_counted(single_memory, 1'b0, job, deadline);
         expect_reg(RegStatEccUncorrected, '1, 0, "STAT_ECC_UNCORRECTED after single flips");
         reg_read(RegIrqStatus, data);
         tb_check(!data[IrqEcc], $sformatf("IRQ_STATUS %08x with the ECC bit after single flips",
                                           data));
         reg_read(RegErrorLog, data);
         tb_check(32'(data[7:0]) != ReasonEcc, $sformatf("ERROR_LOG %08x after single flips", data));
-        clear_single_flips(memory);
+        clear_single_flips(single_memory);
 
         // tail rows of stripe 0 read during the first band-lines of stripe 1
         if (boundary_flip) begin
@@ -987,7 +1005,7 @@
                "first flagged packet of stripe 1 is cube %0d, expected cube %0d", first_flagged[1],
                NamedCube));
     end
-    if (memory == FlipIngestFifo) begin
+    if (memory == FlipIngestFifo || memory == FlipHistogram) begin
       tb_check(flagged[1] == cubes, $sformatf("%0d of %0d packets of stripe 1 flagged", flagged[1],
                                               cubes));
     end
@@ -1222,6 +1240,7 @@
       "ecc_point_ram": return FlipPoints;
       "ecc_read_buffer": return FlipReadBuffer;
       "ecc_packet_buffer": return FlipPacketBuffer;
+      "ecc_histogram": return FlipHistogram;
       default: return FlipReportStore;
     endcase
   endfunction
@@ -1242,7 +1261,8 @@
       end
       "ecc_ingest_fifo", "ecc_column_store", "ecc_tail_store", "ecc_line_store_level2",
       "ecc_line_store_level3", "ecc_row_buffer", "ecc_staging_buffer", "ecc_octree_store",
-      "ecc_set_queue", "ecc_point_ram", "ecc_read_buffer", "ecc_packet_buffer", "ecc_report_store":
+      "ecc_set_queue", "ecc_point_ram", "ecc_read_buffer", "ecc_packet_buffer", "ecc_report_store",
+      "ecc_histogram":
       test_ecc_memory(ecc_memory(name));
       "ecc_point_data": test_point_data();
       default: tb_check(0, {"unknown test ", name});

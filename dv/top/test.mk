@@ -42,7 +42,7 @@ TOP_CI_TESTS := registers main16_lossless main16_rate main64_lossless zero_regio
   lpddr_error_cube_writer lpddr_error_stream_writer lpddr_error_cube_loader lpddr_error_packetizer \
   ecc_ingest_fifo ecc_column_store ecc_tail_store ecc_line_store_level2 ecc_line_store_level3 \
   ecc_row_buffer ecc_staging_buffer ecc_octree_store ecc_set_queue ecc_point_ram ecc_point_data \
-  ecc_read_buffer ecc_packet_buffer ecc_report_store \
+  ecc_read_buffer ecc_packet_buffer ecc_report_store ecc_histogram \
   lpddr_error_cube_writer_decerr lpddr_error_stream_writer_decerr lpddr_error_cube_loader_decerr \
   lpddr_error_packetizer_decerr payload_error_decerr descriptor_error_decerr \
   main16_97_rate main16_97_quality filter_switch flush_cut overflow_last_stripe
