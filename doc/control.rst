@@ -310,7 +310,8 @@ Corrected errors are counted at the RAM read, as in the other units. An
 abort that clears a marked entry before it left reports the error without a
 tag.
 
-All writes use ID 0, so responses return in order. After
+All writes use ID 0, so responses return in order, and each burst's tag
+waits with it for its response. After
 the last response of a packet, DRING_WR advances by the packet length and
 the descriptor is queued. One descriptor is in flight at a time, and
 DESC_PROD advances after its OKAY response. The descriptor error bit is set
@@ -362,7 +363,7 @@ published, and the next packet starts at DRING_WR.
      - a descriptor was published
    * - packet_error_o, packet_error_tag_o
      - out
-     - error response on a packet write
+     - error response on a packet write, with the tag of that burst's packet
    * - desc_error_o, desc_error_tag_o
      - out
      - error response on a descriptor write
@@ -405,8 +406,8 @@ two-entry descriptor ring, write and read error responses, an abort in the
 middle of a stripe with reads and writes in flight, a descriptor error and
 the abort that follows it. Every packet write error must carry the tag of
 the stripe whose burst got the error response. After each abort it checks
-that no new request was issued, that at most the descriptor already issued was published, and
-that the next stripe is packetized from DRING_WR. For fixed-rate stripes the
+that no new request was issued, that at most the descriptor already issued
+was published, and that the next stripe is packetized from DRING_WR. For fixed-rate stripes the
 testbench writes whole hull records with random points, offers allocator
 results with random thresholds and leftovers (over budget included) after a
 random wait, and checks every payload length against a cut computed from the

@@ -409,7 +409,9 @@ chapter), so the counter stays at 0 in normal operation.
 The error log keeps the last event. When several events arrive in one clock,
 the one kept is the first in the order 5, 4, 3, 8, 7, 6 or 9, and 1 or 2.
 For reasons 1 and 2 the stripe field is the stripe number ingest was
-assembling. For reason 8 the job and stripe are those of the stripe record
+assembling. For reasons 4 and 5 they are the job and stripe of the packet
+whose burst, or of the descriptor whose write, got the error response. For
+reason 8 the job and stripe are those of the stripe record
 named by the event's tag, and both fields are zero for an event without a
 tag.
 

@@ -80,6 +80,7 @@ package lmj_pkt_pkg;
   typedef struct packed {
     logic descriptor;
     logic packet_last;
+    tag_t tag;
   } write_track_t;
 
   // one burst waiting for its data beats

@@ -299,7 +299,11 @@ module lmj_pkt_writer #(
           tag: packet_head.tag,
           beats: desc_issue ? BeatCountWidth'(1) : beats_q
       };
-  assign track_in = '{descriptor: desc_issue, packet_last: data_issue && last_burst};
+  assign track_in = '{
+          descriptor: desc_issue,
+          packet_last: data_issue && last_burst,
+          tag: desc_issue ? ready_head.desc.tag : packet_head.tag
+      };
   assign pending_push = data_issue && last_burst;
   assign packet_pop = pending_push;
   assign ready_pop = desc_issue;
@@ -604,7 +608,7 @@ module lmj_pkt_writer #(
   assign publish_truncated_o = desc_q.truncated;
   assign publish_overlong_o = desc_q.overlong;
   assign packet_error_o = b_error && !track_head.descriptor;
-  assign packet_error_tag_o = pending_head.tag;
+  assign packet_error_tag_o = track_head.tag;
   assign desc_error_o = b_error && track_head.descriptor;
   assign desc_error_tag_o = desc_q.tag;
   assign halted_o = halted_q;
