@@ -300,15 +300,24 @@ sets trailer bit 1 for a marked entry of the read buffer, and the writer
 for a marked entry of the packet buffer. The event goes to control with the
 tag of the packet that takes the older entry, and that tag is kept in a
 register for each buffer. When the newer entry leaves with a packet of
-another tag, the packetizer registers that tag and sends it a clock later in
-a second event, with ``has_tag`` set and ``double`` clear, so control logs
-and flags the second stripe without counting the error again. Two stripes
-in a buffer at the same time never share a tag, because a record slot is
-freed only after the last packet of its stripe is published. Packets of one
-stripe share their tag, so a word split within a stripe gives one event.
-Corrected errors are counted at the RAM read, as in the other units. An
-abort that clears a marked entry before it left reports the error without a
-tag.
+another tag, that tag is sent as well, with ``has_tag`` set and ``double``
+clear, so control logs and flags the second stripe without counting the
+error again. Two stripes in a buffer at the same time never share a tag,
+because a record slot is freed only after the last packet of its stripe is
+published. Packets of one stripe share their tag, so a word split within a
+stripe gives one event. Corrected errors are counted at the RAM read, as in
+the other units. An abort that clears a marked entry before it left reports
+the error without a tag.
+
+Up to three stripes can be hit in one clock (the report store's, the read
+buffer's and the packet buffer's), but control takes one tag a clock from
+the packetizer. Each stripe hit sets its bit in a mask of the eight tags.
+While the mask is empty a hit goes out in the next clock's event, so a lone
+error is reported a clock after its word leaves. Otherwise one tag a clock
+leaves the mask, round robin after the last tag sent, so a waiting stripe
+is sent within eight clocks. Only the first event of a clock carries
+``double``, and a tag sent later carries ``has_tag`` alone. The packetizer
+is idle only with an empty mask, so an abort's drain waits for it.
 
 All writes use ID 0, so responses return in order, and each burst's tag
 waits with it for its response. After
@@ -379,8 +388,9 @@ published, and the next packet starts at DRING_WR.
      - memory errors of the read buffer, the packet buffer and the report
        store, registered. An uncorrectable error carries the tag of the
        report store's stripe, or of the packet that takes the older buffer
-       word. A newer buffer word that goes to another stripe gives one more
-       event with that stripe's tag and without ``double``
+       word. A newer buffer word that goes to another stripe, and every
+       further stripe hit in the same clock, gives one more event with that
+       stripe's tag and without ``double``
 
 Verification
 ------------
@@ -407,8 +417,9 @@ middle of a stripe with reads and writes in flight, a descriptor error and
 the abort that follows it. Every packet write error must carry the tag of
 the stripe whose burst got the error response. After each abort it checks
 that no new request was issued, that at most the descriptor already issued
-was published, and that the next stripe is packetized from DRING_WR. For fixed-rate stripes the
-testbench writes whole hull records with random points, offers allocator
+was published, and that the next stripe is packetized from DRING_WR. For
+fixed-rate stripes the testbench writes whole hull records with random
+points, offers allocator
 results with random thresholds and leftovers (over budget included) after a
 random wait, and checks every payload length against a cut computed from the
 algorithm chapter, and that every result offered is released. As in the
@@ -449,6 +460,14 @@ events and four flagged packets (in the packet buffer case with the
 corrupted words under a matching CRC). It also expects the stripes named by
 the tagged events, in order, to be the stripe of each first bus word,
 followed by the stripe of the second bus word where that is another stripe.
+
+A further pass flips two check bits in words of both buffers while stripes
+of two packets of 512 to 1,024 bytes pass a mass memory that is held for 160
+clocks and then ready for 40, so both full buffers drain together and often
+report two stripes in one clock. The testbench requires such a clock to
+occur. Each stripe of a packet that took a flipped word must be logged
+within nine clocks of that word leaving its buffer, and no other stripe may
+be logged.
 
 Each process of the testbench draws from its own generator, and state that
 the stimulus shares with the bus and lane models is written between clock

@@ -708,8 +708,13 @@ stripe is logged after the second word leaves. This entry also flags the
 stripe's record and sets IRQ_STATUS bit 4, but STAT_ECC_UNCORRECTED does not
 step again. When both packets belong to one stripe, one entry is written.
 Because the error log keeps the last event, ERROR_LOG then names the second
-stripe until a later event replaces it. A second entry that meets another
-uncorrectable error of the packetizer in the same clock is not written.
+stripe until a later event replaces it.
+
+The packetizer's report store, read buffer and packet buffer can hit up to
+three stripes in one clock. The packetizer then sends one stripe a clock,
+each later one as an entry without a count, so every stripe hit is logged
+and flagged within eight clocks. A stripe hit again while it waits is logged
+once.
 
 A two-bit error in a word of the input FIFO marks both of its entries, and
 ingest uses a marked entry as read, except that a marked abort entry is

@@ -439,6 +439,7 @@ module tb;
   int unsigned unknown_owners = 0;
   int unsigned ecc_flags_seen = 0;
   int expected_logs[$];
+  int watch_stripe[2][string];
   int unsigned corrupted_seen = 0;
   logic [ReadWidth-1:0] stored_pair[2][FifoWords];
 
@@ -481,6 +482,13 @@ module tb;
     if (owners[0] >= 0 && owners[1] >= 0) begin
       expected_logs.push_back(owners[0] >> 8);
       if (owners[1] >> 8 != owners[0] >> 8) expected_logs.push_back(owners[1] >> 8);
+      for (int unsigned half = 0; half < 2; half++) begin
+        logic [127:0] value;
+        if (half == 1 && owners[1] >> 8 == owners[0] >> 8) break;
+        if (buffer == 0) value = stored_pair[0][word][half*ReadWidth/2+1+:128];
+        else value = stored_pair[1][word][half*PacketWidth/2+:128];
+        watch_stripe[buffer][$sformatf("%032h", value)] = owners[half] >> 8;
+      end
     end
   endfunction
 
@@ -662,6 +670,70 @@ module tb;
             "packet write error names job %0d stripe %0d, the failed burst is of job %0d stripe %0d",
             named_stripe >> 16, named_stripe & 32'hffff, expected_stripe >> 16,
             expected_stripe & 32'hffff));
+    end
+  end
+
+  // clocks in which the packetizer's memories hit two or more stripes
+  int unsigned multi_hit_clocks = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      bit hit[Slots];
+      int unsigned count;
+      hit = '{default: 1'b0};
+      if (dut.report_ecc.double) hit[dut.report_ecc.tag] = 1'b1;
+      if (dut.read_ecc_taken || dut.read_ecc_second) hit[dut.assembler_tag] = 1'b1;
+      if (dut.writer_ecc_double || dut.word_ecc_second) hit[dut.writer_ecc_tag] = 1'b1;
+      count = 0;
+      foreach (hit[index]) count += hit[index];
+      if (count >= 2) multi_hit_clocks++;
+    end
+  end
+
+  // The stripe of a packet that takes a flipped word must be logged within Slots + 1 clocks of
+  // the word leaving its buffer, so no stripe is lost to another one hit in the same clock.
+  typedef struct {
+    int stripe;
+    longint unsigned popped;
+  } log_due_t;
+
+  log_due_t logs_due[$];
+  int unsigned logs_watched = 0;
+  int unsigned late_logs = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      string name;
+      if (ecc_event.has_tag) begin
+        int stripe;
+        stripe = int'({records[ecc_event.tag].job, records[ecc_event.tag].stripe});
+        for (int index = logs_due.size() - 1; index >= 0; index--) begin
+          if (logs_due[index].stripe == stripe && logs_due[index].popped < cycle) begin
+            logs_due.delete(index);
+          end
+        end
+      end
+      for (int index = logs_due.size() - 1; index >= 0; index--) begin
+        if (logs_due[index].popped + longint'(Slots) + 1 < cycle) begin
+          $display("FAIL %0d: job %0d stripe %0d not logged after its word left at %0d", cycle,
+                   logs_due[index].stripe >> 16, logs_due[index].stripe & 32'hffff,
+                   logs_due[index].popped);
+          late_logs++;
+          logs_due.delete(index);
+        end
+      end
+      name = $sformatf("%032h", dut.read_head.data);
+      if (dut.read_pop && watch_stripe[0].exists(name)) begin
+        logs_due.push_back('{stripe: watch_stripe[0][name], popped: cycle});
+        watch_stripe[0].delete(name);
+        logs_watched++;
+      end
+      name = $sformatf("%032h", dut.buffer_head);
+      if (dut.buffer_pop && watch_stripe[1].exists(name)) begin
+        logs_due.push_back('{stripe: watch_stripe[1][name], popped: cycle});
+        watch_stripe[1].delete(name);
+        logs_watched++;
+      end
     end
   end
 
@@ -1540,6 +1612,87 @@ module tb;
           saturated_packets,
           clean_packets
           ));
+
+    // Both buffers get two flipped check bits while stripes of two packets each pass. The mass
+    // memory is held, then ready in every clock, so both full buffers drain together with words
+    // of two stripes and often report both in one clock. Each stripe of a packet that took a
+    // flipped word must be logged, and no other.
+    set_rings(32'h2000_0000, 32'h10_0000, 64);
+    consume_delay <= 0;
+    stripes_offset = stripe_count - stripes_ended;
+    begin
+      int unsigned doubles_before;
+      int unsigned published_before;
+      bit wanted[int];
+      bit seen[int];
+      int unsigned missing;
+      int unsigned stray;
+      bit stripes_made;
+      flip_reads = '{default: 0};
+      doubles_before = ecc_doubles;
+      published_before = consumed;
+      read_owner.delete();
+      word_owner.delete();
+      ecc_flagged.delete();
+      ecc_unsure.delete();
+      corrupted_word.delete();
+      expected_logs.delete();
+      logged_stripes.delete();
+      unknown_owners = 0;
+      multi_hit_clocks = 0;
+      watch_stripe[0].delete();
+      watch_stripe[1].delete();
+      logs_watched = 0;
+      late_logs = 0;
+      min_stream = 512;
+      max_stream = 1024;
+      stripes_made = 1'b0;
+      fork
+        begin
+          for (int unsigned stripe = 0; stripe < 32; stripe++) begin
+            make_stripe(16, stripe, 2, ModeLossless, 0, stripe == 31, '0, 0, 0, 0, 20);
+          end
+          stripes_made = 1'b1;
+        end
+        begin
+          while (consumed < published_before + 1) @(posedge clk_i);
+          for (int unsigned flip = 0; !stripes_made || expected.size() > 2; flip++) begin
+            mass_ready_percent = (flip % 50 < 40) ? 0 : 100;
+            flip_buffer_words(0, 2, 1);
+            flip_buffer_words(1, 2, 1);
+          end
+          mass_ready_percent = 75;
+        end
+      join
+      min_stream = 0;
+      max_stream = MaxStream;
+      wait_drained("stripes hit in one clock");
+      foreach (expected_logs[index]) wanted[expected_logs[index]] = 1'b1;
+      foreach (logged_stripes[index]) seen[logged_stripes[index]] = 1'b1;
+      missing = 0;
+      stray = 0;
+      foreach (wanted[stripe]) if (!seen.exists(stripe)) missing++;
+      foreach (seen[stripe]) if (!wanted.exists(stripe)) stray++;
+      check(flip_reads[0][2] != 0 && flip_reads[1][2] != 0, $sformatf(
+            "flipped words read in both buffers, %0d and %0d", flip_reads[0][2], flip_reads[1][2]));
+      check(multi_hit_clocks != 0, "two stripes hit in one clock");
+      check(ecc_doubles != doubles_before, "uncorrectable events counted");
+      check(logs_watched != 0 && late_logs == 0 && logs_due.size() == 0, $sformatf(
+            "%0d of %0d stripe logs due after a flipped word left its buffer came late or never",
+            late_logs, logs_watched));
+      check(wanted.size() != 0 && missing == 0 && stray == 0, $sformatf(
+            "%0d stripes took flipped words, %0d of them not logged, %0d logged without one",
+            wanted.size(), missing, stray));
+      check(unknown_owners == 0 && ecc_flagged.size() == 0,
+            "every packet that took a flipped word was checked for its flag");
+      for (int unsigned buffer = 0; buffer < 2; buffer++) begin
+        for (int unsigned word = 0; word < FifoWords; word++) begin
+          for (int unsigned position = 0; position < ReadCode; position++) begin
+            if (flip_mask[buffer][word][position]) flip_one(buffer, word, position);
+          end
+        end
+      end
+    end
 
     $display("run took %0d clocks", cycle);
     $display("%0d passed, %0d failed", passed, failed);

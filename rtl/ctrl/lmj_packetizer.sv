@@ -55,6 +55,10 @@ module lmj_packetizer #(
   localparam int unsigned ReadFillWidth = $clog2(ReadDepth + 1);
   localparam int unsigned BufferCountWidth = $clog2(WordDepth + 1);
 
+  if (Slots != 2 ** TagWidth) begin : gen_slots_check
+    $error("lmj_packetizer needs one record slot for every tag value, got %0d", Slots);
+  end
+
   // abort drains the buses, then clears every queue at once
   // every queue also pops while it is flushed, so a stalled head is released, not rewritten
   logic aborting_q;
@@ -300,22 +304,19 @@ module lmj_packetizer #(
 
   // Corrected words count at the ram read. An uncorrectable ram word counts when its older entry
   // leaves the buffer, so the event names the packet that takes it, or untagged when an abort
-  // clears it first. The report store's tag goes first, then the read buffer's.
+  // clears it first.
   logic read_ecc_taken;
   ecc_event_t ecc_d;
   ecc_event_t ecc_q;
 
   assign read_ecc_taken = read_pop && read_ecc_first && !flush_q;
 
-  // A RAM word whose newer entry goes to a packet of another stripe is logged once more for that
-  // stripe, a clock after the entry leaves. The event carries the tag without double, so it is
-  // not counted.
+  // A RAM word whose newer entry goes to a packet of another stripe names that stripe as well,
+  // without a second count.
   tag_t read_ecc_tag_q;
   tag_t word_ecc_tag_q;
   logic read_ecc_second;
   logic word_ecc_second;
-  logic second_stripe_q;
-  tag_t second_stripe_tag_q;
 
   assign read_ecc_second = read_pop && read_ecc_error && !read_ecc_first && !flush_q
                          && (assembler_tag != read_ecc_tag_q);
@@ -326,8 +327,6 @@ module lmj_packetizer #(
     if (!rst_ni) begin
       read_ecc_tag_q <= '0;
       word_ecc_tag_q <= '0;
-      second_stripe_q <= 1'b0;
-      second_stripe_tag_q <= '0;
     end else begin
       if (read_ecc_taken) begin
         read_ecc_tag_q <= assembler_tag;
@@ -335,8 +334,51 @@ module lmj_packetizer #(
       if (writer_ecc_double) begin
         word_ecc_tag_q <= writer_ecc_tag;
       end
-      second_stripe_q <= read_ecc_second || word_ecc_second;
-      second_stripe_tag_q <= read_ecc_second ? assembler_tag : writer_ecc_tag;
+    end
+  end
+
+  // Three stripes can be hit in one clock, and control takes one tag a clock from this unit.
+  // Stripes hit wait in a mask and leave one a clock, round robin after the last tag sent, so
+  // each is logged and flagged within one turn of the tags. The count goes with the clock's first
+  // event only.
+  logic [Slots-1:0] hits_new;
+  logic [Slots-1:0] hits_q;
+  logic [Slots-1:0] hits_ready;
+  logic [Slots-1:0] hit_pick;
+  logic hit_valid;
+  tag_t hit_tag;
+  tag_t hit_last_q;
+
+  always_comb begin
+    hits_new = '0;
+    if (report_ecc.double && report_ecc.has_tag) hits_new[report_ecc.tag] = 1'b1;
+    if (read_ecc_taken || read_ecc_second) hits_new[assembler_tag] = 1'b1;
+    if (writer_ecc_double || word_ecc_second) hits_new[writer_ecc_tag] = 1'b1;
+  end
+
+  assign hits_ready = (hits_q != '0) ? hits_q : hits_new;
+  assign hit_valid  = (hits_ready != '0);
+
+  always_comb begin
+    hit_tag = hit_last_q;
+    for (int offset = Slots; offset >= 1; offset--) begin
+      tag_t candidate;
+      candidate = hit_last_q + tag_t'(offset);
+      if (hits_ready[candidate]) hit_tag = candidate;
+    end
+    hit_pick = '0;
+    hit_pick[hit_tag] = hit_valid;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hits_q <= '0;
+      hit_last_q <= '0;
+    end else begin
+      hits_q <= (hits_q | hits_new) & ~hit_pick;
+      if (hit_valid) begin
+        hit_last_q <= hit_tag;
+      end
     end
   end
 
@@ -353,22 +395,9 @@ module lmj_packetizer #(
         read_ecc_dropped
         ||
         word_ecc_dropped,
-        has_tag: 1'b0,
-        tag: '0
+        has_tag: hit_valid,
+        tag: hit_tag
     };
-    if (report_ecc.double) begin
-      ecc_d.has_tag = report_ecc.has_tag;
-      ecc_d.tag = report_ecc.tag;
-    end else if (read_ecc_taken) begin
-      ecc_d.has_tag = 1'b1;
-      ecc_d.tag = assembler_tag;
-    end else if (writer_ecc_double) begin
-      ecc_d.has_tag = 1'b1;
-      ecc_d.tag = writer_ecc_tag;
-    end else if (!ecc_d.double && second_stripe_q) begin
-      ecc_d.has_tag = 1'b1;
-      ecc_d.tag = second_stripe_tag_q;
-    end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -382,7 +411,7 @@ module lmj_packetizer #(
   assign ecc_o = ecc_q;
 
   assign idle_o = reader_idle && assembler_idle && writer_idle && (read_count == '0)
-                && (word_count == '0) && !aborting_q;
+                && (word_count == '0) && (hits_q == '0) && !aborting_q;
 
   logic unused_ecc;
   assign unused_ecc = read_ecc_double ^ word_ecc_double;
@@ -406,6 +435,11 @@ module lmj_packetizer #(
   assert_mass_writes_only :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !mass_req_o.ar_valid)
   else $error("packetizer read from mass memory");
+
+  assert_tagged_double :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    report_ecc.double || read_ecc_taken || writer_ecc_double |-> ecc_d.has_tag)
+  else $error("uncorrectable event of a known stripe sent without a tag");
 
   assert_quiet_flush :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
