@@ -255,6 +255,13 @@ the rate allocator chapter describes, carrying the leftover from cube to
 cube, and releases the result after the stripe's last cube. An error
 response on a record beat sets trailer bit 0.
 
+In either case the reader then compares the payload length with
+SLOT_BYTES - 1,024, registered from ``slot_bytes_i``, and cuts a longer one
+to that value. Such a length comes only from a corrupted report or hull
+record. The cut sets header bit 3 and the descriptor's overlong indication.
+The leftover of a fixed-rate stripe is still taken from the grant before
+the cut, so a cut never adds budget to the later cubes.
+
 With the payload length known, the reader computes the packet length and
 waits until the data ring and the descriptor ring have room. Room is counted
 from an allocation pointer that runs ahead of DRING_WR by the packets
@@ -468,6 +475,12 @@ report two stripes in one clock. The testbench requires such a clock to
 occur. Each stripe of a packet that took a flipped word must be logged
 within nine clocks of that word leaving its buffer, and no other stripe may
 be logged.
+
+The last pass gives one cube of a lossless and of a fixed-quality stripe a
+lane report with a stream length past the slot, and one cube of a fixed-rate
+stripe a hull record whose header beat has an error response and whose
+points and stream length pass the slot. Each of these packets must stop at
+the slot end with header bit 3, and no read may leave the slot it starts in.
 
 Each process of the testbench draws from its own generator, and state that
 the stimulus shares with the bus and lane models is written between clock

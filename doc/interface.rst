@@ -528,6 +528,14 @@ fixed-rate mode its length comes from the rate allocation in the algorithm
 chapter, and the packets of a stripe take at most the budget, with an empty
 payload in every packet when the budget is below 48 bytes per cube.
 
+The payload never exceeds SLOT_BYTES - 1,024 bytes, the room for the stream
+in its slot, so no packet is longer than SLOT_BYTES and no read leaves the
+slot. A longer payload length can only be read from a lane report or hull
+record that was corrupted, for example by an uncorrectable error in the
+report store or an error response on the hull record. The payload then ends
+at the slot end, and header bit 3 is set, so the packet is counted as
+overlong. The stream length field keeps the value read.
+
 .. list-table:: Header
    :header-rows: 1
 
@@ -564,8 +572,9 @@ payload in every packet when the budget is below 48 bytes per cube.
        column (fill_segments bit c / 16 and fill_columns bit c mod 16 of the
        stripe record), bit 1 overlong or extra band-lines anywhere in the
        stripe, bit 2 a coefficient saturated anywhere in the stripe (the
-       stripe record, not the hull record), bit 3 slot overflow, bit 4 stripe
-       over budget (fixed rate, budget below 48 bytes per cube)
+       stripe record, not the hull record), bit 3 slot overflow, also set
+       when the payload was cut at the slot end, bit 4 stripe over budget
+       (fixed rate, budget below 48 bytes per cube)
    * - 29 to 31
      - zero
 

@@ -737,6 +737,25 @@ module tb;
     end
   end
 
+  // reads that leave the slot they start in
+  int unsigned slot_escapes = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && lpddr_req.ar_valid && lpddr_rsp.ar_ready) begin
+      longint unsigned first;
+      longint unsigned last;
+      longint unsigned base;
+      longint unsigned size;
+      first = longint'(lpddr_req.ar.addr);
+      last = first + (longint'(lpddr_req.ar.len) + 1) * 16 - 1;
+      base = longint'(stream_base);
+      size = longint'(slot_bytes);
+      if (first < base || (first - base) / size != (last - base) / size) begin
+        slot_escapes++;
+      end
+    end
+  end
+
   function automatic bytes_t ring_bytes(input int unsigned start, input int unsigned length);
     bytes_t result;
     for (int unsigned index = 0; index < length; index += 16) begin
@@ -997,6 +1016,9 @@ module tb;
   int unsigned stripe_count = 0;
   int unsigned min_stream = 0;
   int unsigned max_stream = MaxStream;
+  bit corrupt_length = 1'b0;
+  int forced_threshold = -1;
+  int unsigned bounded_packets = 0;
 
   function automatic void put_bytes(ref bytes_t data, input int unsigned at,
                                     input logic [31:0] value, input int unsigned count);
@@ -1046,6 +1068,7 @@ module tb;
       1: threshold = 768;
       default: threshold = 200 + rng.below(200);
     endcase
+    if (forced_threshold >= 0) threshold = forced_threshold;
     leftover = 64'(rng.chance(30) ? rng.below(64) : rng.below(4 * MaxStream));
     if (over_budget) begin
       threshold = 768;
@@ -1083,6 +1106,10 @@ module tb;
       logic [7:0] trailer_flags;
       bit read_error;
       int unsigned key;
+      bit corrupt;
+      bit bounded;
+      int unsigned record_stream;
+      int unsigned slot_payload;
 
       slot = stream_base + (256 * area + cube) * slot_bytes;
       read_error_word.delete(slot / 16);
@@ -1101,24 +1128,30 @@ module tb;
       if (stream_length > max_stream) begin
         stream_length = min_stream + rng.below(max_stream - min_stream + 1);
       end
+      // cube 1 of a corrupt stripe gets a length past the slot, from its lane report or, in a
+      // fixed-rate stripe, from a hull record whose header read has an error response
+      corrupt = corrupt_length && cube == 1;
+      record_stream = stream_length;
+      if (corrupt && mode == ModeFixedRate) record_stream = 32'h0010_0000 + 16 * rng.below(65536);
+      slot_payload = slot_bytes - 1024;
       top = rng.below(20);
       passes = rng.below(40);
       hull_flags = rng.chance(10) ? 8'(rng.below(8)) : 8'h00;
       points = 1 + rng.below(48);
-      if (stream_length < points) points = (stream_length == 0) ? 1 : stream_length;
+      if (record_stream < points) points = (record_stream == 0) ? 1 : record_stream;
       lengths = {0};
       distortions = {0};
       for (int unsigned point = 1; point < points; point++) begin
         int unsigned span;
         int unsigned step;
         // lengths rise strictly and the last one reaches at most the stream length
-        span = stream_length - (points - 1 - point) - lengths[$];
+        span = record_stream - (points - 1 - point) - lengths[$];
         step = 1 + rng.below(rng.chance(50) ? span : span / (points - point) + 1);
         if (point == points - 1 && rng.chance(50)) step = span;
         lengths.push_back(lengths[$] + ((step > span) ? span : step));
         distortions.push_back(distortions[$] + 1 + (rng.next64() >> (8 + rng.below(56))));
       end
-      hull = {32'h0, stream_length, hull_flags, 8'(passes), 8'(top), 8'(points), HullMagic};
+      hull = {32'h0, record_stream, hull_flags, 8'(passes), 8'(top), 8'(points), HullMagic};
       lpddr_mem[slot>>4] = hull;
       note_owner(0, hull, packet_key(job, stripe, cube));
       for (int unsigned point = 0; point < points; point++) begin
@@ -1126,19 +1159,27 @@ module tb;
           distortions[point], 24'h0, 8'(rng.below(40)), lengths[point]
         };
       end
-      words = (stream_length + 15) / 16;
+      words = corrupt ? slot_payload / 16 : (stream_length + 15) / 16;
       for (int unsigned word = 0; word < words; word++) begin
         lpddr_mem[(slot+1024)/16+word] = {rng.next(), rng.next(), rng.next(), rng.next()};
         note_owner(0, lpddr_mem[(slot+1024)/16+word], packet_key(job, stripe, cube));
       end
-      payload = (mode == ModeFixedRate) ?
-          cut_payload(lengths, distortions, stream_length, threshold, leftover) : stream_length;
-      padded = (payload + 15) & ~32'd15;
-
       report = '0;
       report.tag = tag;
       report.cube = CubeWidth'(cube);
       report.stream_bytes = stream_length;
+      if (corrupt && mode != ModeFixedRate) begin
+        report.stream_bytes = 32'h0010_0000 + rng.below(1 << 20);
+      end
+      payload = (mode == ModeFixedRate) ?
+          cut_payload(lengths, distortions, record_stream, threshold, leftover) :
+          report.stream_bytes;
+      bounded = payload > slot_payload;
+      if (bounded) begin
+        payload = slot_payload;
+        bounded_packets++;
+      end
+      padded = (payload + 15) & ~32'd15;
       report.top_planes = PlaneWidth'(top);
       report.slot_overflow = rng.chance(5);
       report.lpddr_error = rng.chance(5);
@@ -1147,6 +1188,10 @@ module tb;
       read_error = (cube < read_errors);
       if (read_error) begin
         read_error_word[(payload!=0)?(slot+1024)/16 : slot/16] = 1'b1;
+      end
+      if (corrupt && mode == ModeFixedRate) begin
+        read_error = 1'b1;
+        read_error_word[slot/16] = 1'b1;
       end
       if (cube >= read_errors && cube < read_errors + write_errors) begin
         packet_error_inject[key] = 1'b1;
@@ -1157,7 +1202,7 @@ module tb;
       header_flags[0] = flags.fill && record.fill_segments[cube / 16] && record.fill_columns[cube % 16];
       header_flags[1] = flags.overlong || flags.extra_bands;
       header_flags[2] = flags.saturated;
-      header_flags[3] = report.slot_overflow || flags.slot_overflow || hull_flags[0];
+      header_flags[3] = report.slot_overflow || flags.slot_overflow || hull_flags[0] || bounded;
       header_flags[4] = (mode == ModeFixedRate) && over_budget;
       if (mode == ModeFixedRate && over_budget) begin
         check(payload == 0, "over-budget reference payload is empty");
@@ -1180,7 +1225,7 @@ module tb;
       put_bytes(packet.bytes, 14, passes, 1);
       put_bytes(packet.bytes, 16, bands, 2);
       put_bytes(packet.bytes, 20, payload, 4);
-      put_bytes(packet.bytes, 24, stream_length, 4);
+      put_bytes(packet.bytes, 24, report.stream_bytes, 4);
       put_bytes(packet.bytes, 28, 32'(header_flags), 1);
       for (int unsigned index = 0; index < payload; index++) begin
         packet.bytes[32+index] = lpddr_mem[(slot+1024+index)/16][8*((slot+1024+index)%16)+:8];
@@ -1200,7 +1245,7 @@ module tb;
       packet.job_end = (cube == bands - 1) && last_stripe;
       packet.error = packet_error_inject.exists(key) || (trailer_flags != 0);
       // the count follows the lane report and the record, header bit 3 also takes the hull flag
-      packet.overlong = report.slot_overflow || flags.slot_overflow;
+      packet.overlong = report.slot_overflow || flags.slot_overflow || bounded;
       expected.push_back(packet);
 
       item.report = report;
@@ -1692,6 +1737,28 @@ module tb;
           end
         end
       end
+    end
+
+    // Payload lengths past the slot, from a corrupted lane report and from a hull record whose
+    // header read has an error response. Each such packet stops at the slot end with header
+    // bit 3, and every read stays inside its slot.
+    set_rings(32'h2000_0000, 32'h10_0000, 64);
+    consume_delay <= 0;
+    begin
+      int unsigned bounded_before;
+      bounded_before = bounded_packets;
+      slot_escapes = 0;
+      corrupt_length = 1'b1;
+      forced_threshold = 0;
+      make_stripe(15, 0, 4, ModeLossless, 0, 1'b0, '0, 0, 0, 0, 50);
+      make_stripe(15, 1, 4, ModeFixedQuality, 0, 1'b0, '0, 0, 0, 0, 50);
+      make_stripe(15, 2, 4, ModeFixedRate, 16 * 4 * MaxStream, 1'b1, '0, 0, 0, 0, 50);
+      corrupt_length = 1'b0;
+      forced_threshold = -1;
+      wait_drained("payload lengths past the slot");
+      check(bounded_packets - bounded_before == 3, $sformatf(
+            "%0d packets cut at the slot end, expected 3", bounded_packets - bounded_before));
+      check(slot_escapes == 0, $sformatf("%0d reads left their slot", slot_escapes));
     end
 
     $display("run took %0d clocks", cycle);

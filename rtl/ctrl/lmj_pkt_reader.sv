@@ -78,7 +78,8 @@ module lmj_pkt_reader #(
     StateSpace,
     StateHull,
     StatePayload,
-    StateNext
+    StateNext,
+    StateBound
   } state_e;
 
   // stripe order from control
@@ -113,6 +114,7 @@ module lmj_pkt_reader #(
   cube_done_t report_q;
   stripe_rec_t record_q;
   logic [LengthWidth-1:0] payload_q;
+  logic bounded_q;
   word_count_t payload_words_q;
   logic [LengthWidth-1:0] packet_bytes_q;
   logic [LengthWidth-1:0] alloc_wr_q;
@@ -232,6 +234,17 @@ module lmj_pkt_reader #(
           tag: stripe_tag_q
       };
 
+  // payload room of a slot behind its hull record
+  logic [LengthWidth-1:0] payload_limit_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      payload_limit_q <= '0;
+    end else begin
+      payload_limit_q <= (slot_bytes_i > HullOffset) ? slot_bytes_i - HullOffset : '0;
+    end
+  end
+
   // ring space from registered differences
   logic [LengthWidth-1:0] ring_used_q;
   logic [LengthWidth:0] ring_free_q;
@@ -310,6 +323,7 @@ module lmj_pkt_reader #(
       report_q <= '0;
       record_q <= '0;
       payload_q <= '0;
+      bounded_q <= 1'b0;
       payload_words_q <= '0;
       packet_bytes_q <= '0;
       settle_q <= '0;
@@ -369,6 +383,7 @@ module lmj_pkt_reader #(
             base_q <= '0;
             extent_q <= '0;
             record_error_q <= 1'b0;
+            bounded_q <= 1'b0;
             state_q <= fixed_rate ? StateRecord : StateLength;
           end
         end
@@ -428,12 +443,22 @@ module lmj_pkt_reader #(
         StateGrantPick: begin
           payload_q <= (extent_q <= quota_q) ? extent_q : quota_q;
           taken_padded_q <= (extent_q <= quota_q) ? extent_padded_q : quota_q;
-          state_q <= StateWords;
+          state_q <= StateBound;
         end
 
         StateLength: begin
           payload_q <= report_q.stream_bytes;
-          state_q   <= StateWords;
+          state_q   <= StateBound;
+        end
+
+        // A length read from a corrupted report or hull record can pass the slot. The payload then
+        // stops at the slot end and the packet carries the slot overflow flag.
+        StateBound: begin
+          if (payload_q > payload_limit_q) begin
+            payload_q <= payload_limit_q;
+            bounded_q <= 1'b1;
+          end
+          state_q <= StateWords;
         end
 
         StateWords: begin
@@ -565,7 +590,8 @@ module lmj_pkt_reader #(
                         && record_q.fill_columns[cube_q[3:0]];
     header_flags.overlong = record_q.flags.overlong || record_q.flags.extra_bands;
     header_flags.saturated = record_q.flags.saturated;
-    header_flags.slot_overflow = report_q.slot_overflow || record_q.flags.slot_overflow;
+    header_flags.slot_overflow = report_q.slot_overflow || record_q.flags.slot_overflow
+                               || bounded_q;
     header_flags.over_budget = (record_q.mode == ModeFixedRate) && over_budget_q;
     trailer_flags = '0;
     trailer_flags.read_error = record_error_q;
@@ -651,8 +677,13 @@ module lmj_pkt_reader #(
   assert_payload_in_cut :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     state_q == StateWords && record_q.mode == ModeFixedRate
-        |-> payload_q >= base_q && payload_q <= extent_q)
+        |-> (payload_q >= base_q || bounded_q) && payload_q <= extent_q)
   else $error("payload outside the cube's base and extent");
+
+  assert_payload_in_slot :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == StateWords |-> payload_q <= payload_limit_q)
+  else $error("payload longer than the slot holds");
 
   assert_grant_covered :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
