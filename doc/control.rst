@@ -257,6 +257,13 @@ the rate allocator chapter describes, carrying the leftover from cube to
 cube, and releases the result after the stripe's last cube. An error
 response on a record beat sets trailer bit 0.
 
+In either case the reader then compares the payload length with
+SLOT_BYTES - 1,024, registered from ``slot_bytes_i``, and cuts a longer one
+to that value. Such a length comes only from a corrupted report or hull
+record. The cut sets header bit 3 and the descriptor's overlong indication.
+The leftover of a fixed-rate stripe is still taken from the grant before
+the cut, so a cut never adds budget to the later cubes.
+
 With the payload length known, the reader computes the packet length and
 waits until the data ring and the descriptor ring have room. Room is counted
 from an allocation pointer that runs ahead of DRING_WR by the packets
@@ -302,17 +309,23 @@ sets trailer bit 1 for a marked entry of the read buffer, and the writer
 for a marked entry of the packet buffer. The event goes to control with the
 tag of the packet that takes the older entry, and that tag is kept in a
 register for each buffer. When the newer entry leaves with a packet of
-another tag, the packetizer registers that tag and sends it a clock later in
-a second event, with ``has_tag`` set and ``double`` clear, so control logs
-and flags the second stripe without counting the error again. Two stripes
-in a buffer at the same time never share a tag, because a record slot is
-freed only after the last packet of its stripe is published. Packets of one
-stripe share their tag, so a word split within a stripe gives one event.
-Corrected errors are counted at the RAM read, as in the other units. An
-abort that clears a marked entry before it left reports the error without a
-tag.
+another tag, that tag is sent as well, with ``has_tag`` set and ``double``
+clear, so control logs and flags the second stripe without counting the
+error again. Two stripes in a buffer at the same time never share a tag,
+because a record slot is freed only after the last packet of its stripe is
+published. Packets of one stripe share their tag, so a word split within a
+stripe gives one event. Corrected errors are counted at the RAM read, as in
+the other units. An abort that clears a marked entry before it left reports
+the error without a tag.
 
-All writes use ID 0, so responses return in order. After
+Up to three stripes can be hit in one clock (the report store's, the read
+buffer's and the packet buffer's, and a second stripe of a split word), but
+control takes one tag a clock from the packetizer. The four sources go
+through the shared error merge (``lmj_ecc_merge``), which counts them in
+the clock they arrive and sends each waiting tag in turn, one a clock.
+
+All writes use ID 0, so responses return in order, and each burst's tag
+waits with it for its response. After
 the last response of a packet, DRING_WR advances by the packet length and
 the descriptor is queued. One descriptor is in flight at a time, and
 DESC_PROD advances after its OKAY response. The descriptor error bit is set
@@ -364,7 +377,7 @@ published, and the next packet starts at DRING_WR.
      - a descriptor was published
    * - packet_error_o, packet_error_tag_o
      - out
-     - error response on a packet write
+     - error response on a packet write, with the tag of that burst's packet
    * - desc_error_o, desc_error_tag_o
      - out
      - error response on a descriptor write
@@ -380,8 +393,9 @@ published, and the next packet starts at DRING_WR.
      - memory errors of the read buffer, the packet buffer and the report
        store, registered. An uncorrectable error carries the tag of the
        report store's stripe, or of the packet that takes the older buffer
-       word. A newer buffer word that goes to another stripe gives one more
-       event with that stripe's tag and without ``double``
+       word. A newer buffer word that goes to another stripe, and every
+       further stripe hit in the same clock, gives one more event with that
+       stripe's tag and without ``double``
 
 Verification
 ------------
@@ -405,10 +419,12 @@ interface chapter and every CRC against a byte-serial CRC in C. It covers
 ring wrap across a 4 KB line, a slow consumer on a small data ring and on a
 two-entry descriptor ring, write and read error responses, an abort in the
 middle of a stripe with reads and writes in flight, a descriptor error and
-the abort that follows it. After each abort it checks that no new request
-was issued, that at most the descriptor already issued was published, and
-that the next stripe is packetized from DRING_WR. For fixed-rate stripes the
-testbench writes whole hull records with random points, offers allocator
+the abort that follows it. Every packet write error must carry the tag of
+the stripe whose burst got the error response. After each abort it checks
+that no new request was issued, that at most the descriptor already issued
+was published, and that the next stripe is packetized from DRING_WR. For
+fixed-rate stripes the testbench writes whole hull records with random
+points, offers allocator
 results with random thresholds and leftovers (over budget included) after a
 random wait, and checks every payload length against a cut computed from the
 algorithm chapter, and that every result offered is released. As in the
@@ -449,6 +465,20 @@ events and four flagged packets (in the packet buffer case with the
 corrupted words under a matching CRC). It also expects the stripes named by
 the tagged events, in order, to be the stripe of each first bus word,
 followed by the stripe of the second bus word where that is another stripe.
+
+A further pass flips two check bits in words of both buffers while stripes
+of two packets of 512 to 1,024 bytes pass a mass memory that is held for 160
+clocks and then ready for 40, so both full buffers drain together and often
+report two stripes in one clock. The testbench requires such a clock to
+occur. Each stripe of a packet that took a flipped word must be logged
+within nine clocks of that word leaving its buffer, and no other stripe may
+be logged.
+
+The last pass gives one cube of a lossless and of a fixed-quality stripe a
+lane report with a stream length past the slot, and one cube of a fixed-rate
+stripe a hull record whose header beat has an error response and whose
+points and stream length pass the slot. Each of these packets must stop at
+the slot end with header bit 3, and no read may leave the slot it starts in.
 
 Each process of the testbench draws from its own generator, and state that
 the stimulus shares with the bus and lane models is written between clock

@@ -409,7 +409,9 @@ chapter), so the counter stays at 0 in normal operation.
 The error log keeps the last event. When several events arrive in one clock,
 the one kept is the first in the order 5, 4, 3, 8, 7, 6 or 9, and 1 or 2.
 For reasons 1 and 2 the stripe field is the stripe number ingest was
-assembling. For reason 8 the job and stripe are those of the stripe record
+assembling. For reasons 4 and 5 they are the job and stripe of the packet
+whose burst, or of the descriptor whose write, got the error response. For
+reason 8 the job and stripe are those of the stripe record
 named by the event's tag, and both fields are zero for an event without a
 tag.
 
@@ -526,6 +528,14 @@ fixed-rate mode its length comes from the rate allocation in the algorithm
 chapter, and the packets of a stripe take at most the budget, with an empty
 payload in every packet when the budget is below 48 bytes per cube.
 
+The payload never exceeds SLOT_BYTES - 1,024 bytes, the room for the stream
+in its slot, so no packet is longer than SLOT_BYTES and no read leaves the
+slot. A longer payload length can only be read from a lane report or hull
+record that was corrupted, for example by an uncorrectable error in the
+report store or an error response on the hull record. The payload then ends
+at the slot end, and header bit 3 is set, so the packet is counted as
+overlong. The stream length field keeps the value read.
+
 .. list-table:: Header
    :header-rows: 1
 
@@ -562,8 +572,9 @@ payload in every packet when the budget is below 48 bytes per cube.
        column (fill_segments bit c / 16 and fill_columns bit c mod 16 of the
        stripe record), bit 1 overlong or extra band-lines anywhere in the
        stripe, bit 2 a coefficient saturated anywhere in the stripe (the
-       stripe record, not the hull record), bit 3 slot overflow, bit 4 stripe
-       over budget (fixed rate, budget below 48 bytes per cube)
+       stripe record, not the hull record), bit 3 slot overflow, also set
+       when the payload was cut at the slot end, bit 4 stripe over budget
+       (fixed rate, budget below 48 bytes per cube)
    * - 29 to 31
      - zero
 
@@ -709,9 +720,13 @@ stripe is logged after the second word leaves. This entry also flags the
 stripe's record and sets IRQ_STATUS bit 4, but STAT_ECC_UNCORRECTED does not
 step again. When both packets belong to one stripe, one entry is written.
 Because the error log keeps the last event, ERROR_LOG then names the second
-stripe until a later event replaces it. A second entry that meets another
-uncorrectable error of the packetizer in the same clock is written a clock
-later.
+stripe until a later event replaces it.
+
+The packetizer's report store, read buffer and packet buffer can hit up to
+three stripes in one clock. The packetizer then sends one stripe a clock,
+each later one as an entry without a count, so every stripe hit is logged
+and flagged within eight clocks. A stripe hit again while it waits is logged
+once.
 
 A two-bit error in a word of the input FIFO marks both of its entries, and
 ingest uses a marked entry as read, except that a marked abort entry is

@@ -163,6 +163,7 @@ module tb;
   // expected packets in ring order
   packet_t expected[$];
   bit packet_error_inject[int unsigned];
+  int packet_error_stripes[$];
   bit desc_error_inject[int unsigned];
   bit read_error_word[int unsigned];
 
@@ -268,6 +269,7 @@ module tb;
         if (packet_error_inject.exists(key)) begin
           resp = AxiRespSlvErr;
           packet_error_inject.delete(key);
+          packet_error_stripes.push_back(int'({first[71:64], first[87:72]}));
         end
       end
       for (int unsigned beat = 0; beat < beats; beat++) begin
@@ -437,6 +439,7 @@ module tb;
   int unsigned unknown_owners = 0;
   int unsigned ecc_flags_seen = 0;
   int expected_logs[$];
+  int watch_stripe[2][string];
   int unsigned corrupted_seen = 0;
   logic [ReadWidth-1:0] stored_pair[2][FifoWords];
 
@@ -479,6 +482,13 @@ module tb;
     if (owners[0] >= 0 && owners[1] >= 0) begin
       expected_logs.push_back(owners[0] >> 8);
       if (owners[1] >> 8 != owners[0] >> 8) expected_logs.push_back(owners[1] >> 8);
+      for (int unsigned half = 0; half < 2; half++) begin
+        logic [127:0] value;
+        if (half == 1 && owners[1] >> 8 == owners[0] >> 8) break;
+        if (buffer == 0) value = stored_pair[0][word][half*ReadWidth/2+1+:128];
+        else value = stored_pair[1][word][half*PacketWidth/2+:128];
+        watch_stripe[buffer][$sformatf("%032h", value)] = owners[half] >> 8;
+      end
     end
   endfunction
 
@@ -643,6 +653,105 @@ module tb;
       if (ecc_event.double && ecc_event.has_tag) ecc_tags.push_back(ecc_event.tag);
       if (ecc_event.has_tag) begin
         logged_stripes.push_back(int'({records[ecc_event.tag].job, records[ecc_event.tag].stripe}));
+      end
+    end
+  end
+
+  // a packet write error names the stripe of the packet whose burst failed
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      packet_error_stripes.delete();
+    end else if (packet_error) begin
+      int expected_stripe;
+      int named_stripe;
+      expected_stripe = (packet_error_stripes.size() != 0) ? packet_error_stripes.pop_front() : -1;
+      named_stripe = int'({records[packet_error_tag].job, records[packet_error_tag].stripe});
+      check(named_stripe == expected_stripe, $sformatf(
+            "packet write error names job %0d stripe %0d, the failed burst is of job %0d stripe %0d",
+            named_stripe >> 16, named_stripe & 32'hffff, expected_stripe >> 16,
+            expected_stripe & 32'hffff));
+    end
+  end
+
+  // clocks in which the packetizer's memories hit two or more stripes
+  int unsigned multi_hit_clocks = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      bit hit[Slots];
+      int unsigned count;
+      hit = '{default: 1'b0};
+      if (dut.report_ecc.double) hit[dut.report_ecc.tag] = 1'b1;
+      if (dut.read_ecc_taken || dut.read_ecc_second) hit[dut.assembler_tag] = 1'b1;
+      if (dut.writer_ecc_double || dut.word_ecc_second) hit[dut.writer_ecc_tag] = 1'b1;
+      count = 0;
+      foreach (hit[index]) count += hit[index];
+      if (count >= 2) multi_hit_clocks++;
+    end
+  end
+
+  // The stripe of a packet that takes a flipped word must be logged within Slots + 1 clocks of
+  // the word leaving its buffer, so no stripe is lost to another one hit in the same clock.
+  typedef struct {
+    int stripe;
+    longint unsigned popped;
+  } log_due_t;
+
+  log_due_t logs_due[$];
+  int unsigned logs_watched = 0;
+  int unsigned late_logs = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni) begin
+      string name;
+      if (ecc_event.has_tag) begin
+        int stripe;
+        stripe = int'({records[ecc_event.tag].job, records[ecc_event.tag].stripe});
+        for (int index = logs_due.size() - 1; index >= 0; index--) begin
+          if (logs_due[index].stripe == stripe && logs_due[index].popped < cycle) begin
+            logs_due.delete(index);
+          end
+        end
+      end
+      for (int index = logs_due.size() - 1; index >= 0; index--) begin
+        if (logs_due[index].popped + longint'(Slots) + 1 < cycle) begin
+          $display("FAIL %0d: job %0d stripe %0d not logged after its word left at %0d", cycle,
+                   logs_due[index].stripe >> 16, logs_due[index].stripe & 32'hffff,
+                   logs_due[index].popped);
+          late_logs++;
+          logs_due.delete(index);
+        end
+      end
+      name = $sformatf("%032h", dut.read_head.data);
+      if (dut.read_pop && watch_stripe[0].exists(name)) begin
+        logs_due.push_back('{stripe: watch_stripe[0][name], popped: cycle});
+        watch_stripe[0].delete(name);
+        logs_watched++;
+      end
+      name = $sformatf("%032h", dut.buffer_head);
+      if (dut.buffer_pop && watch_stripe[1].exists(name)) begin
+        logs_due.push_back('{stripe: watch_stripe[1][name], popped: cycle});
+        watch_stripe[1].delete(name);
+        logs_watched++;
+      end
+    end
+  end
+
+  // reads that leave the slot they start in
+  int unsigned slot_escapes = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && lpddr_req.ar_valid && lpddr_rsp.ar_ready) begin
+      longint unsigned first;
+      longint unsigned last;
+      longint unsigned base;
+      longint unsigned size;
+      first = longint'(lpddr_req.ar.addr);
+      last = first + (longint'(lpddr_req.ar.len) + 1) * 16 - 1;
+      base = longint'(stream_base);
+      size = longint'(slot_bytes);
+      if (first < base || (first - base) / size != (last - base) / size) begin
+        slot_escapes++;
       end
     end
   end
@@ -907,6 +1016,9 @@ module tb;
   int unsigned stripe_count = 0;
   int unsigned min_stream = 0;
   int unsigned max_stream = MaxStream;
+  bit corrupt_length = 1'b0;
+  int forced_threshold = -1;
+  int unsigned bounded_packets = 0;
 
   function automatic void put_bytes(ref bytes_t data, input int unsigned at,
                                     input logic [31:0] value, input int unsigned count);
@@ -956,6 +1068,7 @@ module tb;
       1: threshold = 768;
       default: threshold = 200 + rng.below(200);
     endcase
+    if (forced_threshold >= 0) threshold = forced_threshold;
     leftover = 64'(rng.chance(30) ? rng.below(64) : rng.below(4 * MaxStream));
     if (over_budget) begin
       threshold = 768;
@@ -993,6 +1106,10 @@ module tb;
       logic [7:0] trailer_flags;
       bit read_error;
       int unsigned key;
+      bit corrupt;
+      bit bounded;
+      int unsigned record_stream;
+      int unsigned slot_payload;
 
       slot = stream_base + (256 * area + cube) * slot_bytes;
       read_error_word.delete(slot / 16);
@@ -1011,24 +1128,30 @@ module tb;
       if (stream_length > max_stream) begin
         stream_length = min_stream + rng.below(max_stream - min_stream + 1);
       end
+      // cube 1 of a corrupt stripe gets a length past the slot, from its lane report or, in a
+      // fixed-rate stripe, from a hull record whose header read has an error response
+      corrupt = corrupt_length && cube == 1;
+      record_stream = stream_length;
+      if (corrupt && mode == ModeFixedRate) record_stream = 32'h0010_0000 + 16 * rng.below(65536);
+      slot_payload = slot_bytes - 1024;
       top = rng.below(20);
       passes = rng.below(40);
       hull_flags = rng.chance(10) ? 8'(rng.below(8)) : 8'h00;
       points = 1 + rng.below(48);
-      if (stream_length < points) points = (stream_length == 0) ? 1 : stream_length;
+      if (record_stream < points) points = (record_stream == 0) ? 1 : record_stream;
       lengths = {0};
       distortions = {0};
       for (int unsigned point = 1; point < points; point++) begin
         int unsigned span;
         int unsigned step;
         // lengths rise strictly and the last one reaches at most the stream length
-        span = stream_length - (points - 1 - point) - lengths[$];
+        span = record_stream - (points - 1 - point) - lengths[$];
         step = 1 + rng.below(rng.chance(50) ? span : span / (points - point) + 1);
         if (point == points - 1 && rng.chance(50)) step = span;
         lengths.push_back(lengths[$] + ((step > span) ? span : step));
         distortions.push_back(distortions[$] + 1 + (rng.next64() >> (8 + rng.below(56))));
       end
-      hull = {32'h0, stream_length, hull_flags, 8'(passes), 8'(top), 8'(points), HullMagic};
+      hull = {32'h0, record_stream, hull_flags, 8'(passes), 8'(top), 8'(points), HullMagic};
       lpddr_mem[slot>>4] = hull;
       note_owner(0, hull, packet_key(job, stripe, cube));
       for (int unsigned point = 0; point < points; point++) begin
@@ -1036,19 +1159,27 @@ module tb;
           distortions[point], 24'h0, 8'(rng.below(40)), lengths[point]
         };
       end
-      words = (stream_length + 15) / 16;
+      words = corrupt ? slot_payload / 16 : (stream_length + 15) / 16;
       for (int unsigned word = 0; word < words; word++) begin
         lpddr_mem[(slot+1024)/16+word] = {rng.next(), rng.next(), rng.next(), rng.next()};
         note_owner(0, lpddr_mem[(slot+1024)/16+word], packet_key(job, stripe, cube));
       end
-      payload = (mode == ModeFixedRate) ?
-          cut_payload(lengths, distortions, stream_length, threshold, leftover) : stream_length;
-      padded = (payload + 15) & ~32'd15;
-
       report = '0;
       report.tag = tag;
       report.cube = CubeWidth'(cube);
       report.stream_bytes = stream_length;
+      if (corrupt && mode != ModeFixedRate) begin
+        report.stream_bytes = 32'h0010_0000 + rng.below(1 << 20);
+      end
+      payload = (mode == ModeFixedRate) ?
+          cut_payload(lengths, distortions, record_stream, threshold, leftover) :
+          report.stream_bytes;
+      bounded = payload > slot_payload;
+      if (bounded) begin
+        payload = slot_payload;
+        bounded_packets++;
+      end
+      padded = (payload + 15) & ~32'd15;
       report.top_planes = PlaneWidth'(top);
       report.slot_overflow = rng.chance(5);
       report.lpddr_error = rng.chance(5);
@@ -1057,6 +1188,10 @@ module tb;
       read_error = (cube < read_errors);
       if (read_error) begin
         read_error_word[(payload!=0)?(slot+1024)/16 : slot/16] = 1'b1;
+      end
+      if (corrupt && mode == ModeFixedRate) begin
+        read_error = 1'b1;
+        read_error_word[slot/16] = 1'b1;
       end
       if (cube >= read_errors && cube < read_errors + write_errors) begin
         packet_error_inject[key] = 1'b1;
@@ -1067,7 +1202,7 @@ module tb;
       header_flags[0] = flags.fill && record.fill_segments[cube / 16] && record.fill_columns[cube % 16];
       header_flags[1] = flags.overlong || flags.extra_bands;
       header_flags[2] = flags.saturated;
-      header_flags[3] = report.slot_overflow || flags.slot_overflow || hull_flags[0];
+      header_flags[3] = report.slot_overflow || flags.slot_overflow || hull_flags[0] || bounded;
       header_flags[4] = (mode == ModeFixedRate) && over_budget;
       if (mode == ModeFixedRate && over_budget) begin
         check(payload == 0, "over-budget reference payload is empty");
@@ -1090,7 +1225,7 @@ module tb;
       put_bytes(packet.bytes, 14, passes, 1);
       put_bytes(packet.bytes, 16, bands, 2);
       put_bytes(packet.bytes, 20, payload, 4);
-      put_bytes(packet.bytes, 24, stream_length, 4);
+      put_bytes(packet.bytes, 24, report.stream_bytes, 4);
       put_bytes(packet.bytes, 28, 32'(header_flags), 1);
       for (int unsigned index = 0; index < payload; index++) begin
         packet.bytes[32+index] = lpddr_mem[(slot+1024+index)/16][8*((slot+1024+index)%16)+:8];
@@ -1110,7 +1245,7 @@ module tb;
       packet.job_end = (cube == bands - 1) && last_stripe;
       packet.error = packet_error_inject.exists(key) || (trailer_flags != 0);
       // the count follows the lane report and the record, header bit 3 also takes the hull flag
-      packet.overlong = report.slot_overflow || flags.slot_overflow;
+      packet.overlong = report.slot_overflow || flags.slot_overflow || bounded;
       expected.push_back(packet);
 
       item.report = report;
@@ -1522,6 +1657,109 @@ module tb;
           saturated_packets,
           clean_packets
           ));
+
+    // Both buffers get two flipped check bits while stripes of two packets each pass. The mass
+    // memory is held, then ready in every clock, so both full buffers drain together with words
+    // of two stripes and often report both in one clock. Each stripe of a packet that took a
+    // flipped word must be logged, and no other.
+    set_rings(32'h2000_0000, 32'h10_0000, 64);
+    consume_delay <= 0;
+    stripes_offset = stripe_count - stripes_ended;
+    begin
+      int unsigned doubles_before;
+      int unsigned published_before;
+      bit wanted[int];
+      bit seen[int];
+      int unsigned missing;
+      int unsigned stray;
+      bit stripes_made;
+      flip_reads = '{default: 0};
+      doubles_before = ecc_doubles;
+      published_before = consumed;
+      read_owner.delete();
+      word_owner.delete();
+      ecc_flagged.delete();
+      ecc_unsure.delete();
+      corrupted_word.delete();
+      expected_logs.delete();
+      logged_stripes.delete();
+      unknown_owners = 0;
+      multi_hit_clocks = 0;
+      watch_stripe[0].delete();
+      watch_stripe[1].delete();
+      logs_watched = 0;
+      late_logs = 0;
+      min_stream = 512;
+      max_stream = 1024;
+      stripes_made = 1'b0;
+      fork
+        begin
+          for (int unsigned stripe = 0; stripe < 32; stripe++) begin
+            make_stripe(16, stripe, 2, ModeLossless, 0, stripe == 31, '0, 0, 0, 0, 20);
+          end
+          stripes_made = 1'b1;
+        end
+        begin
+          while (consumed < published_before + 1) @(posedge clk_i);
+          for (int unsigned flip = 0; !stripes_made || expected.size() > 2; flip++) begin
+            mass_ready_percent = (flip % 50 < 40) ? 0 : 100;
+            flip_buffer_words(0, 2, 1);
+            flip_buffer_words(1, 2, 1);
+          end
+          mass_ready_percent = 75;
+        end
+      join
+      min_stream = 0;
+      max_stream = MaxStream;
+      wait_drained("stripes hit in one clock");
+      foreach (expected_logs[index]) wanted[expected_logs[index]] = 1'b1;
+      foreach (logged_stripes[index]) seen[logged_stripes[index]] = 1'b1;
+      missing = 0;
+      stray = 0;
+      foreach (wanted[stripe]) if (!seen.exists(stripe)) missing++;
+      foreach (seen[stripe]) if (!wanted.exists(stripe)) stray++;
+      check(flip_reads[0][2] != 0 && flip_reads[1][2] != 0, $sformatf(
+            "flipped words read in both buffers, %0d and %0d", flip_reads[0][2], flip_reads[1][2]));
+      check(multi_hit_clocks != 0, "two stripes hit in one clock");
+      check(ecc_doubles != doubles_before, "uncorrectable events counted");
+      check(logs_watched != 0 && late_logs == 0 && logs_due.size() == 0, $sformatf(
+            "%0d of %0d stripe logs due after a flipped word left its buffer came late or never",
+            late_logs, logs_watched));
+      check(wanted.size() != 0 && missing == 0 && stray == 0, $sformatf(
+            "%0d stripes took flipped words, %0d of them not logged, %0d logged without one",
+            wanted.size(), missing, stray));
+      check(unknown_owners == 0 && ecc_flagged.size() == 0,
+            "every packet that took a flipped word was checked for its flag");
+      for (int unsigned buffer = 0; buffer < 2; buffer++) begin
+        for (int unsigned word = 0; word < FifoWords; word++) begin
+          for (int unsigned position = 0; position < ReadCode; position++) begin
+            if (flip_mask[buffer][word][position]) flip_one(buffer, word, position);
+          end
+        end
+      end
+    end
+
+    // Payload lengths past the slot, from a corrupted lane report and from a hull record whose
+    // header read has an error response. Each such packet stops at the slot end with header
+    // bit 3, and every read stays inside its slot.
+    set_rings(32'h2000_0000, 32'h10_0000, 64);
+    consume_delay <= 0;
+    begin
+      int unsigned bounded_before;
+      bounded_before = bounded_packets;
+      slot_escapes = 0;
+      corrupt_length = 1'b1;
+      forced_threshold = 0;
+      make_stripe(15, 0, 4, ModeLossless, 0, 1'b0, '0, 0, 0, 0, 50);
+      make_stripe(15, 1, 4, ModeFixedQuality, 0, 1'b0, '0, 0, 0, 0, 50);
+      make_stripe(15, 2, 4, ModeFixedRate, 16 * 4 * MaxStream, 1'b1, '0, 0, 0, 0, 50);
+      corrupt_length = 1'b0;
+      forced_threshold = -1;
+      wait_drained("payload lengths past the slot");
+      check(bounded_packets - bounded_before == 3, $sformatf(
+            "%0d packets cut at the slot end, expected 3", bounded_packets - bounded_before));
+      check(slot_escapes == 0, $sformatf("%0d reads left their slot", slot_escapes));
+    end
 
     $display("run took %0d clocks", cycle);
     $display("%0d passed, %0d failed", passed, failed);
