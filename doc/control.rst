@@ -403,8 +403,9 @@ interface chapter and every CRC against a byte-serial CRC in C. It covers
 ring wrap across a 4 KB line, a slow consumer on a small data ring and on a
 two-entry descriptor ring, write and read error responses, an abort in the
 middle of a stripe with reads and writes in flight, a descriptor error and
-the abort that follows it. After each abort it checks that no new request
-was issued, that at most the descriptor already issued was published, and
+the abort that follows it. Every packet write error must carry the tag of
+the stripe whose burst got the error response. After each abort it checks
+that no new request was issued, that at most the descriptor already issued was published, and
 that the next stripe is packetized from DRING_WR. For fixed-rate stripes the
 testbench writes whole hull records with random points, offers allocator
 results with random thresholds and leftovers (over budget included) after a

@@ -163,6 +163,7 @@ module tb;
   // expected packets in ring order
   packet_t expected[$];
   bit packet_error_inject[int unsigned];
+  int packet_error_stripes[$];
   bit desc_error_inject[int unsigned];
   bit read_error_word[int unsigned];
 
@@ -268,6 +269,7 @@ module tb;
         if (packet_error_inject.exists(key)) begin
           resp = AxiRespSlvErr;
           packet_error_inject.delete(key);
+          packet_error_stripes.push_back(int'({first[71:64], first[87:72]}));
         end
       end
       for (int unsigned beat = 0; beat < beats; beat++) begin
@@ -639,6 +641,22 @@ module tb;
       if (ecc_event.has_tag) begin
         logged_stripes.push_back(int'({records[ecc_event.tag].job, records[ecc_event.tag].stripe}));
       end
+    end
+  end
+
+  // a packet write error names the stripe of the packet whose burst failed
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      packet_error_stripes.delete();
+    end else if (packet_error) begin
+      int expected_stripe;
+      int named_stripe;
+      expected_stripe = (packet_error_stripes.size() != 0) ? packet_error_stripes.pop_front() : -1;
+      named_stripe = int'({records[packet_error_tag].job, records[packet_error_tag].stripe});
+      check(named_stripe == expected_stripe, $sformatf(
+            "packet write error names job %0d stripe %0d, the failed burst is of job %0d stripe %0d",
+            named_stripe >> 16, named_stripe & 32'hffff, expected_stripe >> 16,
+            expected_stripe & 32'hffff));
     end
   end
 
