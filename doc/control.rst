@@ -404,7 +404,11 @@ ring wrap across a 4 KB line, a slow consumer on a small data ring and on a
 two-entry descriptor ring, write and read error responses, an abort in the
 middle of a stripe with reads and writes in flight, a descriptor error and
 the abort that follows it. Every packet write error must carry the tag of
-the stripe whose burst got the error response. After each abort it checks
+the stripe whose burst got the error response. Another pass gives two
+lossless stripes of one job to the packetizer, then changes the stream base
+and slot size as the START of a later job does while the first stripes still
+wait for their reports, and requires every packet of both jobs to be read
+from the slots it was written to. After each abort it checks
 that no new request was issued, that at most the descriptor already issued was published, and
 that the next stripe is packetized from DRING_WR. For fixed-rate stripes the
 testbench writes whole hull records with random points, offers allocator

@@ -1502,6 +1502,30 @@ module tb;
       end
     end
 
+    // A later job starts with a stream layout of its own while the earlier job's two stripes
+    // wait for their reports, so the earlier stripes must still be read from their own slots.
+    begin
+      logic [31:0] earlier_base;
+      logic [31:0] earlier_slot;
+      int unsigned reads_before;
+      earlier_base = stream_base;
+      earlier_slot = slot_bytes;
+      reads_before = unknown_reads;
+      make_stripe(20, 0, 16, ModeLossless, 0, 1'b0, '0, 0, 0, 0, 2000);
+      make_stripe(20, 1, 16, ModeLossless, 0, 1'b1, '0, 0, 0, 0, 2000);
+      @(negedge clk_i);
+      stream_base = earlier_base + 32'h0100_0000;
+      slot_bytes = 2 * earlier_slot;
+      make_stripe(21, 0, 16, ModeLossless, 0, 1'b1, '0, 0, 0, 0, 50);
+      wait_drained("a later job's stream layout");
+      check(unknown_reads == reads_before, $sformatf(
+            "%0d reads outside the slots written, after a later job's stream layout",
+            unknown_reads - reads_before));
+      @(negedge clk_i);
+      stream_base = earlier_base;
+      slot_bytes = earlier_slot;
+    end
+
     $display("run took %0d clocks", cycle);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("packetizer test failed");
