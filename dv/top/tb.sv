@@ -10,6 +10,8 @@ module tb;
   localparam int unsigned LosslessSlot = 409600;
   localparam int unsigned CoefBase = 32'h1000_0000;
   localparam int unsigned StreamBase = 32'h2000_0000;
+  localparam int unsigned LaterCoefBase = 32'h3000_0000;
+  localparam int unsigned LaterStreamBase = 32'h4000_0000;
   localparam int unsigned DringBase = 32'h4000_0000;
   localparam int unsigned DescBase = 32'h5000_0000;
   localparam int unsigned ProgressInterval = 250000;
@@ -715,6 +717,7 @@ module tb;
       PhaseTransform: return "the transform";
       PhaseCoding: return "coding";
       PhasePacketizing: return "packetizing";
+      PhaseLoading: return "loading";
       default: return "a descriptor write";
     endcase
   endfunction
@@ -754,6 +757,11 @@ module tb;
       PhasePacketizing: begin
         while (u_mass.writes_accepted < mass_before + 3 && cycle < deadline) wait_cycles(1);
         reached = cycle < deadline && descriptor_writes == descriptors_before;
+      end
+      // the first read of the first cube, long before any lane holds a cube
+      PhaseLoading: begin
+        while (u_lpddr.reads_accepted == reads_before && cycle < deadline) wait_cycles(1);
+        reached = cycle < deadline && u_mass.writes_accepted == mass_before;
       end
       default: begin
         while (descriptor_writes == descriptors_before && cycle < deadline) wait_cycles(1);
@@ -823,7 +831,7 @@ module tb;
   endtask
 
   // abort in one phase of a job, then a job with another band count and mode
-  task automatic test_abort(input int phase);
+  task automatic test_abort(input int phase, input int mode = JobLossless);
     job_t aborted;
     job_t later;
     logic [31:0] data;
@@ -831,7 +839,7 @@ module tb;
     bit idle;
     longint unsigned first_beat;
     program_rings(32'h0100_0000, 1024);
-    aborted = make_job(0, PatternScene, 16, 1, JobLossless, 91);
+    aborted = make_job(0, PatternScene, 16, 1, mode, 91);
     later   = make_job(1, PatternScene, 32, 1, JobFixedRate, 92);
     prepare(aborted);
     program_job(aborted);
@@ -864,7 +872,7 @@ module tb;
     $display("abort in %s: %0d of %0d packets published", phase_name(phase), consumed,
              aborted.packets);
     tb_check(consumed < aborted.packets, "every packet published although the job was aborted");
-    check_samples(aborted, 0);
+    if (mode == JobLossless) check_samples(aborted, 0);
 
     // an engine that did not drain would refuse the next START and hang the test to its watchdog
     if (!idle) return;
@@ -876,6 +884,37 @@ module tb;
     tb_ring_resync(data);
     consumer_on = 1'b1;
     run_job(later, 295);
+  endtask
+
+  // the second job has coefficient buffers and stream slots of its own and starts while the
+  // first one still codes, so both layouts are in use at once
+  task automatic test_overlap_layout();
+    job_t earlier;
+    job_t later;
+    bit   idle;
+    program_rings(32'h0100_0000, 1024);
+    earlier = make_job(0, PatternScene, 16, 2, JobLossless, 27);
+    later = make_job(1, PatternScene, 16, 1, JobFixedQuality, 28);
+    later.slot_bytes = 65536;
+    prepare(earlier);
+    prepare(later);
+    consumer_on = 1'b1;
+
+    program_job(earlier);
+    start_when_accepted(earlier, 100000);
+    u_sensor.rate_permille = 1000;
+    u_sensor.send_lines(earlier.slot, 0, earlier.stripes * StripeLines, earlier.bands);
+
+    program_job(later);
+    reg_write(RegCoefBase, LaterCoefBase);
+    reg_write(RegStreamBase, LaterStreamBase);
+    start_when_accepted(later, 200000);
+    u_sensor.send_lines(later.slot, 0, later.stripes * StripeLines, later.bands);
+
+    finish_job(earlier, 0, 1'b0);
+    finish_job(later, earlier.packets, 1'b0);
+    wait_idle(job_timeout(earlier), idle);
+    tb_check(idle, "engine not idle after two overlapping jobs");
   endtask
 
   // a write response held back on the last cube's slot must hold the packetizer
@@ -1401,6 +1440,8 @@ module tb;
         if (test_name.substr(0, 4) == "reset") test_reset(phase);
         else test_abort(phase);
       end
+      "abort_loading_rate": test_abort(PhaseLoading, JobFixedRate);
+      "overlap_layout": test_overlap_layout();
       "rate_fixed_half", "rate_fixed_one", "rate_fixed_two", "rate_lossless",
       "rate192_fixed_half", "rate192_fixed_one", "rate192_fixed_two", "rate192_lossless": begin
         int budget_per_band;

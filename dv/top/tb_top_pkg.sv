@@ -27,6 +27,7 @@ package tb_top_pkg;
   localparam int PhaseCoding = 2;
   localparam int PhasePacketizing = 3;
   localparam int PhaseDescriptor = 4;
+  localparam int PhaseLoading = 5;
 
   // register offsets
   localparam logic [11:0] RegId = 12'h000;

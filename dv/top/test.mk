@@ -33,7 +33,7 @@ TOP_CI_TESTS := registers main16_lossless main16_rate main64_lossless zero_regio
   tiny_budget back_to_back random_start slow_response payload_error descriptor_error ring_full \
   ring_drop short_line long_line missing_bands quality_top quality_middle quality_zero \
   reset_ingest reset_transform reset_coding reset_packetizing reset_descriptor \
-  abort_ingest abort_transform abort_coding abort_packetizing \
+  abort_ingest abort_transform abort_coding abort_packetizing abort_loading_rate overlap_layout \
   ecc_single ecc_double_line_store ecc_double_cube_store ecc_double_pixel_list \
   lpddr_error_cube_writer lpddr_error_stream_writer lpddr_error_cube_loader lpddr_error_packetizer \
   ecc_ingest_fifo ecc_column_store ecc_tail_store ecc_line_store_level2 ecc_line_store_level3 \
