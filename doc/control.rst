@@ -342,9 +342,6 @@ published, and the next packet starts at DRING_WR.
    * - done_valid_i, done_ready_o, done_i
      - in
      - ``cube_done_t`` of each lane
-   * - stream_base_i, slot_bytes_i
-     - in
-     - stream slot layout of the job context
    * - dring_base_i, dring_size_i, dring_rd_i, desc_base_i, desc_count_i, desc_cons_i
      - in
      - ring registers

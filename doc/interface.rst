@@ -128,10 +128,13 @@ bits 31:4.
 
 The job registers, JOB_BANDS to SLOT_BYTES (0x010 to 0x02C), take effect at
 the next accepted START, which copies them into the job context. They can
-therefore be written for the next job while the previous one runs. Every
-other register acts as soon as it is written. The packetizer uses DRING_BASE,
-DRING_SIZE, DESC_BASE and DESC_COUNT as they stand, so these must be changed
-only while the engine is idle (STATUS bit 2) and both rings are empty.
+therefore be written for the next job while the previous one runs. A
+stripe keeps the COEF_BASE, STREAM_BASE and SLOT_BYTES of its own job until
+its last packet is written, so two overlapping jobs can use different LPDDR
+layouts. Every other register acts as soon as it is written. The packetizer
+uses DRING_BASE, DRING_SIZE, DESC_BASE and DESC_COUNT as they stand, so these
+must be changed only while the engine is idle (STATUS bit 2) and both rings
+are empty.
 
 .. list-table::
    :header-rows: 1

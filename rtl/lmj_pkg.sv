@@ -117,6 +117,13 @@ package lmj_pkg;
     logic slot_overflow;
   } stripe_flags_t;
 
+  // lpddr layout of a job, carried with each of its stripes
+  typedef struct packed {
+    logic [AxiAddrWidth-1:0] coef_base;
+    logic [AxiAddrWidth-1:0] stream_base;
+    logic [LengthWidth-1:0]  slot_bytes;
+  } layout_t;
+
   typedef struct packed {
     logic valid;
     logic [JobWidth-1:0] job;
@@ -130,6 +137,7 @@ package lmj_pkg;
     logic [7:0] cube_cap;
     logic [1:0] coef_buffer;
     logic stream_area;
+    layout_t layout;
     stripe_flags_t flags;
     logic [15:0] fill_segments;
     logic [15:0] fill_columns;

@@ -62,8 +62,6 @@ module tb;
   logic order_valid;
   logic order_ready;
   tag_t order_tag;
-  logic [31:0] stream_base;
-  logic [31:0] slot_bytes;
   logic [31:0] dring_base;
   logic [31:0] dring_size;
   logic [31:0] dring_rd;
@@ -135,7 +133,6 @@ module tb;
       .lpddr_read_error_i   (lpddr_read_error),
       .lpddr_write_error_i  (lpddr_write_error),
       .records_o            (records),
-      .coef_base_o          (),
       .lane_free_i          (lane_free),
       .job_valid_o          (job_valid),
       .job_ready_i          (job_ready),
@@ -143,8 +140,6 @@ module tb;
       .order_valid_o        (order_valid),
       .order_ready_i        (order_ready),
       .order_tag_o          (order_tag),
-      .stream_base_o        (stream_base),
-      .slot_bytes_o         (slot_bytes),
       .dring_base_o         (dring_base),
       .dring_size_o         (dring_size),
       .dring_rd_o           (dring_rd),
@@ -355,6 +350,7 @@ module tb;
     record.cube_cap = cap;
     record.coef_buffer = buffer;
     record.stream_area = stripe[0];
+    record.layout = job_rec.layout;
     rec_write <= 1'b1;
     rec_tag <= tag;
     rec <= record;
@@ -498,7 +494,7 @@ module tb;
       apb(1'b1, addr, 32'hffff_ffff, 4'hf, value, error);
       check(error, $sformatf("write of %03x refused", addr));
     end
-    check(stream_base == 0 && dring_size == 32'h10_0000 && desc_count == 64,
+    check(dring_size == 32'h10_0000 && desc_count == 64,
           "ring settings reach the packetizer");
 
     // start refused for every reason
@@ -547,8 +543,10 @@ module tb;
         job_rec.valid && job_rec.job == 8'h5a && job_rec.bands == 32
           && job_rec.mode == ModeLossless && job_rec.budget == 12345 && job_stripes == 3,
         "job context copied at start");
-    check(stream_base == 32'h5000_0000 && slot_bytes == 32'd409_600,
-          "stream area settings copied at start");
+    check(
+        job_rec.layout.coef_base == 32'h4000_0000 && job_rec.layout.stream_base == 32'h5000_0000
+          && job_rec.layout.slot_bytes == 32'd409_600,
+        "lpddr layout copied at start");
     expect_reg(12'h00c, 32'h0000_0007, "job active and idle");
 
     // grants and coefficient buffer counting

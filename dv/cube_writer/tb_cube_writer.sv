@@ -54,7 +54,6 @@ module tb
       .pair_valid_i(pair_valid),
       .pair_ready_o(pair_ready),
       .pair_i      (pair),
-      .coef_base_i (CoefBase),
       .axi_req_o   (writer_req),
       .axi_rsp_i   (writer_rsp),
       .done_o      (done),
@@ -610,6 +609,7 @@ module tb
     records[tag].valid = 1'b1;
     records[tag].bands = BandCountWidth'(Bands);
     records[tag].coef_buffer = 2'(buffer);
+    records[tag].layout.coef_base = CoefBase;
     for (int unsigned level = 1; level <= 3; level++) begin
       int unsigned size;
       coef[stripe][level-1].delete();

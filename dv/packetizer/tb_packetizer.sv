@@ -108,8 +108,6 @@ module tb;
       .done_valid_i        (done_valid),
       .done_ready_o        (done_ready),
       .done_i              (done),
-      .stream_base_i       (stream_base),
-      .slot_bytes_i        (slot_bytes),
       .dring_base_i        (dring_base),
       .dring_size_i        (dring_size),
       .dring_rd_i          (dring_rd),
@@ -963,6 +961,8 @@ module tb;
     record.quality_plane = 5'(rng.below(8));
     record.cube_cap = 8'(rng.below(256));
     record.stream_area = area[0];
+    record.layout.stream_base = stream_base;
+    record.layout.slot_bytes = slot_bytes;
     record.flags = flags;
     record.fill_segments = 16'(rng.below(65536));
     record.fill_columns = 16'(rng.below(65536));

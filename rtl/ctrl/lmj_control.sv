@@ -52,7 +52,6 @@ module lmj_control #(
     input  logic                                                 lpddr_read_error_i,
     input  logic                                                 lpddr_write_error_i,
     output lmj_pkg::stripe_rec_t   [                  Slots-1:0] records_o,
-    output logic                 [    lmj_pkg::AxiAddrWidth-1:0] coef_base_o,
     input  logic                   [                  Lanes-1:0] lane_free_i,
     output logic                                                 job_valid_o,
     input  logic                                                 job_ready_i,
@@ -60,8 +59,6 @@ module lmj_control #(
     output logic                                                 order_valid_o,
     input  logic                                                 order_ready_i,
     output lmj_pkg::tag_t                                        order_tag_o,
-    output logic                   [  lmj_pkg::AxiAddrWidth-1:0] stream_base_o,
-    output logic                   [   lmj_pkg::LengthWidth-1:0] slot_bytes_o,
     output logic                   [  lmj_pkg::AxiAddrWidth-1:0] dring_base_o,
     output logic                   [   lmj_pkg::LengthWidth-1:0] dring_size_o,
     output logic                   [   lmj_pkg::LengthWidth-1:0] dring_rd_o,
@@ -156,9 +153,6 @@ module lmj_control #(
   logic job_start_q;
   stripe_rec_t context_q;
   logic [StripeNumWidth-1:0] stripes_q;
-  logic [AxiAddrWidth-1:0] coef_base_q;
-  logic [AxiAddrWidth-1:0] stream_base_q;
-  logic [LengthWidth-1:0] slot_bytes_q;
   logic [JobCountWidth-1:0] jobs_q;
   logic refused_q;
   logic job_error_q;
@@ -178,9 +172,6 @@ module lmj_control #(
       job_start_q <= 1'b0;
       context_q <= '0;
       stripes_q <= '0;
-      coef_base_q <= '0;
-      stream_base_q <= '0;
-      slot_bytes_q <= '0;
       refused_q <= 1'b0;
       job_error_q <= 1'b0;
     end else begin
@@ -204,10 +195,12 @@ module lmj_control #(
         context_q.budget <= regs.budget;
         context_q.quality_plane <= regs.quality_plane;
         context_q.cube_cap <= regs.cube_cap;
+        context_q.layout <= '{
+            coef_base: regs.coef_base,
+            stream_base: regs.stream_base,
+            slot_bytes: regs.slot_bytes
+        };
         stripes_q <= regs.stripes;
-        coef_base_q <= regs.coef_base;
-        stream_base_q <= regs.stream_base;
-        slot_bytes_q <= regs.slot_bytes;
         refused_q <= 1'b0;
         job_error_q <= 1'b0;
       end else if (start_refuse) begin
@@ -321,9 +314,6 @@ module lmj_control #(
       .order_valid_o (order_valid_o),
       .order_ready_i (order_ready_i),
       .order_tag_o   (order_tag_o),
-      .coef_base_i   (coef_base_q),
-      .stream_base_i (stream_base_q),
-      .slot_bytes_i  (slot_bytes_q),
       .lane_free_i   (lane_free_i),
       .job_valid_o   (job_valid_o),
       .job_ready_i   (job_ready_i),
@@ -479,8 +469,6 @@ module lmj_control #(
   // status
   logic engine_idle;
 
-  assign coef_base_o = coef_base_q;
-
   assign engine_idle = ingest_idle_i && dwt_idle_i && pipeline_idle_i && packetizer_idle_i
                      && !records_busy && dispatch_idle && !aborting_q;
 
@@ -507,8 +495,6 @@ module lmj_control #(
   assign job_stripes_o = stripes_q;
   assign idle_timeout_o = regs.idle_timeout;
   assign records_o = records;
-  assign stream_base_o = stream_base_q;
-  assign slot_bytes_o = slot_bytes_q;
   assign dring_base_o = regs.dring_base;
   assign dring_size_o = regs.dring_size;
   assign dring_rd_o = regs.dring_rd;

@@ -3,27 +3,24 @@ module lmj_ctrl_dispatch #(
     localparam int unsigned   Slots = Cfg.record_slots,
     localparam int unsigned   Lanes = Cfg.num_lanes
 ) (
-    input  logic                                             clk_i,
-    input  logic                                             rst_ni,
-    input  logic                                             clear_i,
-    input  logic                                             ready_valid_i,
-    input  lmj_pkg::tag_t                                    ready_tag_i,
-    output logic                                             ready_pop_o,
-    input  lmj_pkg::stripe_rec_t [                Slots-1:0] records_i,
-    input  logic                 [                      1:0] area_busy_i,
-    output logic                                             area_take_o,
-    output logic                                             area_take_id_o,
-    output logic                                             order_valid_o,
-    input  logic                                             order_ready_i,
-    output lmj_pkg::tag_t                                    order_tag_o,
-    input  logic                 [lmj_pkg::AxiAddrWidth-1:0] coef_base_i,
-    input  logic                 [lmj_pkg::AxiAddrWidth-1:0] stream_base_i,
-    input  logic                 [ lmj_pkg::LengthWidth-1:0] slot_bytes_i,
-    input  logic                 [                Lanes-1:0] lane_free_i,
-    output logic                                             job_valid_o,
-    input  logic                                             job_ready_i,
-    output lmj_pkg::cube_job_t                               job_o,
-    output logic                                             idle_o
+    input  logic                             clk_i,
+    input  logic                             rst_ni,
+    input  logic                             clear_i,
+    input  logic                             ready_valid_i,
+    input  lmj_pkg::tag_t                    ready_tag_i,
+    output logic                             ready_pop_o,
+    input  lmj_pkg::stripe_rec_t [Slots-1:0] records_i,
+    input  logic                 [      1:0] area_busy_i,
+    output logic                             area_take_o,
+    output logic                             area_take_id_o,
+    output logic                             order_valid_o,
+    input  logic                             order_ready_i,
+    output lmj_pkg::tag_t                    order_tag_o,
+    input  logic                 [Lanes-1:0] lane_free_i,
+    output logic                             job_valid_o,
+    input  logic                             job_ready_i,
+    output lmj_pkg::cube_job_t               job_o,
+    output logic                             idle_o
 );
 
   import lmj_pkg::*;
@@ -143,9 +140,10 @@ module lmj_ctrl_dispatch #(
 
         StateSetup: begin
           cube_q <= '0;
-          coef_addr_q <= coef_base_i + ((record.coef_buffer == 2'd0) ? '0
+          coef_addr_q <= record.layout.coef_base + ((record.coef_buffer == 2'd0) ? '0
                        : (record.coef_buffer == 2'd1) ? BufferBytes : (BufferBytes << 1));
-          slot_addr_q <= stream_base_i + (record.stream_area ? (slot_bytes_i << AreaShift) : '0);
+          slot_addr_q <= record.layout.stream_base
+                       + (record.stream_area ? (record.layout.slot_bytes << AreaShift) : '0);
           state_q <= StatePick;
         end
 
@@ -158,7 +156,7 @@ module lmj_ctrl_dispatch #(
                 lane: lane_pick,
                 coef_addr: coef_addr_q,
                 slot_addr: slot_addr_q,
-                slot_bytes: slot_bytes_i,
+                slot_bytes: record.layout.slot_bytes,
                 mode: record.mode,
                 cap_bytes: cap_bytes_q,
                 quality_plane: record.quality_plane
@@ -173,7 +171,7 @@ module lmj_ctrl_dispatch #(
             job_valid_q <= 1'b0;
             cube_q <= cube_q + 1'b1;
             coef_addr_q <= coef_addr_q + CubeStride;
-            slot_addr_q <= slot_addr_q + slot_bytes_i;
+            slot_addr_q <= slot_addr_q + record.layout.slot_bytes;
             state_q <= last_cube ? StateIdle : StatePick;
           end
         end

@@ -16,8 +16,6 @@ module lmj_pkt_reader #(
     input  logic                      [                      Lanes-1:0] done_valid_i,
     output logic                      [                      Lanes-1:0] done_ready_o,
     input  lmj_pkg::cube_done_t       [                      Lanes-1:0] done_i,
-    input  logic                      [      lmj_pkg::AxiAddrWidth-1:0] stream_base_i,
-    input  logic                      [       lmj_pkg::LengthWidth-1:0] slot_bytes_i,
     input  logic                      [       lmj_pkg::LengthWidth-1:0] dring_size_i,
     input  logic                      [       lmj_pkg::LengthWidth-1:0] dring_rd_i,
     input  logic                      [       lmj_pkg::LengthWidth-1:0] dring_wr_i,
@@ -341,8 +339,9 @@ module lmj_pkt_reader #(
             stripe_tag_q <= order_tag;
             cube_q <= '0;
             parity_q <= records_i[order_tag].stream_area;
-            slot_addr_q <= stream_base_i
-                         + (records_i[order_tag].stream_area ? (slot_bytes_i << AreaShift) : '0);
+            slot_addr_q <= records_i[order_tag].layout.stream_base
+                         + (records_i[order_tag].stream_area
+                            ? (records_i[order_tag].layout.slot_bytes << AreaShift) : '0);
             state_q <= (records_i[order_tag].mode == ModeFixedRate) ? StateResult : StateReport;
           end
         end
@@ -479,7 +478,7 @@ module lmj_pkt_reader #(
 
         StateNext: begin
           cube_q <= cube_q + 1'b1;
-          slot_addr_q <= slot_addr_q + slot_bytes_i;
+          slot_addr_q <= slot_addr_q + stripe_record.layout.slot_bytes;
           state_q <= last_cube ? StateIdle : StateReport;
         end
 

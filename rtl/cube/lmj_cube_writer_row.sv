@@ -8,7 +8,6 @@ module lmj_cube_writer_row
     input  logic                               clk_i,
     input  logic                               rst_ni,
     input  stripe_rec_t [Cfg.record_slots-1:0] records_i,
-    input  logic        [    AxiAddrWidth-1:0] coef_base_i,
     input  logic                               item_present_i,
     input  row_item_t                          item_i,
     output logic                               item_ready_o,
@@ -309,7 +308,8 @@ module lmj_cube_writer_row
       first_beats_q <= '0;
     end else begin
       cube_offset_q <= cube_offset;
-      buffer_base_q <= coef_base_i + AxiAddrWidth'(records_i[head.tag].coef_buffer) * BufferStride;
+      buffer_base_q <= records_i[head.tag].layout.coef_base
+                     + AxiAddrWidth'(records_i[head.tag].coef_buffer) * BufferStride;
       beat_offset_q <= byte_offset[3:OffsetAlign];
       beats_q <= beats;
       first_beats_q <= (page_end > 13'(PageBytes)) ? beats_to_page : beats;

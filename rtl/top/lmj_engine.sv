@@ -102,8 +102,6 @@ module lmj_engine #(
   logic order_valid;
   logic order_ready;
   tag_t order_tag;
-  logic [AxiAddrWidth-1:0] stream_base;
-  logic [LengthWidth-1:0] slot_bytes;
   logic [AxiAddrWidth-1:0] dring_base;
   logic [LengthWidth-1:0] dring_size;
   logic [LengthWidth-1:0] dring_rd;
@@ -123,7 +121,6 @@ module lmj_engine #(
   logic desc_error;
   tag_t desc_error_tag;
   logic packetizer_idle;
-  logic [AxiAddrWidth-1:0] coef_base;
 
   coef_done_t coef_done;
   saturated_count_t coef_saturated;
@@ -165,7 +162,6 @@ module lmj_engine #(
       .job_rec_o            (job_rec),
       .job_stripes_o        (job_stripes),
       .idle_timeout_o       (idle_timeout),
-      .coef_base_o          (coef_base),
       .stripe_grant_o       (stripe_grant),
       .stripe_grant_tag_o   (stripe_grant_tag),
       .stripe_grant_buffer_o(stripe_grant_buffer),
@@ -206,8 +202,6 @@ module lmj_engine #(
       .order_valid_o        (order_valid),
       .order_ready_i        (order_ready),
       .order_tag_o          (order_tag),
-      .stream_base_o        (stream_base),
-      .slot_bytes_o         (slot_bytes),
       .dring_base_o         (dring_base),
       .dring_size_o         (dring_size),
       .dring_rd_o           (dring_rd),
@@ -387,7 +381,6 @@ module lmj_engine #(
       .pair_valid_i(pair_valid),
       .pair_ready_o(pair_ready),
       .pair_i      (pair),
-      .coef_base_i (coef_base),
       .axi_req_o   (client_req[ClientCubeWriter]),
       .axi_rsp_i   (client_rsp[ClientCubeWriter]),
       .done_o      (coef_done),
@@ -536,8 +529,6 @@ module lmj_engine #(
       .done_valid_i        (done_valid),
       .done_ready_o        (done_ready),
       .done_i              (done),
-      .stream_base_i       (stream_base),
-      .slot_bytes_i        (slot_bytes),
       .dring_base_i        (dring_base),
       .dring_size_i        (dring_size),
       .dring_rd_i          (dring_rd),
