@@ -54,18 +54,23 @@ are idle, no abort is draining, and the registers pass these checks:
 
 * JOB_BANDS is a multiple of 16 from 16 to 256;
 * the mode is 0, 1 or 2, and a lossless job uses the 5/3 filter;
-* a lossless job has SLOT_BYTES of at least 409,600;
-* DRING_SIZE is a power of two of at least 4,096;
+* SLOT_BYTES is at least 4,096, and at least 409,600 in a lossless job;
+* DRING_SIZE is a power of two of at least 4,096, and at least SLOT_BYTES;
 * DESC_COUNT is a power of two from 2 to 32,768;
 * JOB_STRIPES is at least 1.
 
 An accepted START copies the job registers into the job context, which is
 the record template handed to ingest (``job_rec_o``, ``job_stripes_o``) with
 a one-clock ``job_start_o``. COEF_BASE, STREAM_BASE and SLOT_BYTES are
-copied at the same time and used for every stripe dispatched afterwards. A
-refused START sets STATUS bit 3, IRQ_STATUS bit 5 and logs reason 9 for a
-lossless job with the 9/7 filter, or reason 6 for any other refusal, with
-the JOB_ID register as the job. A write that sets START and ABORT together is
+copied into the template's ``layout`` field, so every stripe record carries
+the layout of its own job. Dispatch, the cube writer and the packetizer read
+the layout from the record of the stripe they work on, never from the
+registers, because a later job can start with another layout while earlier
+stripes are still coded or cut. A refused START sets STATUS bit 3,
+IRQ_STATUS bit 5 and logs reason 9 for a lossless job with the 9/7 filter,
+reason 10 for a data ring smaller than SLOT_BYTES when every other check
+passes, or reason 6 for any other refusal, with the JOB_ID register as the
+job. A write that sets START and ABORT together is
 taken as an abort and a refused START.
 
 STATUS bit 0 is high while a job is in flight. A job ends when its last

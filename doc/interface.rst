@@ -408,13 +408,15 @@ chapter), so the counter stays at 0 in normal operation.
      - uncorrectable error in an on-chip RAM read
    * - 9
      - START refused, a lossless job with the 9/7 filter
+   * - 10
+     - START refused, DRING_SIZE smaller than SLOT_BYTES
 
 The error log keeps the last event. When several events arrive in one clock,
-the one kept is the first in the order 5, 4, 3, 8, 7, 6 or 9, and 1 or 2.
-For reasons 1 and 2 the stripe field is the stripe number ingest was
-assembling. For reason 8 the job and stripe are those of the stripe record
-named by the event's tag, and both fields are zero for an event without a
-tag.
+the one kept is the first in the order 5, 4, 3, 8, 7, 6, 9 or 10, and 1
+or 2. For reasons 1 and 2 the stripe field is the stripe number ingest was
+assembling. For reason 8 the job and stripe are those of the stripe
+record named by the event's tag, and both fields are zero for an event
+without a tag.
 
 Job control
 -----------
@@ -425,17 +427,22 @@ and when the job registers are valid:
 
 * B a multiple of 16 from 16 to 256;
 * mode 0 to 2, and the 9/7 filter only in fixed-rate and fixed-quality mode;
-* SLOT_BYTES of at least 409,600 in a lossless job;
+* SLOT_BYTES of at least 4,096 in every mode, and of at least 409,600 in a
+  lossless job;
 * DRING_SIZE and DESC_COUNT powers of two in the ranges of the register
   table;
+* DRING_SIZE at least SLOT_BYTES;
 * JOB_STRIPES at least 1.
 
 No other register is checked. Otherwise START is refused. STATUS bit 3 and
-IRQ_STATUS bit 5 are set, and the error log records reason 9 for a lossless
-job with the 9/7 filter and reason 6 for every other refusal, with JOB_ID as
-the job. STATUS bit 3 shows the outcome to the next APB read, and a later
-accepted START clears it. A write that sets START and ABORT together is
-taken as an abort and a refused START.
+IRQ_STATUS bit 5 are set, and the error log records the reason with JOB_ID
+as the job: reason 9 for a lossless job with the 9/7 filter, reason 10 when
+DRING_SIZE is smaller than SLOT_BYTES and every other check passes, and
+reason 6 for every other refusal. A packet holds at most SLOT_BYTES - 976
+bytes, and both sizes are multiples of 4,096, so a ring of SLOT_BYTES is the
+smallest that holds every packet of the job. STATUS bit 3 shows the outcome
+to the next APB read, and a later accepted START clears it. A write that
+sets START and ABORT together is taken as an abort and a refused START.
 
 A START refused only because the previous job is still in ingest or in the
 transform can be written again until it is accepted. Reason 6 does not tell
@@ -609,12 +616,11 @@ DESC_COUNT - (DESC_PROD - DESC_CONS) is at least 1.
 
 Software takes the descriptors in order, from DESC_CONS up to DESC_PROD,
 reads each packet from its descriptor, and then writes DESC_CONS and DRING_RD
-with the counts taken. DRING_RD is then the first byte of the next packet. A
-packet longer than DRING_SIZE is never started and stops the packetizer, but
-a data ring of at least SLOT_BYTES holds any packet. While either ring is
-full the packetizer waits and the stripes behind it keep their coefficient
-buffers, so a consumer that falls behind causes stripes to be dropped with
-reason 1.
+with the counts taken. DRING_RD is then the first byte of the next packet.
+Because START requires DRING_SIZE to be at least SLOT_BYTES, every packet
+fits the empty ring. While either ring is full the packetizer waits and the
+stripes behind it keep their coefficient buffers, so a consumer that falls
+behind causes stripes to be dropped with reason 1.
 
 .. list-table:: Descriptor (16 bytes at DESC_BASE + 16 x (DESC_PROD mod DESC_COUNT))
    :header-rows: 1

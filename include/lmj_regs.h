@@ -139,6 +139,7 @@
 #define LMJ_REASON_ABORTED 7u
 #define LMJ_REASON_ECC_UNCORRECTABLE 8u
 #define LMJ_REASON_LOSSLESS_97 9u
+#define LMJ_REASON_RING_SHORT 10u
 
 /* packets in the data ring */
 #define LMJ_PACKET_MAGIC 0x4C4D4A50u

@@ -468,9 +468,11 @@ module tb;
     begin
       job_t valid;
       valid = make_job(0, PatternScene, 16, 1, JobLossless, 1);
-      for (int variant = 0; variant < 7; variant++) begin
+      for (int variant = 0; variant < 10; variant++) begin
         job_t job;
+        int reason;
         job = valid;
+        reason = ReasonRefused;
         case (variant)
           0: job.bands = 17;
           1: job.bands = 272;
@@ -478,15 +480,27 @@ module tb;
           3: job.stripes = 0;
           4: job.mode = 3;
           5: job.slot_bytes = LosslessSlot - 4096;
-          default: job.quality = 3;
+          6: reason = ReasonLossless97;
+          7: begin
+            job.mode = JobFixedRate;
+            job.slot_bytes = 0;
+          end
+          8: begin
+            job.mode = JobFixedQuality;
+            job.slot_bytes = 0;
+          end
+          default: begin
+            job.mode = JobFixedQuality;
+            job.slot_bytes = 2 * 32'h10_0000;
+            reason = ReasonRingShort;
+          end
         endcase
         program_job(job);
         if (variant == 6) reg_write(RegJobMode, 32'h0008_0010);
         start(accepted);
         tb_check(!accepted, $sformatf("START accepted with invalid registers, case %0d", variant));
         expect_reg(RegIrqStatus, 32'h1 << IrqRefused, 32'h1 << IrqRefused, "refusal interrupt");
-        expect_reg(RegErrorLog, 32'hFF, (variant == 6) ? ReasonLossless97 : ReasonRefused,
-                   "refusal reason");
+        expect_reg(RegErrorLog, 32'hFF, reason, "refusal reason");
         tb_check(irq, "irq_o low with a refusal pending and enabled");
         reg_write(RegIrqStatus, 32'h1 << IrqRefused);
         expect_reg(RegIrqStatus, '1, 0, "IRQ_STATUS after clearing");
@@ -1005,6 +1019,7 @@ module tb;
     job_t job;
     program_rings(4096, 4);
     job = make_job(0, PatternScene, 16, 2, JobFixedRate, 61);
+    job.slot_bytes = 4096;
     job.budget = 16 * 1024;
     consume_interval = 3000;
     consume_batch = 1;
@@ -1024,6 +1039,7 @@ module tb;
     int last_complete;
     program_rings(32'h0001_0000, 2);
     job = make_job(0, PatternScene, 16, 8, JobFixedRate, 63);
+    job.slot_bytes = 32'h0001_0000;
     prepare(job);
     program_job(job);
     start_when_accepted(job, 100000);

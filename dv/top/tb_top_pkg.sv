@@ -93,6 +93,7 @@ package tb_top_pkg;
   localparam int ReasonRefused = 6;
   localparam int ReasonAborted = 7;
   localparam int ReasonLossless97 = 9;
+  localparam int ReasonRingShort = 10;
 
   import "DPI-C" function void tb_mem_write(
     input int memory,

@@ -115,30 +115,41 @@ module lmj_control #(
   // job registers checked ahead of start
   logic regs_ok_q;
   logic lossless97_q;
+  logic ring_short_q;
   logic bands_ok;
   logic slot_ok;
   logic dring_ok;
   logic desc_ok;
 
   logic lossless97;
+  logic ring_short;
+  logic others_ok;
 
   assign lossless97 = (regs.filter == Filter97) && (regs.mode == ModeLossless);
   assign bands_ok = (regs.bands[3:0] == '0) && (regs.bands != '0)
                   && (regs.bands <= BandCountWidth'(MaxBands));
-  assign slot_ok = (regs.mode != ModeLossless) || (regs.slot_bytes >= LosslessSlotBytes);
+  assign slot_ok = (regs.slot_bytes >= MinSlotBytes)
+                 && ((regs.mode != ModeLossless) || (regs.slot_bytes >= LosslessSlotBytes));
   assign dring_ok = ((regs.dring_size & (regs.dring_size - 1'b1)) == '0)
                   && (regs.dring_size >= MinDringSize);
   assign desc_ok = ((regs.desc_count & (regs.desc_count - 1'b1)) == '0)
                  && (regs.desc_count >= MinDescCount) && (regs.desc_count <= MaxDescCount);
 
+  // Both sizes are multiples of 4 KB and a packet is at most SLOT_BYTES - 976 bytes, so a data
+  // ring of SLOT_BYTES is the smallest that holds every packet of the job.
+  assign ring_short = regs.dring_size < regs.slot_bytes;
+  assign others_ok = bands_ok && (regs.mode <= ModeFixedQuality) && !lossless97 && slot_ok
+                   && dring_ok && desc_ok && (regs.stripes != '0);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       regs_ok_q <= 1'b0;
       lossless97_q <= 1'b0;
+      ring_short_q <= 1'b0;
     end else begin
-      regs_ok_q <= bands_ok && (regs.mode <= ModeFixedQuality) && !lossless97
-                 && slot_ok && dring_ok && desc_ok && (regs.stripes != '0);
+      regs_ok_q <= others_ok && !ring_short;
       lossless97_q <= lossless97;
+      ring_short_q <= others_ok && ring_short;
     end
   end
 
@@ -403,7 +414,8 @@ module lmj_control #(
       log_d.reason = ReasonAborted;
     end else if (start_refuse) begin
       log_d.job = regs.job_id;
-      log_d.reason = lossless97_q ? ReasonLossless97 : ReasonRefused;
+      log_d.reason = lossless97_q ? ReasonLossless97
+                   : ring_short_q ? ReasonRingShort : ReasonRefused;
     end else if (ingest_log_valid_i && ingest_log_reason_i != IngestLogNone) begin
       log_d.stripe = ingest_log_stripe_i;
       log_d.reason = (ingest_log_reason_i == IngestLogOverflow) ? ReasonOverflow : ReasonNoBuffer;

@@ -53,6 +53,7 @@ package lmj_ctrl_pkg;
   localparam reg_data_t ResetDescCount = 32'd64;
 
   // start checks
+  localparam reg_data_t MinSlotBytes = 32'd4096;
   localparam reg_data_t LosslessSlotBytes = 32'd409_600;
   localparam reg_data_t MinDringSize = 32'd4096;
   localparam reg_data_t MinDescCount = 32'd2;
@@ -81,7 +82,8 @@ package lmj_ctrl_pkg;
     ReasonRefused = 8'd6,
     ReasonAborted = 8'd7,
     ReasonEcc = 8'd8,
-    ReasonLossless97 = 8'd9
+    ReasonLossless97 = 8'd9,
+    ReasonRingShort = 8'd10
   } reason_e;
 
   typedef struct packed {
