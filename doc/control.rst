@@ -207,6 +207,12 @@ multiplier is used.
    * - lpddr_read_error_i, lpddr_write_error_i
      - in
      - counted events
+   * - stream_error_i, read_error_i
+     - in
+     - ``tag_event_t`` of a lane's coded cube with an LPDDR error, and of a
+       packet with an LPDDR read error. With ``coef_done_i`` (its
+       ``lpddr_error``) and ``loader_error_i`` they log reason 3 with the
+       job and stripe of the named record, first in that order
    * - ecc_i
      - in
      - one ``ecc_event_t`` per source in the order of ``lmj_pkg`` (``EccIngest``
@@ -368,6 +374,10 @@ published, and the next packet starts at DRING_WR.
    * - desc_error_o, desc_error_tag_o
      - out
      - error response on a descriptor write
+   * - read_error_o
+     - out
+     - ``tag_event_t``, registered, for a packet whose trailer has the LPDDR
+       read error bit, with the packet's tag
    * - publish_truncated_o, publish_overlong_o
      - out
      - with ``publish_o``, the payload is shorter than the stream, or the lane
@@ -395,8 +405,11 @@ dispatch order, lane choice, the area rule, counters, the log and the
 interrupt (job done for a last stripe dropped without a tag and for one
 dropped with a tag, for the only stripe of a job dropped for want of a
 buffer while an earlier job holds all three, and for two jobs ending in one
-clock), and 3,000 cap results of the share unit against a
-reference. The packetizer
+clock), the layout of two stripes recorded before a START with another
+layout, which must keep their own cube and slot addresses, LPDDR errors
+logged with the job and stripe of the record named by each unit's event
+(and not logged for an untagged error response alone), and 3,000 cap
+results of the share unit against a reference. The packetizer
 testbench runs four lane models that report out of order, an LPDDR model
 with 40 to 300 clocks of read latency, and a mass memory that is not ready
 in a quarter of the clocks. A software model consumes both rings and checks
@@ -406,11 +419,13 @@ ring wrap across a 4 KB line, a slow consumer on a small data ring and on a
 two-entry descriptor ring, write and read error responses, an abort in the
 middle of a stripe with reads and writes in flight, a descriptor error and
 the abort that follows it. Every packet write error must carry the tag of
-the stripe whose burst got the error response. Another pass gives two
-lossless stripes of one job to the packetizer, then changes the stream base
-and slot size as the START of a later job does while the first stripes still
-wait for their reports, and requires every packet of both jobs to be read
-from the slots it was written to. After each abort it checks
+the stripe whose burst got the error response, and every read error event
+must name a stripe given read errors, ahead of each packet with trailer
+bit 0. Another pass gives two lossless stripes of one job to the
+packetizer, then a stripe of a later job whose record has another stream
+base and slot size while the first stripes still wait for their reports,
+and requires every packet of both jobs to be read from the slots it was
+written to. After each abort it checks
 that no new request was issued, that at most the descriptor already issued was published, and
 that the next stripe is packetized from DRING_WR. For fixed-rate stripes the
 testbench writes whole hull records with random points, offers allocator

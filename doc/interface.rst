@@ -414,7 +414,8 @@ chapter), so the counter stays at 0 in normal operation.
 The error log keeps the last event. When several events arrive in one clock,
 the one kept is the first in the order 5, 4, 3, 8, 7, 6, 9 or 10, and 1
 or 2. For reasons 1 and 2 the stripe field is the stripe number ingest was
-assembling. For reason 8 the job and stripe are those of the stripe
+assembling. Reason 3 names the job and stripe of the failed burst (see
+LPDDR errors). For reason 8 the job and stripe are those of the stripe
 record named by the event's tag, and both fields are zero for an event
 without a tag.
 
@@ -664,6 +665,15 @@ loader or stream writer burst, bit 0 for a packetizer read of the hull
 record or payload) and in its descriptor's error bit. The other packets of
 that stripe either hold their normal contents or carry the same flag. STATUS
 bit 4 is not set, the job goes on, and the next stripe is not affected.
+
+The log entry is written when the unit that issued the burst names its
+stripe: the cube writer at the end of the stripe, the loader when the cube
+is loaded, a lane when its cube is coded (for its own writes and for its
+loading error), and the packetizer when the packet's trailer is built. It can
+therefore follow the count by many clocks. An error on a stripe that is
+aborted before then is counted but not logged. When several of these units
+name a stripe in one clock, the first in the order cube writer, loader,
+lanes (lowest first), packetizer is logged.
 
 Memory errors
 -------------

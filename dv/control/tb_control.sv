@@ -49,6 +49,8 @@ module tb;
   logic filled;
   coef_done_t coef_done;
   tag_event_t loader_error;
+  tag_event_t stream_error;
+  tag_event_t read_error;
   logic release_buffer;
   logic [1:0] release_id;
   ecc_event_t [EccUnits-1:0] ecc;
@@ -127,6 +129,8 @@ module tb;
       .coef_done_i          (coef_done),
       .saturated_i          (saturated),
       .loader_error_i       (loader_error),
+      .stream_error_i       (stream_error),
+      .read_error_i         (read_error),
       .buffer_release_i     (release_buffer),
       .buffer_release_id_i  (release_id),
       .ecc_i                (ecc),
@@ -419,6 +423,8 @@ module tb;
     filled = 1'b0;
     coef_done = '0;
     loader_error = '0;
+    stream_error = '0;
+    read_error = '0;
     release_buffer = 1'b0;
     release_id = '0;
     ecc = '0;
@@ -676,7 +682,7 @@ module tb;
     expect_reg(12'h068, 32'd1, "drop counted");
     expect_reg(12'h070, 32'd2, "both bus errors counted");
     expect_reg(12'h074, 32'd1, "corrected ecc counted");
-    expect_reg(12'h058, {8'h5a, 16'd0, 8'd3}, "lpddr error logged last");
+    expect_reg(12'h058, {8'h5a, 16'd77, 8'd1}, "lpddr error responses alone not logged");
     read_reg(12'h050, value);
     check(value[3], "drop interrupt");
     packet_error <= 1'b1;
@@ -779,10 +785,11 @@ module tb;
       flag_tag <= dropped_tag;
       flag_set <= '{fill: 1'b1, default: 1'b0};
       loader_error <= '{valid: 1'b1, tag: dropped_tag};
-      ecc[EccAlong] <= '{single: 1'b0, double: 1'b1, has_tag: 1'b1, tag: dropped_tag};
       @(posedge clk_i);
       flag_valid <= 1'b0;
       loader_error <= '0;
+      ecc[EccAlong] <= '{single: 1'b0, double: 1'b1, has_tag: 1'b1, tag: dropped_tag};
+      @(posedge clk_i);
       ecc <= '0;
       @(posedge clk_i);
       check(
@@ -1075,6 +1082,96 @@ module tb;
       write_reg(12'h050, 32'h3f);
       write_reg(12'h020, 32'h5a);
       write_reg(12'h018, stripes_register);
+    end
+
+    // A job with a layout of its own starts while two stripes of the earlier layout wait for
+    // dispatch. Their cubes must keep the earlier addresses, and lpddr errors named by a unit's
+    // tag are logged with the job and stripe of that record, not with the latest START.
+    begin
+      tag_t earlier_tag;
+      tag_t other_tag;
+      logic [1:0] earlier_buffer;
+      logic [1:0] other_buffer;
+      logic [31:0] log_before;
+      bit address_ok;
+      jobs_seen.delete();
+      lane_free = 4'b1111;
+      start_stripe(7, 1'b0, ModeLossless, 0, 16, 8'd4, earlier_tag, earlier_buffer);
+      start_stripe(8, 1'b0, ModeLossless, 0, 16, 8'd4, other_tag, other_buffer);
+      write_reg(12'h020, 32'h5e);
+      write_reg(12'h024, 32'h6000_0000);
+      write_reg(12'h028, 32'h7000_0000);
+      write_reg(12'h02c, 32'h0008_0000);
+      expect_start(1'b1, "job with a slot as large as the data ring");
+      check(
+          job_rec.job == 8'h5e && job_rec.layout.coef_base == 32'h6000_0000
+            && job_rec.layout.stream_base == 32'h7000_0000
+            && job_rec.layout.slot_bytes == 32'h0008_0000,
+          "later layout in the job context");
+
+      read_reg(12'h058, log_before);
+      lpddr_read_error <= 1'b1;
+      lpddr_write_error <= 1'b1;
+      @(posedge clk_i);
+      lpddr_read_error  <= 1'b0;
+      lpddr_write_error <= 1'b0;
+      repeat (2) @(posedge clk_i);
+      expect_reg(12'h058, log_before, "lpddr error responses alone leave the log");
+      coef_done <= '{valid: 1'b1, tag: earlier_tag, lpddr_error: 1'b1, saturated: 1'b0};
+      @(posedge clk_i);
+      coef_done <= '0;
+      @(posedge clk_i);
+      expect_reg(12'h058, {8'h5a, 16'd7, 8'd3}, "cube writer lpddr error logged with its stripe");
+      check(records[earlier_tag].flags.lpddr_error, "cube writer lpddr error flags its stripe");
+      loader_error <= '{valid: 1'b1, tag: other_tag};
+      @(posedge clk_i);
+      loader_error <= '0;
+      @(posedge clk_i);
+      expect_reg(12'h058, {8'h5a, 16'd8, 8'd3}, "loader lpddr error logged with its stripe");
+      stream_error <= '{valid: 1'b1, tag: earlier_tag};
+      @(posedge clk_i);
+      stream_error <= '0;
+      @(posedge clk_i);
+      expect_reg(12'h058, {8'h5a, 16'd7, 8'd3}, "lane lpddr error logged with its stripe");
+      read_error <= '{valid: 1'b1, tag: other_tag};
+      @(posedge clk_i);
+      read_error <= '0;
+      @(posedge clk_i);
+      expect_reg(12'h058, {8'h5a, 16'd8, 8'd3}, "packetizer lpddr error logged with its stripe");
+      loader_error <= '{valid: 1'b1, tag: earlier_tag};
+      read_error <= '{valid: 1'b1, tag: other_tag};
+      @(posedge clk_i);
+      loader_error <= '0;
+      read_error <= '0;
+      @(posedge clk_i);
+      expect_reg(12'h058, {8'h5a, 16'd7, 8'd3}, "loader error logged ahead of the packetizer's");
+
+      finish_coefficients(other_tag);
+      repeat (600) begin
+        @(posedge clk_i);
+        lane_free = (lane_free == 0) ? 4'b1111 : 4'b0000;
+      end
+      check(jobs_seen.size() == 32, $sformatf(
+            "both stripes of the earlier layout dispatched, saw %0d cubes", jobs_seen.size()));
+      address_ok = 1'b1;
+      foreach (jobs_seen[index]) begin
+        cube_job_t seen;
+        logic [1:0] buffer_seen;
+        int unsigned area;
+        seen = jobs_seen[index];
+        buffer_seen = (seen.tag == earlier_tag) ? earlier_buffer : other_buffer;
+        area = (seen.tag == earlier_tag) ? 1 : 0;
+        if (seen.slot_bytes != 32'd409_600) address_ok = 0;
+        if (seen.slot_addr != 32'h5000_0000 + (256 * area + 32'(seen.cube)) * 409_600)
+          address_ok = 0;
+        if (seen.coef_addr != 32'h4000_0000 + 32'(buffer_seen) * 32'h00a0_0000
+            + 32'(seen.cube) * 40960)
+          address_ok = 0;
+      end
+      check(address_ok, "cubes recorded before a later START keep their own layout");
+      pulse_abort_and_drain();
+      check(records == '0, "records dropped by the abort");
+      write_reg(12'h020, 32'h5a);
     end
 
     // share unit against the reference

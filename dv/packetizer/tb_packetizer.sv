@@ -93,6 +93,7 @@ module tb;
   tag_t desc_error_tag;
   logic idle;
   ecc_event_t ecc_event;
+  tag_event_t read_error_event;
 
   lmj_packetizer #(
       .Cfg(Cfg)
@@ -133,6 +134,7 @@ module tb;
       .packet_error_tag_o  (packet_error_tag),
       .desc_error_o        (desc_error),
       .desc_error_tag_o    (desc_error_tag),
+      .read_error_o        (read_error_event),
       .idle_o              (idle),
       .ecc_o               (ecc_event)
   );
@@ -647,6 +649,24 @@ module tb;
     end
   end
 
+  // an lpddr read error event names a stripe given read errors, ahead of that stripe's packet
+  bit read_error_injected[int];
+  bit read_error_named[int];
+  int unsigned read_error_events = 0;
+  int unsigned read_error_packets = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && read_error_event.valid) begin
+      int named_stripe;
+      named_stripe = int'({records[read_error_event.tag].job, records[read_error_event.tag].stripe});
+      read_error_events++;
+      read_error_named[named_stripe] = 1'b1;
+      check(read_error_injected.exists(named_stripe), $sformatf(
+            "lpddr read error event names job %0d stripe %0d, which has no read error",
+            named_stripe >> 16, named_stripe & 32'hffff));
+    end
+  end
+
   // a packet write error names the stripe of the packet whose burst failed
   always @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -739,6 +759,12 @@ module tb;
             ecc_flagged.delete(key);
           end
           if (got.size() == want.bytes.size() && got[trailer][1]) ecc_flags_seen++;
+          if (got.size() == want.bytes.size() && got[trailer][0]) begin
+            read_error_packets++;
+            check(read_error_named.exists(int'({8'(want.job), 16'(want.stripe)})), $sformatf(
+                  "job %0d stripe %0d cube %0d has a read error that no event named",
+                  want.job, want.stripe, want.cube));
+          end
         end
         check(descriptor[31:0] == next_start, $sformatf(
               "descriptor %0d start %0d, expected %0d", consumed, descriptor[31:0], next_start));
@@ -1074,6 +1100,7 @@ module tb;
       key = packet_key(job, stripe, cube);
       read_error = (cube < read_errors);
       if (read_error) begin
+        read_error_injected[int'({8'(job), 16'(stripe)})] = 1'b1;
         read_error_word[(payload!=0)?(slot+1024)/16 : slot/16] = 1'b1;
       end
       if (cube >= read_errors && cube < read_errors + write_errors) begin
@@ -1564,6 +1591,10 @@ module tb;
       stream_base = earlier_base;
       slot_bytes = earlier_slot;
     end
+
+    check(read_error_packets != 0 && read_error_events >= read_error_packets, $sformatf(
+          "%0d lpddr read error events for %0d packets with a read error",
+          read_error_events, read_error_packets));
 
     $display("run took %0d clocks", cycle);
     $display("%0d passed, %0d failed", passed, failed);

@@ -1199,6 +1199,9 @@
     $display("ERROR_LOG %08x", data);
     tb_check(32'(data[7:0]) == ReasonLpddr, $sformatf("ERROR_LOG %08x, expected reason %0d", data,
                                                  ReasonLpddr));
+    tb_check(data[31:8] == {8'(job.job_id), 16'd0}, $sformatf(
+             "ERROR_LOG %08x names job %0d stripe %0d, expected job %0d stripe 0",
+             data, data[31:24], data[23:8], job.job_id));
     tb_check(tb_stripe_published(job.job_id, 1) == job.bands, "stripe 1 not whole");
     check_samples(job, 1);
   endtask

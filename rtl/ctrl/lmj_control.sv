@@ -46,6 +46,8 @@ module lmj_control #(
     input  lmj_pkg::coef_done_t                                  coef_done_i,
     input  lmj_pkg::saturated_count_t                            saturated_i,
     input  lmj_pkg::tag_event_t                                  loader_error_i,
+    input  lmj_pkg::tag_event_t                                  stream_error_i,
+    input  lmj_pkg::tag_event_t                                  read_error_i,
     input  logic                                                 buffer_release_i,
     input  logic                   [                        1:0] buffer_release_id_i,
     input  lmj_pkg::ecc_event_t    [        lmj_pkg::EccUnits-1:0] ecc_i,
@@ -382,6 +384,27 @@ module lmj_control #(
     end
   end
 
+  // lpddr errors are logged when the unit that issued the burst finishes its cube or stripe,
+  // because only then is the stripe known
+  logic lpddr_log;
+  tag_t lpddr_log_tag;
+
+  always_comb begin
+    lpddr_log = 1'b1;
+    lpddr_log_tag = '0;
+    if (coef_done_i.valid && coef_done_i.lpddr_error) begin
+      lpddr_log_tag = coef_done_i.tag;
+    end else if (loader_error_i.valid) begin
+      lpddr_log_tag = loader_error_i.tag;
+    end else if (stream_error_i.valid) begin
+      lpddr_log_tag = stream_error_i.tag;
+    end else if (read_error_i.valid) begin
+      lpddr_log_tag = read_error_i.tag;
+    end else begin
+      lpddr_log = 1'b0;
+    end
+  end
+
   // error log, the highest reason wins within a clock
   error_log_t log_q;
   error_log_t log_d;
@@ -402,8 +425,12 @@ module lmj_control #(
           stripe: records[packet_error_tag_i].stripe,
           reason: ReasonPacket
       };
-    end else if (lpddr_read_error_i || lpddr_write_error_i) begin
-      log_d.reason = ReasonLpddr;
+    end else if (lpddr_log) begin
+      log_d = '{
+          job: records[lpddr_log_tag].job,
+          stripe: records[lpddr_log_tag].stripe,
+          reason: ReasonLpddr
+      };
     end else if (ecc_log) begin
       log_d = '{
           job: ecc_log_tagged ? records[ecc_log_tag].job : '0,

@@ -41,6 +41,7 @@ module lmj_packetizer #(
     output lmj_pkg::tag_t                                      packet_error_tag_o,
     output logic                                               desc_error_o,
     output lmj_pkg::tag_t                                      desc_error_tag_o,
+    output lmj_pkg::tag_event_t                                read_error_o,
     output logic                                               idle_o,
     output lmj_pkg::ecc_event_t                                ecc_o
 );
@@ -187,6 +188,19 @@ module lmj_packetizer #(
   logic read_ready;
 
   assign read_pop = read_valid && read_ready;
+
+  // lpddr read errors of a packet, named at its trailer
+  tag_event_t read_error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_error_q <= '0;
+    end else begin
+      read_error_q <= '{valid: trailer_valid && trailer.flags.read_error, tag: assembler_tag};
+    end
+  end
+
+  assign read_error_o = read_error_q;
 
   lmj_pkt_assembler #(
       .Cfg(Cfg)

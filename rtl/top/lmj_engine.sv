@@ -128,6 +128,8 @@ module lmj_engine #(
   coef_done_t coef_event;
   tag_event_t buffer_release;
   tag_event_t loader_error;
+  tag_event_t stream_error;
+  tag_event_t packet_read_error;
   logic lpddr_read_error;
   logic lpddr_write_error;
 
@@ -189,6 +191,8 @@ module lmj_engine #(
       .coef_done_i          (coef_event),
       .saturated_i          (coef_saturated),
       .loader_error_i       (loader_error),
+      .stream_error_i       (stream_error),
+      .read_error_i         (packet_read_error),
       .buffer_release_i     (buffer_release.valid),
       .buffer_release_id_i  (records[buffer_release.tag].coef_buffer),
       .ecc_i                (ecc_events),
@@ -512,6 +516,16 @@ module lmj_engine #(
 
   assign packetizer_idle = packet_idle && alloc_idle;
 
+  // the lowest lane that reports an lpddr error in a clock names the logged stripe
+  always_comb begin
+    stream_error = '0;
+    for (int lane = Lanes - 1; lane >= 0; lane--) begin
+      if (done_valid[lane] && done_ready[lane] && done[lane].lpddr_error) begin
+        stream_error = '{valid: 1'b1, tag: done[lane].tag};
+      end
+    end
+  end
+
   // packetizer
   lmj_packetizer #(
       .Cfg      (Cfg),
@@ -554,6 +568,7 @@ module lmj_engine #(
       .packet_error_tag_o  (packet_error_tag),
       .desc_error_o        (desc_error),
       .desc_error_tag_o    (desc_error_tag),
+      .read_error_o        (packet_read_error),
       .idle_o              (packet_idle),
       .ecc_o               (ecc_events[EccPacketizer])
   );
