@@ -54,18 +54,23 @@ are idle, no abort is draining, and the registers pass these checks:
 
 * JOB_BANDS is a multiple of 16 from 16 to 256;
 * the mode is 0, 1 or 2, and a lossless job uses the 5/3 filter;
-* a lossless job has SLOT_BYTES of at least 409,600;
-* DRING_SIZE is a power of two of at least 4,096;
+* SLOT_BYTES is at least 4,096, and at least 409,600 in a lossless job;
+* DRING_SIZE is a power of two of at least 4,096, and at least SLOT_BYTES;
 * DESC_COUNT is a power of two from 2 to 32,768;
 * JOB_STRIPES is at least 1.
 
 An accepted START copies the job registers into the job context, which is
 the record template handed to ingest (``job_rec_o``, ``job_stripes_o``) with
 a one-clock ``job_start_o``. COEF_BASE, STREAM_BASE and SLOT_BYTES are
-copied at the same time and used for every stripe dispatched afterwards. A
-refused START sets STATUS bit 3, IRQ_STATUS bit 5 and logs reason 9 for a
-lossless job with the 9/7 filter, or reason 6 for any other refusal, with
-the JOB_ID register as the job. A write that sets START and ABORT together is
+copied into the template's ``layout`` field, so every stripe record carries
+the layout of its own job. Dispatch, the cube writer and the packetizer read
+the layout from the record of the stripe they work on, never from the
+registers, because a later job can start with another layout while earlier
+stripes are still coded or cut. A refused START sets STATUS bit 3,
+IRQ_STATUS bit 5 and logs reason 9 for a lossless job with the 9/7 filter,
+reason 10 for a data ring smaller than SLOT_BYTES when every other check
+passes, or reason 6 for any other refusal, with the JOB_ID register as the
+job. A write that sets START and ABORT together is
 taken as an abort and a refused START.
 
 STATUS bit 0 is high while a job is in flight. A job ends when its last
@@ -202,6 +207,12 @@ multiplier is used.
    * - lpddr_read_error_i, lpddr_write_error_i
      - in
      - counted events
+   * - stream_error_i, read_error_i
+     - in
+     - ``tag_event_t`` of a lane's coded cube with an LPDDR error, and of a
+       packet with an LPDDR read error. With ``coef_done_i`` (its
+       ``lpddr_error``) and ``loader_error_i`` they log reason 3 with the
+       job and stripe of the named record, first in that order
    * - ecc_i
      - in
      - one ``ecc_event_t`` per source in the order of ``lmj_pkg`` (``EccIngest``
@@ -258,7 +269,7 @@ cube, and releases the result after the stripe's last cube. An error
 response on a record beat sets trailer bit 0.
 
 In either case the reader then compares the payload length with
-SLOT_BYTES - 1,024, registered from ``slot_bytes_i``, and cuts a longer one
+SLOT_BYTES - 1,024, registered from the slot size in the stripe's record, and cuts a longer one
 to that value. Such a length comes only from a corrupted report or hull
 record. The cut sets header bit 3 and the descriptor's overlong indication.
 The leftover of a fixed-rate stripe is still taken from the grant before
@@ -357,9 +368,6 @@ published, and the next packet starts at DRING_WR.
    * - done_valid_i, done_ready_o, done_i
      - in
      - ``cube_done_t`` of each lane
-   * - stream_base_i, slot_bytes_i
-     - in
-     - stream slot layout of the job context
    * - dring_base_i, dring_size_i, dring_rd_i, desc_base_i, desc_count_i, desc_cons_i
      - in
      - ring registers
@@ -381,6 +389,10 @@ published, and the next packet starts at DRING_WR.
    * - desc_error_o, desc_error_tag_o
      - out
      - error response on a descriptor write
+   * - read_error_o
+     - out
+     - ``tag_event_t``, registered, for a packet whose trailer has the LPDDR
+       read error bit, with the packet's tag
    * - publish_truncated_o, publish_overlong_o
      - out
      - with ``publish_o``, the payload is shorter than the stream, or the lane
@@ -409,8 +421,11 @@ dispatch order, lane choice, the area rule, counters, the log and the
 interrupt (job done for a last stripe dropped without a tag and for one
 dropped with a tag, for the only stripe of a job dropped for want of a
 buffer while an earlier job holds all three, and for two jobs ending in one
-clock), and 3,000 cap results of the share unit against a
-reference. The packetizer
+clock), the layout of two stripes recorded before a START with another
+layout, which must keep their own cube and slot addresses, LPDDR errors
+logged with the job and stripe of the record named by each unit's event
+(and not logged for an untagged error response alone), and 3,000 cap
+results of the share unit against a reference. The packetizer
 testbench runs four lane models that report out of order, an LPDDR model
 with 40 to 300 clocks of read latency, and a mass memory that is not ready
 in a quarter of the clocks. A software model consumes both rings and checks
@@ -420,11 +435,16 @@ ring wrap across a 4 KB line, a slow consumer on a small data ring and on a
 two-entry descriptor ring, write and read error responses, an abort in the
 middle of a stripe with reads and writes in flight, a descriptor error and
 the abort that follows it. Every packet write error must carry the tag of
-the stripe whose burst got the error response. After each abort it checks
-that no new request was issued, that at most the descriptor already issued
-was published, and that the next stripe is packetized from DRING_WR. For
-fixed-rate stripes the testbench writes whole hull records with random
-points, offers allocator
+the stripe whose burst got the error response, and every read error event
+must name a stripe given read errors, ahead of each packet with trailer
+bit 0. Another pass gives two lossless stripes of one job to the
+packetizer, then a stripe of a later job whose record has another stream
+base and slot size while the first stripes still wait for their reports,
+and requires every packet of both jobs to be read from the slots it was
+written to. After each abort it checks that no new request was issued,
+that at most the descriptor already issued was published, and that the
+next stripe is packetized from DRING_WR. For fixed-rate stripes the
+testbench writes whole hull records with random points, offers allocator
 results with random thresholds and leftovers (over budget included) after a
 random wait, and checks every payload length against a cut computed from the
 algorithm chapter, and that every result offered is released. As in the

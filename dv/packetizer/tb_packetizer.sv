@@ -93,6 +93,7 @@ module tb;
   tag_t desc_error_tag;
   logic idle;
   ecc_event_t ecc_event;
+  tag_event_t read_error_event;
 
   lmj_packetizer #(
       .Cfg(Cfg)
@@ -108,8 +109,6 @@ module tb;
       .done_valid_i        (done_valid),
       .done_ready_o        (done_ready),
       .done_i              (done),
-      .stream_base_i       (stream_base),
-      .slot_bytes_i        (slot_bytes),
       .dring_base_i        (dring_base),
       .dring_size_i        (dring_size),
       .dring_rd_i          (dring_rd),
@@ -135,6 +134,7 @@ module tb;
       .packet_error_tag_o  (packet_error_tag),
       .desc_error_o        (desc_error),
       .desc_error_tag_o    (desc_error_tag),
+      .read_error_o        (read_error_event),
       .idle_o              (idle),
       .ecc_o               (ecc_event)
   );
@@ -657,6 +657,24 @@ module tb;
     end
   end
 
+  // an lpddr read error event names a stripe given read errors, ahead of that stripe's packet
+  bit read_error_injected[int];
+  bit read_error_named[int];
+  int unsigned read_error_events = 0;
+  int unsigned read_error_packets = 0;
+
+  always @(posedge clk_i) begin
+    if (rst_ni && read_error_event.valid) begin
+      int named_stripe;
+      named_stripe = int'({records[read_error_event.tag].job, records[read_error_event.tag].stripe});
+      read_error_events++;
+      read_error_named[named_stripe] = 1'b1;
+      check(read_error_injected.exists(named_stripe), $sformatf(
+            "lpddr read error event names job %0d stripe %0d, which has no read error",
+            named_stripe >> 16, named_stripe & 32'hffff));
+    end
+  end
+
   // a packet write error names the stripe of the packet whose burst failed
   always @(posedge clk_i) begin
     if (!rst_ni) begin
@@ -832,6 +850,12 @@ module tb;
             ecc_flagged.delete(key);
           end
           if (got.size() == want.bytes.size() && got[trailer][1]) ecc_flags_seen++;
+          if (got.size() == want.bytes.size() && got[trailer][0]) begin
+            read_error_packets++;
+            check(read_error_named.exists(int'({8'(want.job), 16'(want.stripe)})), $sformatf(
+                  "job %0d stripe %0d cube %0d has a read error that no event named",
+                  want.job, want.stripe, want.cube));
+          end
         end
         check(descriptor[31:0] == next_start, $sformatf(
               "descriptor %0d start %0d, expected %0d", consumed, descriptor[31:0], next_start));
@@ -1057,6 +1081,8 @@ module tb;
     record.quality_plane = 5'(rng.below(8));
     record.cube_cap = 8'(rng.below(256));
     record.stream_area = area[0];
+    record.layout.stream_base = stream_base;
+    record.layout.slot_bytes = slot_bytes;
     record.flags = flags;
     record.fill_segments = 16'(rng.below(65536));
     record.fill_columns = 16'(rng.below(65536));
@@ -1187,6 +1213,7 @@ module tb;
       key = packet_key(job, stripe, cube);
       read_error = (cube < read_errors);
       if (read_error) begin
+        read_error_injected[int'({8'(job), 16'(stripe)})] = 1'b1;
         read_error_word[(payload!=0)?(slot+1024)/16 : slot/16] = 1'b1;
       end
       if (corrupt && mode == ModeFixedRate) begin
@@ -1760,6 +1787,33 @@ module tb;
             "%0d packets cut at the slot end, expected 3", bounded_packets - bounded_before));
       check(slot_escapes == 0, $sformatf("%0d reads left their slot", slot_escapes));
     end
+    // A later job starts with a stream layout of its own while the earlier job's two stripes
+    // wait for their reports, so the earlier stripes must still be read from their own slots.
+    begin
+      logic [31:0] earlier_base;
+      logic [31:0] earlier_slot;
+      int unsigned reads_before;
+      earlier_base = stream_base;
+      earlier_slot = slot_bytes;
+      reads_before = unknown_reads;
+      make_stripe(20, 0, 16, ModeLossless, 0, 1'b0, '0, 0, 0, 0, 2000);
+      make_stripe(20, 1, 16, ModeLossless, 0, 1'b1, '0, 0, 0, 0, 2000);
+      @(negedge clk_i);
+      stream_base = earlier_base + 32'h0100_0000;
+      slot_bytes = 2 * earlier_slot;
+      make_stripe(21, 0, 16, ModeLossless, 0, 1'b1, '0, 0, 0, 0, 50);
+      wait_drained("a later job's stream layout");
+      check(unknown_reads == reads_before, $sformatf(
+            "%0d reads outside the slots written, after a later job's stream layout",
+            unknown_reads - reads_before));
+      @(negedge clk_i);
+      stream_base = earlier_base;
+      slot_bytes = earlier_slot;
+    end
+
+    check(read_error_packets != 0 && read_error_events >= read_error_packets, $sformatf(
+          "%0d lpddr read error events for %0d packets with a read error",
+          read_error_events, read_error_packets));
 
     $display("run took %0d clocks", cycle);
     $display("%0d passed, %0d failed", passed, failed);

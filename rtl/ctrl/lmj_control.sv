@@ -46,13 +46,14 @@ module lmj_control #(
     input  lmj_pkg::coef_done_t                                  coef_done_i,
     input  lmj_pkg::saturated_count_t                            saturated_i,
     input  lmj_pkg::tag_event_t                                  loader_error_i,
+    input  lmj_pkg::tag_event_t                                  stream_error_i,
+    input  lmj_pkg::tag_event_t                                  read_error_i,
     input  logic                                                 buffer_release_i,
     input  logic                   [                        1:0] buffer_release_id_i,
     input  lmj_pkg::ecc_event_t    [        lmj_pkg::EccUnits-1:0] ecc_i,
     input  logic                                                 lpddr_read_error_i,
     input  logic                                                 lpddr_write_error_i,
     output lmj_pkg::stripe_rec_t   [                  Slots-1:0] records_o,
-    output logic                 [    lmj_pkg::AxiAddrWidth-1:0] coef_base_o,
     input  logic                   [                  Lanes-1:0] lane_free_i,
     output logic                                                 job_valid_o,
     input  logic                                                 job_ready_i,
@@ -60,8 +61,6 @@ module lmj_control #(
     output logic                                                 order_valid_o,
     input  logic                                                 order_ready_i,
     output lmj_pkg::tag_t                                        order_tag_o,
-    output logic                   [  lmj_pkg::AxiAddrWidth-1:0] stream_base_o,
-    output logic                   [   lmj_pkg::LengthWidth-1:0] slot_bytes_o,
     output logic                   [  lmj_pkg::AxiAddrWidth-1:0] dring_base_o,
     output logic                   [   lmj_pkg::LengthWidth-1:0] dring_size_o,
     output logic                   [   lmj_pkg::LengthWidth-1:0] dring_rd_o,
@@ -118,30 +117,41 @@ module lmj_control #(
   // job registers checked ahead of start
   logic regs_ok_q;
   logic lossless97_q;
+  logic ring_short_q;
   logic bands_ok;
   logic slot_ok;
   logic dring_ok;
   logic desc_ok;
 
   logic lossless97;
+  logic ring_short;
+  logic others_ok;
 
   assign lossless97 = (regs.filter == Filter97) && (regs.mode == ModeLossless);
   assign bands_ok = (regs.bands[3:0] == '0) && (regs.bands != '0)
                   && (regs.bands <= BandCountWidth'(MaxBands));
-  assign slot_ok = (regs.mode != ModeLossless) || (regs.slot_bytes >= LosslessSlotBytes);
+  assign slot_ok = (regs.slot_bytes >= MinSlotBytes)
+                 && ((regs.mode != ModeLossless) || (regs.slot_bytes >= LosslessSlotBytes));
   assign dring_ok = ((regs.dring_size & (regs.dring_size - 1'b1)) == '0)
                   && (regs.dring_size >= MinDringSize);
   assign desc_ok = ((regs.desc_count & (regs.desc_count - 1'b1)) == '0)
                  && (regs.desc_count >= MinDescCount) && (regs.desc_count <= MaxDescCount);
 
+  // Both sizes are multiples of 4 KB and a packet is at most SLOT_BYTES - 976 bytes, so a data
+  // ring of SLOT_BYTES is the smallest that holds every packet of the job.
+  assign ring_short = regs.dring_size < regs.slot_bytes;
+  assign others_ok = bands_ok && (regs.mode <= ModeFixedQuality) && !lossless97 && slot_ok
+                   && dring_ok && desc_ok && (regs.stripes != '0);
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       regs_ok_q <= 1'b0;
       lossless97_q <= 1'b0;
+      ring_short_q <= 1'b0;
     end else begin
-      regs_ok_q <= bands_ok && (regs.mode <= ModeFixedQuality) && !lossless97
-                 && slot_ok && dring_ok && desc_ok && (regs.stripes != '0);
+      regs_ok_q <= others_ok && !ring_short;
       lossless97_q <= lossless97;
+      ring_short_q <= others_ok && ring_short;
     end
   end
 
@@ -156,9 +166,6 @@ module lmj_control #(
   logic job_start_q;
   stripe_rec_t context_q;
   logic [StripeNumWidth-1:0] stripes_q;
-  logic [AxiAddrWidth-1:0] coef_base_q;
-  logic [AxiAddrWidth-1:0] stream_base_q;
-  logic [LengthWidth-1:0] slot_bytes_q;
   logic [JobCountWidth-1:0] jobs_q;
   logic refused_q;
   logic job_error_q;
@@ -178,9 +185,6 @@ module lmj_control #(
       job_start_q <= 1'b0;
       context_q <= '0;
       stripes_q <= '0;
-      coef_base_q <= '0;
-      stream_base_q <= '0;
-      slot_bytes_q <= '0;
       refused_q <= 1'b0;
       job_error_q <= 1'b0;
     end else begin
@@ -204,10 +208,12 @@ module lmj_control #(
         context_q.budget <= regs.budget;
         context_q.quality_plane <= regs.quality_plane;
         context_q.cube_cap <= regs.cube_cap;
+        context_q.layout <= '{
+            coef_base: regs.coef_base,
+            stream_base: regs.stream_base,
+            slot_bytes: regs.slot_bytes
+        };
         stripes_q <= regs.stripes;
-        coef_base_q <= regs.coef_base;
-        stream_base_q <= regs.stream_base;
-        slot_bytes_q <= regs.slot_bytes;
         refused_q <= 1'b0;
         job_error_q <= 1'b0;
       end else if (start_refuse) begin
@@ -321,9 +327,6 @@ module lmj_control #(
       .order_valid_o (order_valid_o),
       .order_ready_i (order_ready_i),
       .order_tag_o   (order_tag_o),
-      .coef_base_i   (coef_base_q),
-      .stream_base_i (stream_base_q),
-      .slot_bytes_i  (slot_bytes_q),
       .lane_free_i   (lane_free_i),
       .job_valid_o   (job_valid_o),
       .job_ready_i   (job_ready_i),
@@ -381,6 +384,27 @@ module lmj_control #(
     end
   end
 
+  // lpddr errors are logged when the unit that issued the burst finishes its cube or stripe,
+  // because only then is the stripe known
+  logic lpddr_log;
+  tag_t lpddr_log_tag;
+
+  always_comb begin
+    lpddr_log = 1'b1;
+    lpddr_log_tag = '0;
+    if (coef_done_i.valid && coef_done_i.lpddr_error) begin
+      lpddr_log_tag = coef_done_i.tag;
+    end else if (loader_error_i.valid) begin
+      lpddr_log_tag = loader_error_i.tag;
+    end else if (stream_error_i.valid) begin
+      lpddr_log_tag = stream_error_i.tag;
+    end else if (read_error_i.valid) begin
+      lpddr_log_tag = read_error_i.tag;
+    end else begin
+      lpddr_log = 1'b0;
+    end
+  end
+
   // error log, the highest reason wins within a clock
   error_log_t log_q;
   error_log_t log_d;
@@ -401,8 +425,12 @@ module lmj_control #(
           stripe: records[packet_error_tag_i].stripe,
           reason: ReasonPacket
       };
-    end else if (lpddr_read_error_i || lpddr_write_error_i) begin
-      log_d.reason = ReasonLpddr;
+    end else if (lpddr_log) begin
+      log_d = '{
+          job: records[lpddr_log_tag].job,
+          stripe: records[lpddr_log_tag].stripe,
+          reason: ReasonLpddr
+      };
     end else if (ecc_log) begin
       log_d = '{
           job: ecc_log_tagged ? records[ecc_log_tag].job : '0,
@@ -413,7 +441,8 @@ module lmj_control #(
       log_d.reason = ReasonAborted;
     end else if (start_refuse) begin
       log_d.job = regs.job_id;
-      log_d.reason = lossless97_q ? ReasonLossless97 : ReasonRefused;
+      log_d.reason = lossless97_q ? ReasonLossless97
+                   : ring_short_q ? ReasonRingShort : ReasonRefused;
     end else if (ingest_log_valid_i && ingest_log_reason_i != IngestLogNone) begin
       log_d.stripe = ingest_log_stripe_i;
       log_d.reason = (ingest_log_reason_i == IngestLogOverflow) ? ReasonOverflow : ReasonNoBuffer;
@@ -479,8 +508,6 @@ module lmj_control #(
   // status
   logic engine_idle;
 
-  assign coef_base_o = coef_base_q;
-
   assign engine_idle = ingest_idle_i && dwt_idle_i && pipeline_idle_i && packetizer_idle_i
                      && !records_busy && dispatch_idle && !aborting_q;
 
@@ -507,8 +534,6 @@ module lmj_control #(
   assign job_stripes_o = stripes_q;
   assign idle_timeout_o = regs.idle_timeout;
   assign records_o = records;
-  assign stream_base_o = stream_base_q;
-  assign slot_bytes_o = slot_bytes_q;
   assign dring_base_o = regs.dring_base;
   assign dring_size_o = regs.dring_size;
   assign dring_rd_o = regs.dring_rd;

@@ -16,8 +16,6 @@ module lmj_packetizer #(
     input  logic                   [                Lanes-1:0] done_valid_i,
     output logic                   [                Lanes-1:0] done_ready_o,
     input  lmj_pkg::cube_done_t    [                Lanes-1:0] done_i,
-    input  logic                   [lmj_pkg::AxiAddrWidth-1:0] stream_base_i,
-    input  logic                   [ lmj_pkg::LengthWidth-1:0] slot_bytes_i,
     input  logic                   [lmj_pkg::AxiAddrWidth-1:0] dring_base_i,
     input  logic                   [ lmj_pkg::LengthWidth-1:0] dring_size_i,
     input  logic                   [ lmj_pkg::LengthWidth-1:0] dring_rd_i,
@@ -43,6 +41,7 @@ module lmj_packetizer #(
     output lmj_pkg::tag_t                                      packet_error_tag_o,
     output logic                                               desc_error_o,
     output lmj_pkg::tag_t                                      desc_error_tag_o,
+    output lmj_pkg::tag_event_t                                read_error_o,
     output logic                                               idle_o,
     output lmj_pkg::ecc_event_t                                ecc_o
 );
@@ -108,8 +107,6 @@ module lmj_packetizer #(
       .done_valid_i   (done_valid_i),
       .done_ready_o   (done_ready_o),
       .done_i         (done_i),
-      .stream_base_i  (stream_base_i),
-      .slot_bytes_i   (slot_bytes_i),
       .dring_size_i   (dring_size_i),
       .dring_rd_i     (dring_rd_i),
       .dring_wr_i     (dring_wr_o),
@@ -191,6 +188,19 @@ module lmj_packetizer #(
   logic read_ready;
 
   assign read_pop = read_valid && read_ready;
+
+  // lpddr read errors of a packet, named at its trailer
+  tag_event_t read_error_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      read_error_q <= '0;
+    end else begin
+      read_error_q <= '{valid: trailer_valid && trailer.flags.read_error, tag: assembler_tag};
+    end
+  end
+
+  assign read_error_o = read_error_q;
 
   lmj_pkt_assembler #(
       .Cfg(Cfg)

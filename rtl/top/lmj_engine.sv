@@ -102,8 +102,6 @@ module lmj_engine #(
   logic order_valid;
   logic order_ready;
   tag_t order_tag;
-  logic [AxiAddrWidth-1:0] stream_base;
-  logic [LengthWidth-1:0] slot_bytes;
   logic [AxiAddrWidth-1:0] dring_base;
   logic [LengthWidth-1:0] dring_size;
   logic [LengthWidth-1:0] dring_rd;
@@ -123,7 +121,6 @@ module lmj_engine #(
   logic desc_error;
   tag_t desc_error_tag;
   logic packetizer_idle;
-  logic [AxiAddrWidth-1:0] coef_base;
 
   coef_done_t coef_done;
   saturated_count_t coef_saturated;
@@ -131,6 +128,8 @@ module lmj_engine #(
   coef_done_t coef_event;
   tag_event_t buffer_release;
   tag_event_t loader_error;
+  tag_event_t stream_error;
+  tag_event_t packet_read_error;
   logic lpddr_read_error;
   logic lpddr_write_error;
 
@@ -165,7 +164,6 @@ module lmj_engine #(
       .job_rec_o            (job_rec),
       .job_stripes_o        (job_stripes),
       .idle_timeout_o       (idle_timeout),
-      .coef_base_o          (coef_base),
       .stripe_grant_o       (stripe_grant),
       .stripe_grant_tag_o   (stripe_grant_tag),
       .stripe_grant_buffer_o(stripe_grant_buffer),
@@ -193,6 +191,8 @@ module lmj_engine #(
       .coef_done_i          (coef_event),
       .saturated_i          (coef_saturated),
       .loader_error_i       (loader_error),
+      .stream_error_i       (stream_error),
+      .read_error_i         (packet_read_error),
       .buffer_release_i     (buffer_release.valid),
       .buffer_release_id_i  (records[buffer_release.tag].coef_buffer),
       .ecc_i                (ecc_events),
@@ -206,8 +206,6 @@ module lmj_engine #(
       .order_valid_o        (order_valid),
       .order_ready_i        (order_ready),
       .order_tag_o          (order_tag),
-      .stream_base_o        (stream_base),
-      .slot_bytes_o         (slot_bytes),
       .dring_base_o         (dring_base),
       .dring_size_o         (dring_size),
       .dring_rd_o           (dring_rd),
@@ -387,7 +385,6 @@ module lmj_engine #(
       .pair_valid_i(pair_valid),
       .pair_ready_o(pair_ready),
       .pair_i      (pair),
-      .coef_base_i (coef_base),
       .axi_req_o   (client_req[ClientCubeWriter]),
       .axi_rsp_i   (client_rsp[ClientCubeWriter]),
       .done_o      (coef_done),
@@ -520,6 +517,16 @@ module lmj_engine #(
 
   assign packetizer_idle = packet_idle && alloc_idle;
 
+  // the lowest lane that reports an lpddr error in a clock names the logged stripe
+  always_comb begin
+    stream_error = '0;
+    for (int lane = Lanes - 1; lane >= 0; lane--) begin
+      if (done_valid[lane] && done_ready[lane] && done[lane].lpddr_error) begin
+        stream_error = '{valid: 1'b1, tag: done[lane].tag};
+      end
+    end
+  end
+
   // packetizer
   lmj_packetizer #(
       .Cfg      (Cfg),
@@ -537,8 +544,6 @@ module lmj_engine #(
       .done_valid_i        (done_valid),
       .done_ready_o        (done_ready),
       .done_i              (done),
-      .stream_base_i       (stream_base),
-      .slot_bytes_i        (slot_bytes),
       .dring_base_i        (dring_base),
       .dring_size_i        (dring_size),
       .dring_rd_i          (dring_rd),
@@ -564,6 +569,7 @@ module lmj_engine #(
       .packet_error_tag_o  (packet_error_tag),
       .desc_error_o        (desc_error),
       .desc_error_tag_o    (desc_error_tag),
+      .read_error_o        (packet_read_error),
       .idle_o              (packet_idle),
       .ecc_o               (ecc_events[EccPacketizer])
   );
