@@ -163,6 +163,7 @@ module tb;
   // expected packets in ring order
   packet_t expected[$];
   bit packet_error_inject[int unsigned];
+  int packet_error_stripes[$];
   bit desc_error_inject[int unsigned];
   bit read_error_word[int unsigned];
 
@@ -268,6 +269,7 @@ module tb;
         if (packet_error_inject.exists(key)) begin
           resp = AxiRespSlvErr;
           packet_error_inject.delete(key);
+          packet_error_stripes.push_back(int'({first[71:64], first[87:72]}));
         end
       end
       for (int unsigned beat = 0; beat < beats; beat++) begin
@@ -644,6 +646,22 @@ module tb;
       if (ecc_event.has_tag) begin
         logged_stripes.push_back(int'({records[ecc_event.tag].job, records[ecc_event.tag].stripe}));
       end
+    end
+  end
+
+  // a packet write error names the stripe of the packet whose burst failed
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      packet_error_stripes.delete();
+    end else if (packet_error) begin
+      int expected_stripe;
+      int named_stripe;
+      expected_stripe = (packet_error_stripes.size() != 0) ? packet_error_stripes.pop_front() : -1;
+      named_stripe = int'({records[packet_error_tag].job, records[packet_error_tag].stripe});
+      check(named_stripe == expected_stripe, $sformatf(
+            "packet write error names job %0d stripe %0d, the failed burst is of job %0d stripe %0d",
+            named_stripe >> 16, named_stripe & 32'hffff, expected_stripe >> 16,
+            expected_stripe & 32'hffff));
     end
   end
 
@@ -1522,6 +1540,30 @@ module tb;
           saturated_packets,
           clean_packets
           ));
+
+    // A later job starts with a stream layout of its own while the earlier job's two stripes
+    // wait for their reports, so the earlier stripes must still be read from their own slots.
+    begin
+      logic [31:0] earlier_base;
+      logic [31:0] earlier_slot;
+      int unsigned reads_before;
+      earlier_base = stream_base;
+      earlier_slot = slot_bytes;
+      reads_before = unknown_reads;
+      make_stripe(20, 0, 16, ModeLossless, 0, 1'b0, '0, 0, 0, 0, 2000);
+      make_stripe(20, 1, 16, ModeLossless, 0, 1'b1, '0, 0, 0, 0, 2000);
+      @(negedge clk_i);
+      stream_base = earlier_base + 32'h0100_0000;
+      slot_bytes = 2 * earlier_slot;
+      make_stripe(21, 0, 16, ModeLossless, 0, 1'b1, '0, 0, 0, 0, 50);
+      wait_drained("a later job's stream layout");
+      check(unknown_reads == reads_before, $sformatf(
+            "%0d reads outside the slots written, after a later job's stream layout",
+            unknown_reads - reads_before));
+      @(negedge clk_i);
+      stream_base = earlier_base;
+      slot_bytes = earlier_slot;
+    end
 
     $display("run took %0d clocks", cycle);
     $display("%0d passed, %0d failed", passed, failed);
