@@ -198,6 +198,9 @@ while the current one is swept.
    * - Port
      - Direction
      - Description
+   * - abort_i
+     - in
+     - one-clock abort from control
    * - records_i
      - in
      - stripe record table, ``bands`` tells the last cube of a stripe
@@ -222,8 +225,8 @@ while the current one is swept.
      - last read of a cube has returned
    * - idle_o
      - out
-     - no job held, no read outstanding, no beat staged, nothing being
-       unpacked, swept or reported
+     - no abort draining, no job held, no read outstanding, no beat staged,
+       nothing being unpacked, swept or reported
    * - ecc_o
      - out
      - staging buffer errors and uncorrectable leaf reads of the sweep
@@ -258,3 +261,24 @@ arrives after FillDone. Octree words of the buffer being loaded are only
 written, never read. When a staging word and a leaf read are uncorrectable
 in the same clock, both cubes take the load error, and the single event
 carries the staging word's tag.
+
+Abort
+~~~~~
+
+``abort_i`` drops every cube the loader holds. No read address is raised
+from that clock on, except that an address already raised and not yet
+accepted stays valid and unchanged until it is, as AXI requires. The job
+queue is emptied once no address is raised. The unpacker and the sweep
+return to idle and write no further fill request, so no ``loaded_valid_o``,
+``cube_read_done_o`` or ``buffer_release_o`` follows the abort. A cube whose
+FillDone is written in the abort clock is not reported. RREADY stays high,
+and every beat that returns after the abort is discarded. ``idle_o`` rises
+once the last outstanding burst has returned and the flags of the sweep's
+last leaf reads are back. A staging word checked in the clock after the
+abort is still counted on ``ecc_o`` with the tag of the cube that took it.
+
+A lane buffer left partly filled keeps ``buffer_free`` high, and the next
+cube loaded into it writes every leaf and octree word again. Control's drain
+waits for ``idle_o``, and so does the rate allocator's abort, because a cube
+loaded after the abort would otherwise reach a lane and send hull records
+to an allocator that has already finished its abort.

@@ -142,8 +142,9 @@ packet of its own stripe.
 After reset the allocator writes zero into both histograms, which takes 384
 clocks, and keeps ``hull_ready_o`` low meanwhile. ABORT clears the counters,
 the results and any scan at once. The allocator then takes and discards
-hull beats until every lane is idle (``lanes_idle_i``), because lanes finish
-the cubes they hold, and clears both histograms in the same way.
+hull beats until the cube loader and every lane are idle (``lanes_idle_i``),
+because lanes finish the cubes they hold, and clears both histograms in the
+same way.
 
 Ports
 -----
@@ -162,7 +163,8 @@ Ports
      - one-clock abort
    * - lanes_idle_i
      - in
-     - no lane holds a cube, so no more hull records can come
+     - no lane holds a cube and the cube loader is idle, so no more hull
+       records can come
    * - records_i
      - in
      - stripe record table (mode, band count, budget, parity)

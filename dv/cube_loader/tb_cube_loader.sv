@@ -27,6 +27,7 @@ module tb;
   tag_t read_tag;
   logic [CubeWidth-1:0] read_cube;
   logic idle;
+  logic abort = 1'b0;
 
   lmj_pkg::ecc_event_t ecc_event;
 
@@ -37,6 +38,7 @@ module tb;
   ) dut (
       .clk_i           (clk),
       .rst_ni          (rst_n),
+      .abort_i         (abort),
       .records_i       (records),
       .job_valid_i     (job_valid),
       .job_ready_o     (job_ready),
@@ -373,6 +375,7 @@ module tb;
   } read_t;
 
   read_t ar_queue[$];
+  bit ar_blocked = 1'b0;
   longint unsigned cycle = 0;
   int unsigned staged_slot = 0;
   longint unsigned last_due = 0;
@@ -422,7 +425,7 @@ module tb;
   always @(negedge clk) begin
     axi_rsp = '0;
     if (rst_n) begin
-      axi_rsp.ar_ready = bus_rng.chance(80);
+      axi_rsp.ar_ready = !ar_blocked && bus_rng.chance(80);
       if (ar_queue.size() > 0 && ar_queue[0].due <= cycle && bus_rng.chance(70)) begin
         logic [31:0] addr;
         int unsigned index, offset;
@@ -487,6 +490,34 @@ module tb;
     end
   end
 
+  // abort monitor, from the first edge that samples abort_i
+  bit abort_pending = 1'b0;
+  int unsigned dropped_count = 0;
+  int unsigned fresh_reads_after_abort = 0;
+  int unsigned held_reads_after_abort = 0;
+  int unsigned fills_after_abort = 0;
+  int unsigned loads_after_abort = 0;
+  int unsigned completions_after_abort = 0;
+  bit ar_waiting = 1'b0;
+  logic [31:0] ar_waiting_addr;
+
+  always @(posedge clk) begin
+    if (rst_n && abort_pending && !abort) begin
+      if (axi_req.ar_valid) begin
+        if (ar_waiting && axi_req.ar.addr == ar_waiting_addr) held_reads_after_abort++;
+        else fresh_reads_after_abort++;
+      end
+      for (int unsigned lane = 0; lane < Lanes; lane++) begin
+        if (fill[lane].valid) fills_after_abort++;
+        if (loaded_valid[lane]) loads_after_abort++;
+      end
+      if (read_done || release_event.valid) completions_after_abort++;
+    end
+    if (rst_n && abort) abort_pending = 1'b1;
+    ar_waiting = axi_req.ar_valid && !axi_rsp.ar_ready;
+    ar_waiting_addr = axi_req.ar.addr;
+  end
+
   // idle monitor, with the counts as they were before this edge
   int unsigned idle_busy = 0;
   int unsigned busy_clocks = 0;
@@ -499,8 +530,8 @@ module tb;
       for (int unsigned lane = 0; lane < Lanes; lane++) begin
         filling = filling || fill[lane].valid || loaded_valid[lane];
       end
-      busy = (accepted_count != loaded_count) || (ar_queue.size() != 0) || filling || read_done
-          || release_event.valid;
+      busy = (!abort_pending && accepted_count != loaded_count + dropped_count)
+          || (ar_queue.size() != 0) || filling || read_done || release_event.valid;
       if (idle && busy) begin
         if (idle_busy < 4) begin
           $display("  idle at cycle %0d with %0d jobs taken, %0d loaded, %0d reads", cycle,
@@ -606,6 +637,65 @@ module tb;
   task automatic wait_loaded(input int unsigned count);
     while (loaded_count < count && cycle < 600000) @(posedge clk);
     repeat (20) @(posedge clk);
+  endtask
+
+  // one abort clock from a negedge, then the drain, then the jobs left over are written off
+  task automatic abort_and_drain(input string phase, input bit held, input bit reading = 1'b1);
+    longint unsigned deadline;
+    int unsigned reads_left;
+    fresh_reads_after_abort = 0;
+    held_reads_after_abort = 0;
+    fills_after_abort = 0;
+    loads_after_abort = 0;
+    completions_after_abort = 0;
+    reads_left = ar_queue.size();
+    abort = 1'b1;
+    @(negedge clk);
+    abort = 1'b0;
+    if (held) begin
+      repeat (20) @(negedge clk);
+      check(!idle && axi_req.ar_valid, $sformatf("%s: stalled address still raised", phase));
+      ar_blocked = 1'b0;
+    end
+    deadline = cycle + 20000;
+    while (!idle && cycle < deadline) @(posedge clk);
+    check(idle, $sformatf("%s: idle after the abort", phase));
+    check(ar_queue.size() == 0, $sformatf(
+          "%s: %0d reads still outstanding when idle", phase, ar_queue.size()));
+    check(!reading || reads_left > 0 || held, {phase, ": reads outstanding at the abort"});
+    check(fresh_reads_after_abort == 0, $sformatf(
+          "%s: %0d clocks with a new read address", phase, fresh_reads_after_abort));
+    check(!held || held_reads_after_abort > 0, $sformatf(
+          "%s: the stalled address was not kept", phase));
+    check(fills_after_abort == 0 && loads_after_abort == 0, $sformatf(
+          "%s: %0d lane fills and %0d loaded cubes after the abort",
+          phase,
+          fills_after_abort,
+          loads_after_abort
+          ));
+    check(completions_after_abort == 0, $sformatf(
+          "%s: %0d read completions after the abort", phase, completions_after_abort));
+    @(negedge clk);
+    dropped_count = accepted_count - loaded_count;
+    abort_pending = 1'b0;
+    expected_jobs.delete();
+    staged_slot = 0;
+    for (int unsigned lane = 0; lane < Lanes; lane++) begin
+      leaf_writes[lane] = 0;
+      leaf_reads[lane] = 0;
+      octree_writes[lane] = 0;
+      fill_done[lane] = 1'b0;
+    end
+  endtask
+
+  // after an abort every lane takes an exact cube again
+  task automatic load_after_abort(input string phase);
+    int unsigned loaded_before;
+    loaded_before = loaded_count;
+    for (int unsigned lane = 0; lane < Lanes; lane++) send_job(lane + 1, lane, 1'b0);
+    wait_loaded(loaded_before + Lanes);
+    check(loaded_count == loaded_before + Lanes, $sformatf(
+          "%s: %0d of %0d cubes loaded afterwards", phase, loaded_count - loaded_before, Lanes));
   endtask
 
   initial begin
@@ -773,6 +863,51 @@ module tb;
           double_tag,
           double_tagged
           ));
+
+    // abort while the first cube is read and three more wait behind it
+    @(negedge clk);
+    begin
+      int unsigned first_burst;
+      first_burst = burst_serial;
+      for (int unsigned lane = 0; lane < Lanes; lane++) send_job(lane, lane, 1'b0);
+      while (burst_serial < first_burst + 24 && cycle < 600000) @(negedge clk);
+    end
+    abort_and_drain("abort in reads", 1'b0);
+    load_after_abort("abort in reads");
+
+    // abort while a sweep runs and the next cube is unpacked
+    @(negedge clk);
+    for (int unsigned lane = 0; lane < Lanes; lane++) send_job(lane, lane, 1'b0);
+    while (!(dut.sweep_busy && dut.u_sweep.read_count_q > 2000) && cycle < 600000) @(negedge clk);
+    check(!dut.unpack_idle, "abort in a sweep: another cube is being unpacked");
+    abort_and_drain("abort in a sweep", 1'b0);
+    load_after_abort("abort in a sweep");
+
+    // abort in the clock of FillDone, so the swept cube is never reported
+    @(negedge clk);
+    for (int unsigned lane = 0; lane < Lanes; lane++) send_job(lane, lane, 1'b0);
+    while (!(dut.sweep_busy && dut.u_sweep.fill_o.kind == FillDone) && cycle < 600000) begin
+      @(negedge clk);
+    end
+    check(!dut.unpack_idle || dut.unpack_valid || dut.job_queued,
+          "abort at FillDone: another cube held by the loader");
+    abort_and_drain("abort at FillDone", 1'b0, 1'b0);
+    load_after_abort("abort at FillDone");
+
+    // abort while an address waits for ar_ready, which must stay up until it is taken
+    @(negedge clk);
+    send_job(0, 0, 1'b0);
+    send_job(1, 1, 1'b0);
+    while (ar_queue.size() < 3 && cycle < 600000) @(negedge clk);
+    ar_blocked = 1'b1;
+    @(negedge clk);
+    while (!axi_req.ar_valid && cycle < 600000) @(negedge clk);
+    abort_and_drain("abort with a stalled address", 1'b1);
+    load_after_abort("abort with a stalled address");
+
+    // abort of an idle loader
+    @(negedge clk);
+    abort_and_drain("abort when idle", 1'b0, 1'b0);
 
     repeat (5) @(posedge clk);
     check(idle, "idle at the end");

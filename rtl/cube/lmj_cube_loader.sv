@@ -7,6 +7,7 @@ module lmj_cube_loader
 ) (
     input  logic                                clk_i,
     input  logic                                rst_ni,
+    input  logic                                abort_i,
     input  stripe_rec_t  [Cfg.record_slots-1:0] records_i,
     input  logic                                job_valid_i,
     output logic                                job_ready_o,
@@ -40,7 +41,13 @@ module lmj_cube_loader
   localparam int unsigned JobDepth = 2;
   localparam logic [AxiIdWidth-1:0] ReadId = '0;
 
+  // abort
+  logic aborting_q;
+  logic discard;
+  logic ar_held_q;
+
   // job queue and read engine
+  logic job_queued;
   logic job_valid;
   cube_job_t job_head;
   logic job_pop;
@@ -111,15 +118,36 @@ module lmj_cube_loader
   ) u_job_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
+      .flush_i    (discard && !axi_req_o.ar_valid),
       .in_valid_i (job_valid_i),
       .in_ready_o (job_ready_o),
       .in_data_i  (job_i),
-      .out_valid_o(job_valid),
+      .out_valid_o(job_queued),
       .out_ready_i(job_pop),
       .out_data_o (job_head),
       .count_o    (unused_count)
   );
+
+  // An address raised before the abort stays up until it is taken, because AXI lets no valid
+  // fall, so the job queue whose head supplies it is emptied only then. Read data returning
+  // during the abort is dropped.
+  assign discard = abort_i || aborting_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aborting_q <= 1'b0;
+      ar_held_q  <= 1'b0;
+    end else begin
+      ar_held_q <= axi_req_o.ar_valid && !axi_rsp_i.ar_ready;
+      if (abort_i) begin
+        aborting_q <= 1'b1;
+      end else if (aborting_q && (reads_q == '0) && !axi_req_o.ar_valid) begin
+        aborting_q <= 1'b0;
+      end
+    end
+  end
+
+  assign job_valid = job_queued && !discard;
 
   // a cube is handed on before its first burst
   assign start_cube = job_valid && !started_q && unpack_job_ready && flight_ready;
@@ -133,6 +161,8 @@ module lmj_cube_loader
     end else if (start_cube) begin
       started_q <= 1'b1;
       bursts_q  <= '0;
+    end else if (discard && !axi_req_o.ar_valid) begin
+      started_q <= 1'b0;
     end else if (ar_fire) begin
       bursts_q <= bursts_q + 1'b1;
       if (job_pop) started_q <= 1'b0;
@@ -145,8 +175,12 @@ module lmj_cube_loader
       reserved_q <= '0;
       reads_q <= '0;
     end else begin
-      reserved_q <= reserved_q + (ar_fire ? StagingCountWidth'(BurstBeats) : '0)
-                  - StagingCountWidth'(staging_read);
+      if (discard) begin
+        reserved_q <= '0;
+      end else begin
+        reserved_q <= reserved_q + (ar_fire ? StagingCountWidth'(BurstBeats) : '0)
+                    - StagingCountWidth'(staging_read);
+      end
       reads_q <= reads_q + ReadCountWidth'(ar_fire) - ReadCountWidth'(r_burst_end);
     end
   end
@@ -158,9 +192,10 @@ module lmj_cube_loader
     axi_req_o.ar.len = AxiLenWidth'(BurstBeats - 1);
     axi_req_o.ar.size = AxiSize16;
     axi_req_o.ar.burst = AxiBurstIncr;
-    axi_req_o.ar_valid = started_q
-                      && (32'(reserved_q) + BurstBeats <= StagingBeats)
-                      && (32'(reads_q) < MaxReads);
+    axi_req_o.ar_valid = ar_held_q
+                      || (started_q && !discard
+                          && (32'(reserved_q) + BurstBeats <= StagingBeats)
+                          && (32'(reads_q) < MaxReads));
     axi_req_o.r_ready = 1'b1;
     axi_req_o.b_ready = 1'b1;
   end
@@ -180,7 +215,7 @@ module lmj_cube_loader
       .rd_req_i    (staging_read),
       .rd_addr_i   (read_ptr_q),
       .rdata_o     (staging_rdata),
-      .wr_req_i    (r_fire),
+      .wr_req_i    (r_fire && !discard),
       .wr_addr_i   (write_ptr_q),
       .wdata_i     ({axi_rsp_i.r.resp != AxiRespOkay, axi_rsp_i.r.data}),
       .ecc_single_o(staging_ecc_single),
@@ -206,10 +241,15 @@ module lmj_cube_loader
 
   assign ecc_o = ecc_q;
 
-  assign staging_read = unpack_room && (stored_q != '0);
+  assign staging_read = unpack_room && (stored_q != '0) && !discard;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      write_ptr_q <= '0;
+      read_ptr_q <= '0;
+      stored_q <= '0;
+      staging_valid_q <= 1'b0;
+    end else if (discard) begin
       write_ptr_q <= '0;
       read_ptr_q <= '0;
       stored_q <= '0;
@@ -229,7 +269,7 @@ module lmj_cube_loader
   ) u_flight_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
+      .flush_i    (discard),
       .in_valid_i (start_cube),
       .in_ready_o (flight_ready),
       .in_data_i  (flight_in),
@@ -241,7 +281,7 @@ module lmj_cube_loader
 
   assign flight_in.tag  = job_head.tag;
   assign flight_in.cube = job_head.cube;
-  assign cube_returned  = r_fire && (returned_q == BeatCountWidth'(CubeBeats - 1));
+  assign cube_returned  = r_fire && !discard && (returned_q == BeatCountWidth'(CubeBeats - 1));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -251,7 +291,11 @@ module lmj_cube_loader
       cube_read_cube_o <= '0;
       buffer_release_o <= '0;
     end else begin
-      if (r_fire) returned_q <= cube_returned ? '0 : returned_q + 1'b1;
+      if (discard) begin
+        returned_q <= '0;
+      end else if (r_fire) begin
+        returned_q <= cube_returned ? '0 : returned_q + 1'b1;
+      end
       cube_read_done_o <= cube_returned;
       cube_read_tag_o <= flight_head.tag;
       cube_read_cube_o <= flight_head.cube;
@@ -268,7 +312,7 @@ module lmj_cube_loader
   ) u_unpack_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
+      .flush_i    (discard),
       .in_valid_i (start_cube),
       .in_ready_o (unpack_job_ready),
       .in_data_i  (job_head),
@@ -290,6 +334,7 @@ module lmj_cube_loader
   ) u_unpack (
       .clk_i               (clk_i),
       .rst_ni              (rst_ni),
+      .abort_i             (abort_i),
       .job_valid_i         (unpack_valid),
       .job_ready_o         (unpack_ready),
       .job_i               (unpack_job),
@@ -299,7 +344,7 @@ module lmj_cube_loader
       .beat_valid_i        (staging_valid_q),
       .beat_i              (staging_rdata[AxiDataWidth-1:0]),
       .beat_error_i        (staging_rdata[AxiDataWidth]),
-      .beat_uncorrectable_i(staging_ecc_double),
+      .beat_uncorrectable_i(staging_ecc_double && !aborting_q),
       .fill_valid_o        (unpack_fill_valid),
       .fill_o              (unpack_fill),
       .lane_o              (unpack_lane),
@@ -314,6 +359,7 @@ module lmj_cube_loader
   lmj_cube_loader_sweep u_sweep (
       .clk_i                (clk_i),
       .rst_ni               (rst_ni),
+      .abort_i              (abort_i),
       .start_valid_i        (handoff_valid),
       .start_ready_o        (handoff_ready),
       .start_job_i          (handoff_job),
@@ -344,9 +390,9 @@ module lmj_cube_loader
     assign loaded_valid_o[lane] = sweep_loaded_valid && (loaded_o.job.lane == LaneWidth'(lane));
   end
 
-  // no job, read, staged beat, unpack, sweep or report left
+  // no abort, job, read, staged beat, unpack, sweep or report left
   assign reporting = sweep_loaded_valid || cube_read_done_o || buffer_release_o.valid;
-  assign idle_o = !job_valid && !unpack_valid && !flight_valid && (reads_q == '0)
+  assign idle_o = !aborting_q && !job_queued && !unpack_valid && !flight_valid && (reads_q == '0)
                && (reserved_q == '0) && !staging_valid_q && unpack_idle && !sweep_busy
                && !reporting;
 
@@ -369,7 +415,8 @@ module lmj_cube_loader
   else $error("staging buffer overrun");
 
   assert_r_expected :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) r_fire |-> flight_valid && reads_q != '0)
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    r_fire |-> (flight_valid || discard) && reads_q != '0)
   else $error("read data without a read");
 
   assert_lanes_apart :

@@ -3,6 +3,7 @@ module lmj_cube_loader_sweep
 (
     input  logic                             clk_i,
     input  logic                             rst_ni,
+    input  logic                             abort_i,
     input  logic                             start_valid_i,
     output logic                             start_ready_o,
     input  cube_job_t                        start_job_i,
@@ -25,7 +26,8 @@ module lmj_cube_loader_sweep
   typedef enum logic [1:0] {
     StateIdle,
     StateSweep,
-    StateDone
+    StateDone,
+    StateDrop
   } state_e;
 
   typedef struct packed {
@@ -41,6 +43,7 @@ module lmj_cube_loader_sweep
   logic read_issue;
   logic read_valid_q;
   logic [LeafAddrWidth-1:0] read_addr_q;
+  logic [2:0] checks_q;
 
   // set accumulators, one per size class
   logic [OctreeWordWidth-1:0] field32_q;
@@ -159,6 +162,10 @@ module lmj_cube_loader_sweep
       out32_q   <= '0;
       out256_q  <= '0;
       out2048_q <= '0;
+    end else if (abort_i || (state_q == StateDrop)) begin
+      out32_q.valid   <= 1'b0;
+      out256_q.valid  <= 1'b0;
+      out2048_q.valid <= 1'b0;
     end else begin
       if (done32) begin
         out32_q.valid <= 1'b1;
@@ -201,8 +208,10 @@ module lmj_cube_loader_sweep
       read_count_q <= '0;
       read_valid_q <= 1'b0;
       read_addr_q  <= '0;
+      checks_q     <= '0;
     end else begin
       read_valid_q <= read_issue;
+      checks_q     <= {checks_q[1:0], read_issue};
       if (read_issue) begin
         read_addr_q  <= read_count_q[LeafAddrWidth-1:0];
         read_count_q <= read_count_q + 1'b1;
@@ -250,7 +259,7 @@ module lmj_cube_loader_sweep
     end else begin
       case (state_q)
         StateIdle: begin
-          if (start_valid_i) begin
+          if (start_valid_i && !abort_i) begin
             state_q <= StateSweep;
             job_q   <= start_job_i;
             error_q <= start_error_i;
@@ -260,9 +269,15 @@ module lmj_cube_loader_sweep
           // The last leaf closes three sets, so their octree writes hold the sweep here until the
           // check of that leaf has come back, three clocks after the read.
           if (rdata_uncorrectable_i) error_q <= 1'b1;
-          if ((read_count_q == AllReads) && !read_valid_q && !out_pending) state_q <= StateDone;
+          if (abort_i) begin
+            state_q <= StateDrop;
+          end else if ((read_count_q == AllReads) && !read_valid_q && !out_pending) begin
+            state_q <= StateDone;
+          end
         end
-        StateDone: state_q <= StateIdle;
+        StateDone: state_q <= abort_i ? StateDrop : StateIdle;
+        // an aborted cube is not reported, but the checks of its last reads are still due
+        StateDrop: if (checks_q == '0) state_q <= StateIdle;
         default:   state_q <= StateIdle;
       endcase
     end
@@ -278,7 +293,7 @@ module lmj_cube_loader_sweep
       loaded_valid_o <= 1'b0;
       loaded_o <= '0;
     end else begin
-      loaded_valid_o <= (state_q == StateDone);
+      loaded_valid_o <= (state_q == StateDone) && !abort_i;
       if (state_q == StateDone) begin
         loaded_o.job <= job_q;
         for (int unsigned root = 0; root < InitialSets; root++) begin
@@ -302,7 +317,7 @@ module lmj_cube_loader_sweep
 
   assert_uncorrectable_in_sweep :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    rdata_uncorrectable_i |-> state_q == StateSweep && $past(
+    rdata_uncorrectable_i |-> (state_q == StateSweep || state_q == StateDrop) && $past(
       read_valid_q, 2
   ))
   else $error("uncorrectable leaf read reported outside its sweep");

@@ -5,6 +5,7 @@ module lmj_cube_loader_unpack
 ) (
     input  logic                          clk_i,
     input  logic                          rst_ni,
+    input  logic                          abort_i,
     input  logic                          job_valid_i,
     output logic                          job_ready_o,
     input  cube_job_t                     job_i,
@@ -106,6 +107,9 @@ module lmj_cube_loader_unpack
     if (!rst_ni) begin
       acc_count_q   <= '0;
       beats_asked_q <= '0;
+    end else if (abort_i) begin
+      acc_count_q   <= '0;
+      beats_asked_q <= '0;
     end else begin
       acc_count_q <= count_after + (beat_valid_i ? AccCountWidth'(AxiDataWidth) : '0);
       if (state_q == StateIdle) begin
@@ -119,6 +123,8 @@ module lmj_cube_loader_unpack
   // bits above the count must read zero, so the accumulator is reset
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      acc_q <= '0;
+    end else if (abort_i) begin
       acc_q <= '0;
     end else begin
       acc_q <= (extract ? (acc_q >> row_need) : acc_q)
@@ -165,6 +171,8 @@ module lmj_cube_loader_unpack
       row_pair_q <= '0;
       leaf_q <= '0;
       last_row_q <= 1'b0;
+    end else if (abort_i) begin
+      row_valid_q <= 1'b0;
     end else if (extract) begin
       row_valid_q <= 1'b1;
       row_subband_q <= next_subband_q;
@@ -240,6 +248,8 @@ module lmj_cube_loader_unpack
       state_q <= StateIdle;
       job_q   <= '0;
       error_q <= 1'b0;
+    end else if (abort_i) begin
+      state_q <= StateIdle;
     end else begin
       case (state_q)
         StateIdle: begin

@@ -415,6 +415,7 @@ module lmj_engine #(
   ) u_cube_loader (
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
+      .abort_i         (abort),
       .records_i       (records),
       .job_valid_i     (dispatch_valid),
       .job_ready_o     (dispatch_ready),
@@ -506,7 +507,7 @@ module lmj_engine #(
       .clk_i           (clk_i),
       .rst_ni          (rst_n),
       .abort_i         (abort),
-      .lanes_idle_i    (lane_busy == '0),
+      .lanes_idle_i    (loader_idle && (lane_busy == '0)),
       .records_i       (records),
       .hull_valid_i    (hull_valid),
       .hull_ready_o    (hull_ready),
