@@ -677,3 +677,20 @@ that none fails on it.
        tail rows, and requires the log of stripe 0 (it failed on the earlier
        RTL with stripe 1 logged). ``ecc_column_store`` flips words a quarter
        into stripe 1 and does not reach the boundary.
+   * - CR-abortload
+     - ABORT in a fixed-rate job while the loader held cubes and no lane
+       did. The loader had no abort and went on reading and loading them
+       (319 LPDDR reads after the ABORT in the top-level test). The rate
+       allocator ended its abort at once, because only busy lanes held it,
+       and the hull records of those cubes opened a stripe that could never
+       complete. Control's drain never ended, STATUS stayed 0x2 and START
+       was refused.
+     - serious
+     - The loader takes ABORT. It raises no new read address, drops the
+       cubes it holds, discards the data of reads still outstanding and
+       reports idle only once none is left. The allocator's abort also
+       waits for the loader to be idle.
+     - ``test-cube-loader`` in both simulators (abort during reads, during
+       a sweep, in the clock of FillDone, with an address stalled on
+       ar_ready, and when idle). The top-level ``abort_loading_rate`` test
+       failed on the earlier RTL and passes with seed 1.
