@@ -266,7 +266,7 @@ Unit               Die (um)        Cells   Macros Routed nets     DRC WC setup, 
 ================== =============== ======= ====== =============== === ============== ============== ===========
 ``ingest``         266.68 x 266.68 6,009   8      6,359/6,359     0   +892.0, +66.2  +1461.9, +22.7 passed
 ``lpddr_port``     57.58 x 57.58   7,393   0      8,614/8,614     0   +1468.7, +66.7 +1638.6, +23.4 passed
-``cube_loader``    100.19 x 100.19 20,887  6      21,862/21,862   0   +1065.9, +67.7 +1749.6, +28.4 passed
+``cube_loader``    100.42 x 100.42 21,921  6      22,898/22,898   0   +1108.9, +67.1 +1511.6, +29.8 passed
 ``cube_writer``    226.95 x 226.95 101,829 24     102,947/102,947 0   +1029.8, +55.6 +1735.7, +16.5 passed
 ``rate_alloc``     114.48 x 114.48 16,506  12     17,973/17,973   0   +754.8, +65.5  +1633.1, +26.4 passed
 ``lane``           502.25 x 502.25 61,075  42     63,811/63,811   0   +152.2, +45.5  +1352.6, +20.9 passed
@@ -303,6 +303,7 @@ M4), and the comparison was registered.
 The cube loader, the lane and control were laid out again after the loader's
 staging error flag and sweep load error, the coder's decision register, the
 lane store's fill-read flag and the registered statistics steps of control.
+The cube loader was laid out once more after it took ABORT.
 The ingest unit was laid out again once its input FIFO entries carried stripe
 bits, so that an uncorrectable word no longer leaves a job waiting. The spectral stages of the three levels were laid out
 again once a store error was tagged with the stripe whose word was read.
