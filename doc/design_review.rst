@@ -653,17 +653,23 @@ that none fails on it.
        and its error mark was left unconnected.
      - moderate
      - The mark goes with the entry to the assembly, which flags the stripe
-       the entry acts on and, because a flipped kind can move every later
-       sample, every stripe of the job that starts after it. The error is
-       counted when the older entry of the word leaves the FIFO and tagged
-       with the stripe that entry acts on.
-     - ``test-ingest`` and ``test-ingest-sim`` run 3 (two bits flipped in
-       the first word of stripe 1 read while stripe 0 is assembled, the same
-       without a grant, a word across the stripe start and a word holding a
-       flag entry). The top-level ``ecc_ingest_fifo`` test with seeds 1 and
-       2 sees trailer bit 1 in every packet of stripe 1 and in none of
-       stripe 0, and ERROR_LOG naming job 124 and stripe 1, and requires
-       that outcome.
+       the entry acts on. The error is counted when the older entry of the
+       word leaves the FIFO and tagged with the stripe that entry acts on.
+       Every entry carries bits 1:0 of its stripe number, so after a flipped
+       kind the assembly gets back in step at the next stripe and never
+       waits for entries that will not come (a flipped kind first left the
+       job waiting until ABORT). While an abort entry is in the FIFO, a
+       marked entry may have been that abort, so every later stripe of the
+       job is flagged.
+     - ``test-ingest`` and ``test-ingest-sim`` runs 3, 4 and 5 (two bits
+       flipped in the first word of stripe 1 read while stripe 0 is
+       assembled, the same without a grant, a word across the stripe start,
+       a word holding a flag entry, every entry kind read as another, and
+       the abort entry of a drop of three and of four stripes read as
+       another kind; each job must end without ABORT). The top-level
+       ``ecc_ingest_fifo`` test with seeds 1 and 2 flips an entry's kind
+       bits and requires trailer bit 1 in every packet of stripe 1, ERROR_LOG
+       naming stripe 1, and the job ending without ABORT.
    * - CR-spectraltag
      - The spectral stage tagged an uncorrectable store error with the
        stripe last accepted at its input. A tail word of stripe N read during
@@ -720,6 +726,68 @@ that none fails on it.
        a flipped staging word of cube 5. The case requires both checks in
        one clock, the load error on both cubes, one count and both tags
        named, and it fails on the earlier loader with only cube 5's tag.
+   * - CR-layout
+     - A job started while the previous one was still coding or being
+       packetized, with other COEF_BASE, STREAM_BASE or SLOT_BYTES, made the
+       earlier job's later cubes and packets use the new layout. In the
+       top-level test, cubes 9 to 15 of stripe 0 and all of stripe 1 were
+       published with a good CRC and wrong content.
+     - serious
+     - Each stripe record carries the layout copied from the job context at
+       START. Dispatch, the cube writer and the packetizer's reader read it
+       from the record of the stripe they serve.
+     - top-level ``overlap_layout`` (failed on the earlier RTL),
+       ``test-packetizer`` (a later job's layout while two stripes wait for
+       their reports, every read inside the slots written)
+   * - CR-startsize
+     - START accepted a SLOT_BYTES below 4,096 in lossy modes, so slots
+       aliased and packets came out wrong and unflagged, and a DRING_SIZE
+       smaller than one packet, so the packetizer waited for ring space
+       forever.
+     - moderate
+     - START refuses a SLOT_BYTES below 4,096 in every mode (reason 6) and
+       a DRING_SIZE below SLOT_BYTES (reason 10).
+     - ``test-control`` (both refusals, and a ring equal to SLOT_BYTES
+       accepted) and the top-level ``registers`` test
+   * - CR-lpddrlog
+     - An LPDDR error response was logged with stripe 0 and the job of the
+       latest START.
+     - minor
+     - It is logged with the job and stripe of the failed burst, when the
+       cube writer, the loader, a lane or the packetizer reports the stripe
+       it affected.
+     - ``test-control`` (events of several stripes) and the top-level
+       ``lpddr_error_*`` tests (job and stripe checked; their error hits
+       stripe 0 of the only job)
+   * - CR-histogram
+     - Errors of the rate allocator's histogram RAM were neither counted
+       nor logged, so a two-bit error could give a wrong threshold with no
+       indication.
+     - moderate
+     - Each histogram is a source of its own on control's ECC event input,
+       and an uncorrectable read flags the stripe whose threshold it feeds.
+     - ``test-rate-alloc`` (single and double flips in every word of both
+       histograms, every event predicted), ``test-control`` (both
+       histograms in one clock), top-level ``ecc_histogram`` (failed on the
+       earlier RTL)
+   * - CR-writetag
+     - A packet write error logged the stripe at the head of the queue of
+       packets whose last burst was issued, so an early burst of a long
+       packet named an earlier stripe.
+     - minor
+     - Each write burst carries its packet's tag until its response.
+     - ``test-packetizer`` (every error response must name the stripe of
+       its burst, failed on the earlier RTL in both simulators)
+   * - CR-payloadbound
+     - A payload length read from a corrupt report or hull record was used
+       as read, so a packet could be longer than its slot, stall the
+       packetizer on ring space or read outside the slot.
+     - moderate
+     - The reader cuts a payload longer than SLOT_BYTES - 1,024 to that
+       length and sets header bit 3.
+     - ``test-packetizer`` (report and hull lengths past the slot in three
+       modes, every read checked inside its slot; the earlier reader
+       stalled)
    * - CR-abortload
      - ABORT in a fixed-rate job while the loader held cubes and no lane
        did. The loader had no abort and went on reading and loading them
