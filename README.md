@@ -67,8 +67,8 @@ control: APB4 registers, job start and abort, stripe records, dispatch, statisti
 
 ## Measured results
 
-The figures in the first table were measured on this tree, by the make
-target named with each.
+The figures in the first table are measured by CI on this tree, by the make
+target named with each (the unit benches, proofs, mutants and coverage).
 
 | Figure | Result | Target |
 |---|---|---|
@@ -80,6 +80,25 @@ target named with each.
 | largest 9/7 coefficient (samples tripled), fixed point | bound 448,051 for any input, below the 524,287 limit; 439,932 reached by the worst-case input | `make test-dwt-ref` |
 | rate allocator search, a stripe alone | 398 clocks | `make test-rate-alloc` |
 | lossless stripes reconstructed sample by sample at the top level | every stripe published whole and unflagged, 262,144 samples per 16-band stripe | lossless tests of `make test` |
+| formal proofs | 59 proved: 28 of the FIFOs, arbiters and LPDDR port (unbounded), the error merge with 3 and 6 sources (unbounded, no waiting tag lost), SECDED at 26 widths and the CRC-32 row sets against the bit-serial step (no state, depth 1 covers every input), the CRC-32 unit against its row sets (k-induction, k = 6), 5/3 lifting with its inverse (unbounded) | `make formal` |
+| mutation table, 58 deliberate one-line faults (29 rows of the first draws, 29 of the later one over the lifting, SECDED, rate allocator, CRC-32, ingest timeout and the engine's wiring) | 56 rows in CI: 52 killed, rows 57 and 58 proved equivalent by their own checks, rows 4 and 19 waived with reasons; of the two wiring rows run outside CI, row 64 killed in an earlier run of six tests and row 66 killed by the check of the stripe records in the top-level testbench | `make mutants`, `make mutants MUTANT_UNITS=top` |
+| line and branch coverage of the RTL, unit and top-level tests | 98.2% of lines and 98.9% of branches (shared infrastructure, `rtl/common` and `rtl/top`, 83.2% of lines) | `make coverage` |
+
+The figures below were measured on earlier RTL and have not been measured
+again on this tree. Synthesis, `make gates` and the layouts of every unit
+but two are of the RTL at commit f29e4bf, and the gate-level top-level test
+of RTL older than that. The lane's synthesis estimate is
+of the RTL with the sequencer's gap-free queue scan but without the stream
+writer's default decode item. The ingest and cube loader layouts were run
+after their own changes of this tree but before the stripe record carried
+the job's layout and before the shared error merge went into the loader.
+Since commit f29e4bf the RTL of ingest, the cube loader, the cube writer's
+row collector, the rate allocator, control, the packetizer, the sequencer's
+fetcher, the stream writer, the error merge, the package and the engine top
+have changed.
+
+| Figure | Result | Target |
+|---|---|---|
 | engine at 3.0 ns, slow corner (synthesis estimate) | +3 ps, met | `make synth` |
 | engine size | 455,065 cells, 578 macros holding 34.5 Mbit | `make synth` |
 | macro bits by group against the specification's budget | along-track 24.5 of 28.4, lanes 8.7 of 7.7, other 1.3 of 0.5, total 34.5 of 37 Mbit | `make synth` |
@@ -87,14 +106,7 @@ target named with each.
 | layout of every engine unit (ingest, LPDDR port, cube loader, cube writer, rate allocator, lane, stream arbiter, control, packetizer) and of the spectral, cross-track and along-track stages of all three levels, level-1 along-track at 32 bands, at 3.0 ns, WC and BC | 18 layouts, every net routed, no router DRC violation, worst setup +152.2 ps (lane, WC) and worst hold +9.6 ps (stream arbiter, BC) | `make pnr` |
 | routed netlists of those 18 layouts against their RTL | equivalent, exit status 0 for each | `make equiv` |
 | engine netlist from unknown state through reset | every valid, ready, PREADY, PSLVERR and interrupt output known after reset, 2,815 checks | `make gates` |
-| formal proofs | 59 proved: 28 of the FIFOs, arbiters and LPDDR port (unbounded), the error merge with 3 and 6 sources (unbounded, no waiting tag lost), SECDED at 26 widths and the CRC-32 row sets against the bit-serial step (no state, depth 1 covers every input), the CRC-32 unit against its row sets (k-induction, k = 6), 5/3 lifting with its inverse (unbounded) | `make formal` |
-| mutation table, 58 deliberate one-line faults (29 rows of the first draws, 29 of the later one over the lifting, SECDED, rate allocator, CRC-32, ingest timeout and the engine's wiring) | 56 rows in CI: 52 killed, rows 57 and 58 proved equivalent by their own checks, rows 4 and 19 waived with reasons; of the two wiring rows run outside CI, row 64 killed in an earlier run of six tests and row 66 killed by the check of the stripe records in the top-level testbench | `make mutants`, `make mutants MUTANT_UNITS=top` |
-| line and branch coverage of the RTL, unit and top-level tests | 98.2% of lines and 98.9% of branches (shared infrastructure, `rtl/common` and `rtl/top`, 83.2% of lines) | `make coverage` |
-
-The input FIFO entries of ingest gained stripe bits, and ingest a count of
-the abort entries in its FIFO, after the last runs of `make synth`,
-`make coverage` and `make gates`, so those rows are of the RTL before these
-changes. The ingest layout and its equivalence were run again after them.
+| one top-level test on the engine netlist, four-state from unknown values | hot_pixel, 1011 passed, 0 failed, 345,241 clocks, every one of the 262,144 samples equal to the sensor's | `make gates-test` |
 
 The top-level runs below were measured at commit c8a5870, which carries the
 coder's decision register, from the build of `make test-top-rate` (one
@@ -102,9 +114,10 @@ thread, -O2), one run to a core. The LPDDR model answers reads in 40 to 300
 clocks and accepts writes in 75% of clocks in the rate runs. The sensor
 offers 101.9 Msamples/s (305 beats per 1,000 clocks) in fixed-rate runs and
 51.9 in lossless runs, and an assertion fails the run if it is ever
-stalled. The later commits of this tree change memory error handling, the
-statistics counters and the packetizer's error log, and these runs were not
-repeated after them.
+stalled. The later commits change memory error handling, the statistics counters,
+the packetizer's error log and reader (one more clock per cube), the
+loader's abort, the sequencer's queue scan and the stripe records, and these
+runs were not repeated after them.
 
 | Figure | Result | Target |
 |---|---|---|
@@ -121,13 +134,6 @@ The 16-stripe figures are at 16 bands. The 192-band rate runs are cut to 4
 stripes at 1.0 bit per sample and to 2 stripes otherwise, so that each ends
 in under 75 minutes.
 
-The figures below were measured on earlier RTL and have not been measured
-again on this tree.
-
-| Figure | Result | Target |
-|---|---|---|
-| one top-level test on the engine netlist, four-state from unknown values | hot_pixel, 1011 passed, 0 failed, 345,241 clocks, every one of the 262,144 samples equal to the sensor's | `make gates-test` |
-
 `doc/synthesis.rst` gives the paths, the layout figures of each unit and the
 gate-level runs.
 
@@ -136,8 +142,12 @@ gate-level runs.
 Each line is a missed target, a failing test, a feature not yet built or a
 weakness found by reading.
 
-- The engine meets 3.0 ns in the synthesis estimate by 3 ps only (`make
-  synth`), with its latest path in the level-3 along-track datapath, and the
+- The engine met 3.0 ns in the synthesis estimate by 3 ps only (`make
+  synth`, RTL of commit f29e4bf), and this tree has not been synthesized.
+  Its changes since add registers (the job's layout in each of the eight
+  stripe records, the loader's abort, the ingest counts, the error merges'
+  waiting tags) and logic on the packetizer's reader path, so the margin
+  may be gone. The estimate had its latest path in the level-3 along-track datapath, and the
   estimate moves with small changes far from its latest path (+53 ps on this
   tree before its memory error fixes, none of which touched that path). With the
   coder's decision register alone it missed by 74 ps, on a path from the
@@ -229,8 +239,24 @@ weakness found by reading.
   start (6) have no figure in the specification and are held only by the
   lane's time per cube of 218,000 clocks, which the lane's dense cube meets
   with 189,345.
-- Whether the four-state simulator fails the top-level `registers` run on a
-  violated unique or priority case has not been confirmed.
+- A lane that holds a cube when ABORT is written codes it to the end, so
+  its stream writes to LPDDR start after the ABORT, and the LPDDR port's
+  two-entry address queues can put an address accepted from a unit before
+  ABORT on the bus after it. The interface says no new bus transaction is
+  issued after ABORT. The drain still ends, because control waits for every
+  lane and for the port. Software sees only that the drain lasts up to one
+  cube's coding time.
+- A job whose last stripe is dropped ends, and sets IRQ_STATUS bit 1, while
+  packets of its earlier stripes may still be published. Software should
+  keep taking descriptors up to DESC_PROD after bit 1 until STATUS shows the
+  engine idle.
+- The top-level LPDDR error tests check the job and stripe in ERROR_LOG, but
+  their error hits stripe 0 of the only job, which the earlier RTL also
+  logged correctly. The logging of another stripe is shown in the control
+  testbench only.
+- random_jobs (`make test-top-random`, outside CI, seeds 1 to 10) shrinks
+  nearly every job to one stripe of 16 bands to keep its run short, and no
+  run of it has dropped a stripe.
 - flush_cut reaches a cut inside a cube's flush only at a cube cap of one
   share. At the default cap every final pass falls below the threshold, and
   only two-byte flushes cut after their first byte were found.
