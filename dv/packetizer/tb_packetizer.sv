@@ -1218,6 +1218,7 @@ module tb;
       end
       if (corrupt && mode == ModeFixedRate) begin
         read_error = 1'b1;
+        read_error_injected[int'({8'(job), 16'(stripe)})] = 1'b1;
         read_error_word[slot/16] = 1'b1;
       end
       if (cube >= read_errors && cube < read_errors + write_errors) begin
