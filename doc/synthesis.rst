@@ -58,11 +58,11 @@ lane worst slack, estimate                   +9 ps                            ``
 lane latest path, netlist as written         +558.7 ps                        ``make synth-lane``
 lane interval loop, netlist as written       +595.3 ps                        ``make synth-lane``
 lifting step 0, step 1 and scaling, estimate +16, +20 and +1 ps               ``make synth-lift``
-engine cells, registers                      455,065 and 123,149              ``make synth``
-engine area, macros included                 1,515,053.8 um²                  ``make synth``
+engine cells, registers                      459,843 and 123,840              ``make synth``
+engine area, macros included                 1,515,631.3 um²                  ``make synth``
 engine macros                                578, holding 34,527,104 bits     ``make synth``
-engine worst slack, estimate                 +3 ps                            ``make synth``
-engine interval loop of the four lanes       +709.2 ps                        ``make synth``
+engine worst slack, estimate                 +46 ps                           ``make synth``
+engine interval loop of the four lanes       +709.7 ps                        ``make synth``
 ============================================ ================================ ================
 
 The lane's latest path in the estimate runs from the read-valid register of
@@ -72,8 +72,11 @@ section Decision register), so the sequencer's output FIFO no longer feeds
 the coder's first stage in the same clock.
 
 The engine meets the clock in the estimate. Its latest path runs from the
-second lifting step of the level 3 along-track datapath into its low-band
-register (67.6 ps to spare on the netlist as written). A run of this tree
+mirror register of step 0 of the level 2 spectral lifting unit into its
+low-band register, and misses by 77.4 ps on the netlist as written, with an
+ideal clock and unbuffered nets. The run before the stripe records carried
+the job's layout had its latest path in the level 3 along-track datapath
+(+3 ps, 67.6 ps to spare on the netlist as written). A run of an earlier tree
 before its memory error fixes, with the coder's decision register alone,
 missed by 74 ps on a path from the mass memory response port into a
 statistics counter of control, through the counter's adder, with 703.7 ps

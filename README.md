@@ -67,8 +67,9 @@ control: APB4 registers, job start and abort, stripe records, dispatch, statisti
 
 ## Measured results
 
-The figures in the first table are measured by CI on this tree, by the make
-target named with each (the unit benches, proofs, mutants and coverage).
+The figures in the first table were measured on this tree, by the make
+target named with each (the unit benches, proofs, mutants and coverage in
+CI, synthesis outside it).
 
 | Figure | Result | Target |
 |---|---|---|
@@ -80,16 +81,18 @@ target named with each (the unit benches, proofs, mutants and coverage).
 | largest 9/7 coefficient (samples tripled), fixed point | bound 448,051 for any input, below the 524,287 limit; 439,932 reached by the worst-case input | `make test-dwt-ref` |
 | rate allocator search, a stripe alone | 398 clocks | `make test-rate-alloc` |
 | lossless stripes reconstructed sample by sample at the top level | every stripe published whole and unflagged, 262,144 samples per 16-band stripe | lossless tests of `make test` |
+| engine at 3.0 ns, slow corner (synthesis estimate) | +46 ps, met | `make synth` |
+| engine size | 459,843 cells, 578 macros holding 34.5 Mbit | `make synth` |
+| macro bits by group against the specification's budget | along-track 24.5 of 28.4, lanes 8.7 of 7.7, other 1.3 of 0.5, total 34.5 of 37 Mbit | `make synth` |
+| lane alone at 3.0 ns (synthesis estimate) | +9 ps worst slack, interval loop +595.3 ps | `make synth-lane` |
 | formal proofs | 59 proved: 28 of the FIFOs, arbiters and LPDDR port (unbounded), the error merge with 3 and 6 sources (unbounded, no waiting tag lost), SECDED at 26 widths and the CRC-32 row sets against the bit-serial step (no state, depth 1 covers every input), the CRC-32 unit against its row sets (k-induction, k = 6), 5/3 lifting with its inverse (unbounded) | `make formal` |
 | mutation table, 58 deliberate one-line faults (29 rows of the first draws, 29 of the later one over the lifting, SECDED, rate allocator, CRC-32, ingest timeout and the engine's wiring) | 56 rows in CI: 52 killed, rows 57 and 58 proved equivalent by their own checks, rows 4 and 19 waived with reasons; of the two wiring rows run outside CI, row 64 killed in an earlier run of six tests and row 66 killed by the check of the stripe records in the top-level testbench | `make mutants`, `make mutants MUTANT_UNITS=top` |
 | line and branch coverage of the RTL, unit and top-level tests | 98.2% of lines and 98.9% of branches (shared infrastructure, `rtl/common` and `rtl/top`, 83.2% of lines) | `make coverage` |
 
 The figures below were measured on earlier RTL and have not been measured
-again on this tree. Synthesis, `make gates` and the layouts of every unit
-but two are of the RTL at commit f29e4bf, and the gate-level top-level test
-of RTL older than that. The lane's synthesis estimate is
-of the RTL with the sequencer's gap-free queue scan but without the stream
-writer's default decode item. The ingest and cube loader layouts were run
+again on this tree. `make gates` and the layouts of every unit but two are
+of the RTL at commit f29e4bf, and the gate-level top-level test of RTL older
+than that. The ingest and cube loader layouts were run
 after their own changes of this tree but before the stripe record carried
 the job's layout and before the shared error merge went into the loader.
 Since commit f29e4bf the RTL of ingest, the cube loader, the cube writer's
@@ -99,10 +102,6 @@ have changed.
 
 | Figure | Result | Target |
 |---|---|---|
-| engine at 3.0 ns, slow corner (synthesis estimate) | +3 ps, met | `make synth` |
-| engine size | 455,065 cells, 578 macros holding 34.5 Mbit | `make synth` |
-| macro bits by group against the specification's budget | along-track 24.5 of 28.4, lanes 8.7 of 7.7, other 1.3 of 0.5, total 34.5 of 37 Mbit | `make synth` |
-| lane alone at 3.0 ns (synthesis estimate) | +9 ps worst slack, interval loop +595.3 ps | `make synth-lane` |
 | layout of every engine unit (ingest, LPDDR port, cube loader, cube writer, rate allocator, lane, stream arbiter, control, packetizer) and of the spectral, cross-track and along-track stages of all three levels, level-1 along-track at 32 bands, at 3.0 ns, WC and BC | 18 layouts, every net routed, no router DRC violation, worst setup +152.2 ps (lane, WC) and worst hold +9.6 ps (stream arbiter, BC) | `make pnr` |
 | routed netlists of those 18 layouts against their RTL | equivalent, exit status 0 for each | `make equiv` |
 | engine netlist from unknown state through reset | every valid, ready, PREADY, PSLVERR and interrupt output known after reset, 2,815 checks | `make gates` |
@@ -142,17 +141,15 @@ gate-level runs.
 Each line is a missed target, a failing test, a feature not yet built or a
 weakness found by reading.
 
-- The engine met 3.0 ns in the synthesis estimate by 3 ps only (`make
-  synth`, RTL of commit f29e4bf), and this tree has not been synthesized.
-  Its changes since add registers (the job's layout in each of the eight
-  stripe records, the loader's abort, the ingest counts, the error merges'
-  waiting tags) and logic on the packetizer's reader path, so the margin
-  may be gone. The estimate had its latest path in the level-3 along-track datapath, and the
-  estimate moves with small changes far from its latest path (+53 ps on this
-  tree before its memory error fixes, none of which touched that path). With the
-  coder's decision register alone it missed by 74 ps, on a path from the
-  mass memory response port into a statistics counter (-703.7 ps on the
-  netlist as written), which control now registers.
+- The engine meets 3.0 ns in the synthesis estimate by 46 ps only (`make
+  synth`), and the estimate moves with small changes far from its latest
+  path (+3 ps on the tree before the stripe records carried the job's
+  layout, with the latest path elsewhere). Its latest path, in step 0 of
+  the level 2 spectral lifting unit, misses by 77.4 ps on the netlist as
+  written, and the lifting stages have been laid out only at earlier RTL.
+  With the coder's decision register alone an earlier tree missed by 74
+  ps, on a path from the mass memory response port into a statistics
+  counter, which control now registers.
 - The lane's netlist as written, timed whole, misses the clock by 3,516.5 ps
   on the coder's stop net, which fans out unbuffered from the coder into the
   write data of the sequencer's queue RAMs. The estimate of `make
