@@ -69,7 +69,7 @@ control: APB4 registers, job start and abort, stripe records, dispatch, statisti
 
 The figures in the first table were measured on this tree, by the make
 target named with each (the unit benches, proofs, mutants and coverage in
-CI, synthesis outside it).
+CI, synthesis and `make gates` outside it).
 
 | Figure | Result | Target |
 |---|---|---|
@@ -85,13 +85,14 @@ CI, synthesis outside it).
 | engine size | 459,843 cells, 578 macros holding 34.5 Mbit | `make synth` |
 | macro bits by group against the specification's budget | along-track 24.5 of 28.4, lanes 8.7 of 7.7, other 1.3 of 0.5, total 34.5 of 37 Mbit | `make synth` |
 | lane alone at 3.0 ns (synthesis estimate) | +9 ps worst slack, interval loop +595.3 ps | `make synth-lane` |
+| engine netlist from unknown state through reset | every valid, ready, PREADY, PSLVERR and interrupt output known after reset, 2,815 checks | `make gates` |
 | formal proofs | 59 proved: 28 of the FIFOs, arbiters and LPDDR port (unbounded), the error merge with 3 and 6 sources (unbounded, no waiting tag lost), SECDED at 26 widths and the CRC-32 row sets against the bit-serial step (no state, depth 1 covers every input), the CRC-32 unit against its row sets (k-induction, k = 6), 5/3 lifting with its inverse (unbounded) | `make formal` |
 | mutation table, 58 deliberate one-line faults (29 rows of the first draws, 29 of the later one over the lifting, SECDED, rate allocator, CRC-32, ingest timeout and the engine's wiring) | 56 rows in CI: 52 killed, rows 57 and 58 proved equivalent by their own checks, rows 4 and 19 waived with reasons; of the two wiring rows run outside CI, row 64 killed in an earlier run of six tests and row 66 killed by the check of the stripe records in the top-level testbench | `make mutants`, `make mutants MUTANT_UNITS=top` |
 | line and branch coverage of the RTL, unit and top-level tests | 98.2% of lines and 98.9% of branches (shared infrastructure, `rtl/common` and `rtl/top`, 83.2% of lines) | `make coverage` |
 
 The figures below were measured on earlier RTL and have not been measured
-again on this tree. `make gates` and the layouts of every unit but two are
-of the RTL at commit f29e4bf, and the gate-level top-level test of RTL older
+again on this tree. The layouts of every unit but two are of the RTL at
+commit f29e4bf, and the gate-level top-level test of RTL older
 than that. The ingest and cube loader layouts were run
 after their own changes of this tree but before the stripe record carried
 the job's layout and before the shared error merge went into the loader.
@@ -104,7 +105,6 @@ have changed.
 |---|---|---|
 | layout of every engine unit (ingest, LPDDR port, cube loader, cube writer, rate allocator, lane, stream arbiter, control, packetizer) and of the spectral, cross-track and along-track stages of all three levels, level-1 along-track at 32 bands, at 3.0 ns, WC and BC | 18 layouts, every net routed, no router DRC violation, worst setup +152.2 ps (lane, WC) and worst hold +9.6 ps (stream arbiter, BC) | `make pnr` |
 | routed netlists of those 18 layouts against their RTL | equivalent, exit status 0 for each | `make equiv` |
-| engine netlist from unknown state through reset | every valid, ready, PREADY, PSLVERR and interrupt output known after reset, 2,815 checks | `make gates` |
 | one top-level test on the engine netlist, four-state from unknown values | hot_pixel, 1011 passed, 0 failed, 345,241 clocks, every one of the 262,144 samples equal to the sensor's | `make gates-test` |
 
 The top-level runs below were measured at commit c8a5870, which carries the
