@@ -755,7 +755,11 @@ that none fails on it.
      - minor
      - It is logged with the job and stripe of the failed burst, when the
        cube writer, the loader, a lane or the packetizer reports the stripe
-       it affected.
+       it affected. The loader's load error also stands for staging and
+       leaf memory errors, which are logged as reason 8, so a report is
+       logged as reason 3 only after an error response has been seen since
+       the last such log (top-level ``ecc_staging_buffer`` failed on this
+       before).
      - ``test-control`` (events of several stripes) and the top-level
        ``lpddr_error_*`` tests (job and stripe checked; their error hits
        stripe 0 of the only job)

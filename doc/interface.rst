@@ -681,8 +681,11 @@ The log entry is written when the unit that issued the burst names its
 stripe: the cube writer at the end of the stripe, the loader when the cube
 is loaded, a lane when its cube is coded (for its own writes and for its
 loading error), and the packetizer when the packet's trailer is built. It can
-therefore follow the count by many clocks. An error on a stripe that is
-aborted before then is counted but not logged. When several of these units
+therefore follow the count by many clocks. A report is logged only after an
+error response has been counted since the last reason 3 entry, because a
+loading error can also come from a memory error, which is logged with
+reason 8. An error on a stripe that is aborted before then is counted but
+not logged. When several of these units
 name a stripe in one clock, the first in the order cube writer, loader,
 lanes (lowest first), packetizer is logged.
 

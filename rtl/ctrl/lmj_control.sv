@@ -387,10 +387,25 @@ module lmj_control #(
   // lpddr errors are logged when the unit that issued the burst finishes its cube or stripe,
   // because only then is the stripe known
   logic lpddr_log;
+  logic lpddr_report;
   tag_t lpddr_log_tag;
 
+  // A cube's load error also stands for staging and leaf memory errors, which are logged as
+  // reason 8, so a report is logged as an lpddr error only after an error response.
+  logic lpddr_owed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lpddr_owed_q <= 1'b0;
+    end else begin
+      lpddr_owed_q <= (lpddr_owed_q && !lpddr_log) || lpddr_read_error_i || lpddr_write_error_i;
+    end
+  end
+
+  assign lpddr_log = lpddr_report && lpddr_owed_q;
+
   always_comb begin
-    lpddr_log = 1'b1;
+    lpddr_report = 1'b1;
     lpddr_log_tag = '0;
     if (coef_done_i.valid && coef_done_i.lpddr_error) begin
       lpddr_log_tag = coef_done_i.tag;
@@ -401,7 +416,7 @@ module lmj_control #(
     end else if (read_error_i.valid) begin
       lpddr_log_tag = read_error_i.tag;
     end else begin
-      lpddr_log = 1'b0;
+      lpddr_report = 1'b0;
     end
   end
 

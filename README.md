@@ -247,6 +247,13 @@ weakness found by reading.
   packets of its earlier stripes may still be published. Software should
   keep taking descriptors up to DESC_PROD after bit 1 until STATUS shows the
   engine idle.
+- A unit's report of an LPDDR error is logged (reason 3) only after an error
+  response has been seen since the last such log, because a cube's load
+  error also stands for staging and leaf memory errors, which are logged as
+  reason 8. When an error response is counted and its stripe is aborted
+  before it is logged, or two units report for one response, a later load
+  error from a memory error alone can be logged as reason 3 for its stripe.
+  Its packets are flagged either way.
 - The top-level LPDDR error tests check the job and stripe in ERROR_LOG, but
   their error hits stripe 0 of the only job, which the earlier RTL also
   logged correctly. The logging of another stripe is shown in the control
