@@ -69,7 +69,9 @@ control: APB4 registers, job start and abort, stripe records, dispatch, statisti
 
 The figures in the first table were measured on this tree, by the make
 target named with each (the unit benches, proofs, mutants and coverage in
-CI, synthesis and `make gates` outside it).
+CI, synthesis and `make gates` outside it). Synthesis and `make gates` ran
+on the RTL of commit 3b55ac9, before control's rule that logs an LPDDR
+error report only after an error response, which adds one register.
 
 | Figure | Result | Target |
 |---|---|---|
