@@ -292,10 +292,10 @@ that none fails on it.
      - moderate
      - One build per testbench and simulator, runs in parallel across the
        cores, repeated runs dropped.
-     - The top-level tests run from one build. The last ``.ci/run`` given
-       in the README took 38 minutes on eight cores, below the 42 minutes of
-       the failing case but above the half-hour aim, which is a known
-       issue. No run checks the time.
+     - The top-level tests run from one build, longest first, and
+       ``.ci/run`` prints its wall time. The last run given in the README
+       took 44 minutes on eight cores with 66 top-level tests, above the
+       half-hour aim, which is a known issue.
    * - LR-10
      - The lane's runs were judged by their closing line alone, so an
        assertion or a crash after it passed.

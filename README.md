@@ -90,7 +90,7 @@ error report only after an error response, which adds one register.
 | engine netlist from unknown state through reset | every valid, ready, PREADY, PSLVERR and interrupt output known after reset, 2,815 checks | `make gates` |
 | formal proofs | 59 proved: 28 of the FIFOs, arbiters and LPDDR port (unbounded), the error merge with 3 and 6 sources (unbounded, no waiting tag lost), SECDED at 26 widths and the CRC-32 row sets against the bit-serial step (no state, depth 1 covers every input), the CRC-32 unit against its row sets (k-induction, k = 6), 5/3 lifting with its inverse (unbounded) | `make formal` |
 | mutation table, 58 deliberate one-line faults (29 rows of the first draws, 29 of the later one over the lifting, SECDED, rate allocator, CRC-32, ingest timeout and the engine's wiring) | 56 rows in CI: 52 killed, rows 57 and 58 proved equivalent by their own checks, rows 4 and 19 waived with reasons; of the two wiring rows run outside CI, row 64 killed in an earlier run of six tests and row 66 killed by the check of the stripe records in the top-level testbench | `make mutants`, `make mutants MUTANT_UNITS=top` |
-| line and branch coverage of the RTL, unit and top-level tests | 98.2% of lines and 98.9% of branches (shared infrastructure, `rtl/common` and `rtl/top`, 83.2% of lines) | `make coverage` |
+| line and branch coverage of the RTL, unit and top-level tests | 98.2% of lines and 99.0% of branches (shared infrastructure, `rtl/common` and `rtl/top`, 83.8% of lines) | `make coverage` |
 
 The figures below were measured on earlier RTL and have not been measured
 again on this tree. The layouts of every unit but two are of the RTL at
@@ -270,10 +270,11 @@ weakness found by reading.
   so they show the target is met but not the margin. back_to_back's drop
   depends on the lanes being slower than the sensor, so a much faster lane
   would make it fail.
-- CI is above its aim of half an hour: one `.ci/run` on a clean clone of
-  this tree (before its last documentation commits and the known-failure
-  listing of quality192_97, a test outside CI) took 38 minutes on eight
-  cores, with every step passing (2,707,897 passed, 0 failed).
+- CI is above its aim of half an hour: `.ci/run` on a clean clone of commit
+  ba4fd53 took 2,624 s (44 minutes) on eight cores, with every step passing
+  (2,804,140 passed, 0 failed, 66 top-level tests). The previous tree, with
+  62 top-level tests and a smaller packetizer and ingest bench, took 38
+  minutes. The top-level tests on eight slots are most of the time.
 
 ## Building and testing
 
