@@ -1245,6 +1245,7 @@
     u_sensor.send_lines(job.slot, 0, job.stripes * StripeLines, job.bands);
   endtask
 
+`ifndef TB_NETLIST
   // Spectral stores of two levels read in one clock for words of two stripes. Each level's
   // column and tail store reads are watched, and at the first clock in which two levels read
   // words of different stripes, both words get two flipped Hamming bits at the negedge before
@@ -1457,6 +1458,7 @@
                "stripe %0d not whole", stripe));
     end
   endtask
+`endif
 
   function automatic int ecc_memory(input string name);
     case (name)
@@ -1497,7 +1499,9 @@
       "ecc_histogram":
       test_ecc_memory(ecc_memory(name));
       "ecc_point_data": test_point_data();
+`ifndef TB_NETLIST
       "ecc_spectral_levels": test_ecc_spectral_levels();
+`endif
       default: tb_check(0, {"unknown test ", name});
     endcase
   endtask
