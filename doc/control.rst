@@ -80,8 +80,8 @@ tag ends its job at the drop, and one dropped with a tag at its
 ``coef_done_i``. Ends that arrive in one clock are counted apart, so one
 job's last packet and the next job's untagged last drop in the same clock
 end both jobs. Bit 2 is high when ingest, the transform, the cube path (loader,
-lanes, cube writer) and the packetizer report idle, no record slot is in use
-and no cube is being dispatched.
+lanes, cube writer) and the packetizer report idle, no record slot is in use, no
+cube is being dispatched and no abort is draining.
 
 ABORT raises ``abort_o`` for one clock. Control stops granting stripes and
 dispatching cubes, clears the job count and logs reason 7. At least four
@@ -104,13 +104,15 @@ arrive.
    * - Event
      - Effect on the record of its tag
    * - ``flag_valid_i``
-     - ``flag_set_i`` OR-ed into the flags
+     - ``flag_set_i`` OR-ed into the flags, ``fill_segments_i`` and
+       ``fill_columns_i`` into the fill masks
    * - ``coef_done_i``
      - lpddr_error and saturated OR-ed in, stripe queued for dispatch
    * - ``loader_error_i``
      - lpddr_error set
-   * - ``ecc_i`` with ``double`` and ``has_tag``
-     - ecc_error set, for every source that reports one
+   * - ``ecc_i`` with ``has_tag``
+     - ecc_error set, for every source that names a stripe, with or
+       without ``double``
    * - ``drop_valid_i`` with ``drop_tagged_i``
      - dropped set
    * - ``publish_i`` with ``publish_stripe_end_i``
@@ -149,9 +151,14 @@ lengths come from the rate allocator.
 Each cube goes to the loader as a ``cube_job_t`` naming a lane whose idle
 buffer is free (``lane_free_i``) and not yet promised. Lanes are taken round
 robin, starting after the lane chosen last. A lane stays promised from the
-handshake until its ``lane_free_i`` falls. The addresses advance by 40,960
-bytes (coefficients) and SLOT_BYTES (slots) from cube to cube, so no
-multiplier is used.
+handshake until its ``lane_free_i`` falls.
+
+The addresses of a stripe's first cube come from the layout in its record.
+The coefficients of buffer b start at COEF_BASE + b x 0x00A00000, and the
+slots of stream area 1 at STREAM_BASE + 256 x SLOT_BYTES (area 0 at
+STREAM_BASE). The addresses then advance by 40,960 bytes (coefficients) and SLOT_BYTES
+(slots) from cube to cube, so no multiplier is used. Every ``cube_job_t``
+carries the SLOT_BYTES of its own record.
 
 .. list-table:: Control ports besides APB and the packetizer
    :header-rows: 1
@@ -159,6 +166,9 @@ multiplier is used.
    * - Port
      - Direction
      - Description
+   * - irq_o
+     - out
+     - interrupt, registered OR of the enabled IRQ_STATUS bits
    * - abort_o
      - out
      - one-clock abort to every unit
@@ -180,6 +190,18 @@ multiplier is used.
    * - rec_write_i, rec_tag_i, rec_i
      - in
      - record written by ingest
+   * - flag_valid_i, flag_tag_i, flag_set_i, fill_segments_i, fill_columns_i
+     - in
+     - flags and fill masks of a stripe, from ingest
+   * - coef_done_i
+     - in
+     - ``coef_done_t`` of the cube writer
+   * - loader_error_i
+     - in
+     - ``tag_event_t`` of a loaded cube with its load error set
+   * - buffer_release_i, buffer_release_id_i
+     - in
+     - a coefficient buffer freed by the loader
    * - drop_valid_i, drop_tagged_i, drop_tag_i, drop_last_i
      - in
      - stripe dropped, counted in STAT_DROPPED
@@ -212,7 +234,11 @@ multiplier is used.
      - ``tag_event_t`` of a lane's coded cube with an LPDDR error, and of a
        packet with an LPDDR read error. With ``coef_done_i`` (its
        ``lpddr_error``) and ``loader_error_i`` they log reason 3 with the
-       job and stripe of the named record, first in that order
+       job and stripe of the named record, first in that order. A report is
+       logged only when ``lpddr_read_error_i`` or ``lpddr_write_error_i``
+       has been seen since the last reason 3 entry, because a load error
+       can also come from a staging or leaf memory error, which is logged
+       as reason 8
    * - ecc_i
      - in
      - one ``ecc_event_t`` per source in the order of ``lmj_pkg`` (``EccIngest``
@@ -269,9 +295,10 @@ cube, and releases the result after the stripe's last cube. An error
 response on a record beat sets trailer bit 0.
 
 In either case the reader then compares the payload length with
-SLOT_BYTES - 1,024, registered from the slot size in the stripe's record, and cuts a longer one
-to that value. Such a length comes only from a corrupted report or hull
-record. The cut sets header bit 3 and the descriptor's overlong indication.
+SLOT_BYTES - 1,024, registered from the slot size in the stripe's record,
+and cuts a longer one to that value. This check takes one clock per cube.
+Such a length comes only from a corrupted report or hull record. The cut
+sets header bit 3 and ``publish_overlong_o`` for the packet.
 The leftover of a fixed-rate stripe is still taken from the grant before
 the cut, so a cut never adds budget to the later cubes.
 
@@ -359,9 +386,16 @@ published, and the next packet starts at DRING_WR.
    * - abort_i
      - in
      - abort pulse from control
+   * - draining_i
+     - in
+     - control's drain, lane reports are discarded while it is high
    * - records_i
      - in
      - record table
+   * - alloc_valid_i, alloc_i, alloc_release_o
+     - in, in, out
+     - rate allocator result per stripe parity, released after the
+       stripe's last cube is cut
    * - order_valid_i, order_ready_o, order_tag_i
      - in
      - stripe tags in dispatch order
@@ -395,8 +429,9 @@ published, and the next packet starts at DRING_WR.
        read error bit, with the packet's tag
    * - publish_truncated_o, publish_overlong_o
      - out
-     - with ``publish_o``, the payload is shorter than the stream, or the lane
-       reported a slot overflow for the cube
+     - with ``publish_o``, the payload is shorter than the stream, or the
+       packet is overlong (the lane report's slot overflow, the record's
+       slot_overflow flag or the cut at the slot end)
    * - idle_o
      - out
      - nothing queued or in flight

@@ -47,13 +47,11 @@ Each tag counts its bursts from AW to B.
      - Description
    * - records_i
      - in
-     - stripe record table, ``coef_buffer`` selects the stripe buffer
+     - stripe record table, ``coef_buffer`` and ``layout.coef_base`` place
+       the stripe
    * - pair_valid_i, pair_ready_o, pair_i
      - in
      - ``dwt_pair_t`` from the along-track stages, index 0 is level 1
-   * - coef_base_i
-     - in
-     - COEF_BASE register
    * - axi_req_o, axi_rsp_i
      - out, in
      - write-only AXI4 client (ar_valid low, r_ready and b_ready high)
@@ -67,10 +65,19 @@ Each tag counts its bursts from AW to B.
      - out
      - no coefficient held, no write outstanding and no done or abort event
        still to be given
+   * - ecc_o
+     - out
+     - ``ecc_event_t`` of the six row stores, an uncorrectable read tagged
+       with the stripe of the run read
+   * - saturated_o
+     - out
+     - coefficients clipped in the clock, 0 to 6, for STAT_SATURATED
 
 The address of a run is COEF_BASE + coef_buffer x 0x00A00000 + c x 40,960
-+ 2.5 x i, where i is the cube index of the run's first coefficient. The
-first beat address is rounded down to 16 bytes.
++ 2.5 x i, where i is the cube index of the run's first coefficient and
+COEF_BASE is the one carried in the stripe's record, so stripes of jobs with
+different layouts can be in the writer together. The first beat address is
+rounded down to 16 bytes.
 
 Input order
 ~~~~~~~~~~~

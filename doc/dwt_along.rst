@@ -50,6 +50,9 @@ Ports
    * - idle_o
      - out
      - no data of any stripe is held, registered
+   * - ecc_o
+     - out
+     - ``ecc_event_t`` of the line stores, registered
 
 The band count and the filter are read from the stripe record on the first
 beat of a stripe. The band count sets the line length NB x W. The filter is
@@ -346,6 +349,15 @@ words of line Y-1, still queued when the tail starts. At one beat per clock
 they fall on tail position 5 (P = 8) or tail positions 1 and 5 (P = 4), none
 of them the first of a word, so the tail does not wait. Tail word k is read
 long after its own write, because a line has at least 64 words.
+
+The stores' corrected and uncorrectable reads are ORed into one event on
+``ecc_o``. A word read with an uncorrectable error is used as read. The
+event takes its tag from the input beat in pipeline stage 1, which for a
+stripe read is the stripe of the line read. Tail reads are tagged the same
+way, so an error in a tail read of a 9/7 stripe names the stripe whose beats
+are then entering, normally the next one, and not the stripe of the tail.
+The interface chapter asks for the stripe of the line read in either case.
+The engine joins the events of the three levels with ``lmj_ecc_merge``.
 
 Pipeline
 --------

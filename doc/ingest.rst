@@ -39,7 +39,7 @@ Ports
    * - job_rec_i
      - in
      - record template of the job (job, bands, filter, mode, budget,
-       quality plane, cube cap), read at job_start_i
+       quality plane, cube cap and the LPDDR layout), read at job_start_i
    * - job_stripes_i
      - in
      - stripes in the job, read at job_start_i
@@ -112,7 +112,7 @@ and buffer and writes the record.
      - Value
    * - valid
      - 1
-   * - job, bands, filter, mode, budget, quality_plane, cube_cap
+   * - job, bands, filter, mode, budget, quality_plane, cube_cap, layout
      - from job_rec_i
    * - stripe
      - stripe number in the job

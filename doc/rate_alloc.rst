@@ -211,19 +211,18 @@ stripe's parity before it sizes the stripe's first packet. For each cube it
 reads the whole hull record (the header beat and one beat per point), runs
 every point through the same segment logic (``lmj_rate_alloc_slope``), keeps l_c
 and E_c, and computes p_c from the running leftover R_c, which it keeps
-across the cubes of the stripe. It then reads the payload as before. The
-header's payload length and bit 4 follow, and the packet length is
-48 + u(p_c). The reader releases the result after the last cube of the
-stripe.
+across the cubes of the stripe. The payload length is then bounded by the
+slot (control chapter), and the payload is read from the slot. The header's
+payload length and bit 4 follow, and the packet length is 48 + u(p_c). The
+reader releases the result after the last cube of the stripe.
 
 Cube cap
 --------
 
-The lanes still need a cap in bytes, so dispatch keeps the share unit
-(``lmj_ctrl_share``) for it, with the same result and the same 38 clocks.
-The packetizer no longer uses the share unit, and its payload limit and
-over-budget outputs are left unconnected, because the allocator decides
-every fixed-rate payload.
+The lanes need a cap in bytes, which dispatch computes with the share unit
+(``lmj_ctrl_share``) in 38 clocks a stripe, as the control chapter
+describes. The share unit has no other output. The packetizer does not use
+it, because the allocator decides every fixed-rate payload.
 
 Verification
 ------------

@@ -230,6 +230,10 @@ Cube control
      - out
      - from the clock after start until ``DecCubeEnd`` is taken or the cube is
        abandoned
+   * - ``ecc_single_o``, ``ecc_double_o``
+     - out
+     - corrected and uncorrectable reads of the class queues and the list of
+       significant pixels, ORed and registered, for the lane's ``ecc_o``
 
 The last plane coded is the quality plane in fixed-quality mode and plane 0
 otherwise. A cube whose top plane count is zero, or not above the last plane,

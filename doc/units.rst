@@ -52,11 +52,13 @@ Stripe records
 Ingest writes a stripe's record (``stripe_rec_t``) into one of eight record
 slots when the stripe starts, and the slot number (``tag_t``) travels with the
 stripe's data. Control holds the table and broadcasts it to every unit as
-``records_i``. A unit reads the band count, filter, mode and budget of the
-stripe it is working on from ``records_i[tag]`` and never from the job
-registers. Flags are set in the table by event inputs of control. A slot is
-freed when the stripe's last packet is published or the stripe is dropped.
-Control offers ingest a stripe start only when a record slot and a
+``records_i``. A unit reads the band count, filter, mode, budget and LPDDR
+layout (``layout_t``, the job's COEF_BASE, STREAM_BASE and SLOT_BYTES) of
+the stripe it is working on from ``records_i[tag]`` and never from the job
+registers, so stripes of two jobs with different layouts can be in the
+engine together. Flags are set in the table by event inputs of control. A
+slot is freed when the stripe's last packet is published or the stripe is
+dropped. Control offers ingest a stripe start only when a record slot and a
 coefficient stripe buffer are both free.
 
 Transform streams
