@@ -352,11 +352,12 @@ long after its own write, because a line has at least 64 words.
 
 The stores' corrected and uncorrectable reads are ORed into one event on
 ``ecc_o``. A word read with an uncorrectable error is used as read. The
-event takes its tag from the input beat in pipeline stage 1, which for a
-stripe read is the stripe of the line read. Tail reads are tagged the same
-way, so an error in a tail read of a 9/7 stripe names the stripe whose beats
-are then entering, normally the next one, and not the stripe of the tail.
-The interface chapter asks for the stripe of the line read in either case.
+event carries the tag that was on the input port in the clock of the read,
+which for a stripe read is the tag of the beat that made the read. Tail
+reads are tagged the same way, so an uncorrectable tail read of a 9/7
+stripe names the stripe then offered at the input, normally the next one,
+and not the stripe of the tail. The interface chapter asks for the stripe of
+the line read in either case.
 The engine joins the events of the three levels with ``lmj_ecc_merge``.
 
 Pipeline

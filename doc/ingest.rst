@@ -84,8 +84,10 @@ Ports
        the stripe its older entry acts on
 
 The sensor beat is registered once before the line check. Every event
-output is registered, so it follows the beat it describes by a few clocks.
-stripe_take_o and rec_write_o are raised in the same clock.
+output except stripe_take_o is registered, so it follows the beat it
+describes by a few clocks. stripe_take_o is raised in the clock in which the
+assembly takes the grant, and rec_write_o follows one clock later, in the
+clock the stripe's first beat can leave the output at the earliest.
 
 Normal operation
 ----------------
