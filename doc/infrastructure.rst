@@ -258,6 +258,23 @@ over 4,000 clocks. ``count_o`` counts every entry in the four stages.
 leaves them unconnected, so a deep FIFO reached through ``lmj_fifo`` corrects
 errors but does not report them.
 
+Both entries of a RAM word read with an uncorrectable error are marked, and
+the older one also carries the error event. A reader that counts the error
+when that entry is popped therefore counts each RAM read once and can name
+the stripe or packet that takes the entry. Ingest and the packetizer count
+in this way and leave ``ecc_double_o`` unused.
+
+================= ========= =====================================================
+Port              Direction Description
+================= ========= =====================================================
+out_error_o       out       the entry at the output is marked
+out_error_first_o out       the entry at the output is the older entry of a
+                            marked word and carries its error event
+error_dropped_o   out       one-clock pulse when a flush clears an error event
+                            that has not left, or a word whose read was in
+                            flight
+================= ========= =====================================================
+
 Reset synchronizer
 ------------------
 
@@ -272,7 +289,11 @@ Round-robin arbiter
 ``lmj_rr_arbiter`` grants one of ``Count`` requests in the clock in which
 ``enable_i`` is asserted. The search starts after the last granted requester,
 so every requester is served within ``Count`` grants. The grant depends on the
-requests in the same clock, and the pointer moves only on a grant.
+requests in the same clock, and the pointer moves only on a grant. The
+requests come in on ``request_i``, and the grant goes out one-hot on
+``grant_o`` and as a number on ``grant_index_o``, which names the requester
+that would win even while ``enable_i`` is low. After reset the search starts
+at requester 0.
 
 LPDDR port
 ----------
