@@ -39,7 +39,7 @@ Ports
    * - job_rec_i
      - in
      - record template of the job (job, bands, filter, mode, budget,
-       quality plane, cube cap), read at job_start_i
+       quality plane, cube cap and the LPDDR layout), read at job_start_i
    * - job_stripes_i
      - in
      - stripes in the job, read at job_start_i
@@ -84,8 +84,10 @@ Ports
        the stripe its older entry acts on
 
 The sensor beat is registered once before the line check. Every event
-output is registered, so it follows the beat it describes by a few clocks.
-stripe_take_o and rec_write_o are raised in the same clock.
+output except stripe_take_o is registered, so it follows the beat it
+describes by a few clocks. stripe_take_o is raised in the clock in which the
+assembly takes the grant, and rec_write_o follows one clock later, in the
+clock the stripe's first beat can leave the output at the earliest.
 
 Normal operation
 ----------------
@@ -112,7 +114,7 @@ and buffer and writes the record.
      - Value
    * - valid
      - 1
-   * - job, bands, filter, mode, budget, quality_plane, cube_cap
+   * - job, bands, filter, mode, budget, quality_plane, cube_cap, layout
      - from job_rec_i
    * - stripe
      - stripe number in the job
