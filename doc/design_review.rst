@@ -7,6 +7,11 @@ case, its severity, the fix now in the specification, and the test or run
 that covers it. "Not yet covered" means no test exercises the case yet, or
 that none fails on it.
 
+The unit targets, ``make test-top``, ``make elab``, ``make formal``, ``make
+coverage`` and ``make mutants`` run in CI. The top-level tests run there
+with seed 1 only, so a run given below with seed 2 was made by hand with
+``TOP_SEED=2``. A check marked outside CI is run only by its own target.
+
 .. list-table:: First review
    :header-rows: 1
    :widths: 5 35 10 30 20
@@ -35,8 +40,11 @@ that none fails on it.
        last write response for its data.
      - ``test-cube-writer`` (done withheld while write responses are held
        back), ``test-coder`` (done after the last write response) and the
-       top-level ``slow_response`` test (long write responses on the last
-       cube's slot, packets checked against the model)
+       top-level ``slow_response`` test (write responses on the last cube's
+       slot held for 20,000 clocks). The top-level LPDDR model counts every
+       read of bytes whose write has not been answered, and every top-level
+       test fails unless that count is zero. The packets are also checked
+       against the model.
    * - DR-3
      - A fixed-rate cube near its slot end starts a pass of a few hundred
        bytes and writes into the next cube's slot, and lossless had no stop.
@@ -80,7 +88,13 @@ that none fails on it.
        coefficients per word with alternating read and write clocks or by
        banks. The unit documents give each schedule.
      - ``test-dwt-spectral``, ``test-dwt-cross`` and ``test-dwt-along`` at
-       one sample per clock with in_ready checked never to fall
+       one sample per clock, 256 bands included. In every case without
+       stalls or input gaps in_ready must stay high. It may fall only where
+       a 9/7 stripe is followed by a 5/3 stripe, for up to two clocks in
+       the cross-track stage and up to twice the level's pixel count in the
+       spectral stage, and in the along-track stage where a 9/7 stripe is
+       followed by one of fewer bands, for as many clocks as its tail
+       exceeds two lines of the next stripe.
    * - DR-7
      - 9/7 at the last line of a stripe completes four rows at once while
        the next stripe's first four lines complete none.
@@ -99,7 +113,8 @@ that none fails on it.
        0.4 % of clocks, so the ingest FIFO overflows and the second stripe
        is dropped (a known failure, F-5 of the top-level failures).
        ``main16_97_quality``, ``filter_switch`` and ``main192_97_rate`` send
-       their 9/7 stripes at the flight rate.
+       their 9/7 stripes at the flight rate. ``main192_97_rate`` is one of
+       the long tests, outside CI.
    * - DR-8
      - The threshold is found after the early cubes' pass recorders are
        reused, and stripes mix in one histogram.
@@ -261,7 +276,7 @@ that none fails on it.
      - ``lmj_dwt_spectral.sv`` was 715 lines.
      - minor
      - Split into a front, a store port, the lifting and the top. The top
-       has since grown to 505 lines.
+       has since grown to 550 lines.
      - ``test-dwt-spectral`` for the behaviour of the split stage. No
        target checks the length of a file.
    * - LR-6
@@ -458,17 +473,22 @@ that none fails on it.
      - The selects were unknown only before the testbench's first reset.
        Both decodes are qualified by the valid or open-cube condition their
        results are used under.
-     - ``make test-top-sim`` (``registers``). A throwaway module with a
-       violated ``unique case``, and another with a violated ``priority
-       case``, were run through the project's simulator command. The
-       simulator gave each report as a warning and exited with status
-       zero, so both runs passed. Every judged simulator run now also fails
-       on such a report, and both modules then failed. ``registers`` passes
-       with no such report in its log. ``make test-top-random-sim``
-       (outside CI) then failed on the stream writer's decode at time 0,
-       before the first reset, where a random start left its state
-       register at an unused encoding. The decode now has a default item,
-       and the run passes (1,247 passed, 0 failed, seed 1).
+     - Not yet covered in CI. ``make test-top-sim`` runs ``registers`` in
+       the simulator, and it passed with no such report in its log, but the
+       simulator gives the report as a warning and exits with status zero.
+       That run, like every unit run in the simulator, is judged by
+       ``run_check`` of the Makefile, which looks at the exit status and
+       the closing line only, so the report would not fail it. A throwaway
+       module with a violated ``unique case``, and another with a violated
+       ``priority case``, passed the simulator in the same way. Only the
+       runs judged by the closing check of the tool include in ``tools/``
+       fail on the report, and both modules failed there. These are ``make
+       test-top-random-sim`` and the netlist's reset run of ``make gates``,
+       both outside CI. ``make test-top-random-sim`` then failed on the
+       stream writer's decode at time 0, before the first reset, where a
+       random start left its state register at an unused encoding. The
+       decode now has a default item, and the run passes (1,247 passed, 0
+       failed, seed 1).
    * - CR-eccall
      - Top-level injection reached only three kinds of memory, so an
        uncorrectable error in the ingest FIFO, the spectral stores, the
@@ -514,7 +534,8 @@ that none fails on it.
      - The along-track stores keep 21-bit values, eight a word at levels 1
        and 2 and four at level 3, and the sequencer queues and list keep
        two entries a word. The engine holds 34.5 Mbit.
-     - ``synth`` budget table, ``test-dwt-along``, ``test-sequencer``
+     - the budget table of ``make synth`` (outside CI), which is printed
+       and not judged, ``test-dwt-along`` and ``test-sequencer``
    * - CR-crcpath
      - With the CRC behind the packet buffer, the beat decode of the
        packet writer and the XOR tree of a whole word formed one path, and
@@ -525,8 +546,10 @@ that none fails on it.
        folded into the data term, so one tree of at most 20 state bits
        closes on the state register. The loop has 1,355.9 ps to spare on
        the netlist as written.
-     - ``synth``, ``test-packetizer``, ``test-crc32``, ``formal`` tasks
-       ``crc32:steps`` and ``crc32:unit``
+     - ``make synth`` (outside CI), which fails when the engine misses
+       3.0 ns in the estimate but does not time the CRC loop by itself.
+       ``test-packetizer``, ``test-crc32`` and the ``make formal`` tasks
+       ``crc32:steps`` and ``crc32:unit`` check the CRC.
    * - CR-dropdone
      - back_to_back saw no IRQ_STATUS bit 1 for a job whose only stripe was
        dropped for want of a coefficient buffer. Control set the bit at the
@@ -600,8 +623,10 @@ that none fails on it.
      - minor
      - Single flips that no write has overwritten are put back before the
        double phase.
-     - the 13 top-level memory tests from ``ecc_ingest_fifo`` to
-       ``ecc_report_store``, which flip single and then double bits
+     - the 14 top-level memory tests that flip single and then double
+       bits, from ``ecc_ingest_fifo`` to ``ecc_report_store`` without
+       ``ecc_point_data`` (which flips two data bits only), and
+       ``ecc_histogram``
    * - CR-splitlog
      - A packet buffer word holds the last word of one stripe's last packet
        and the first header word of the next stripe's first packet, and is
@@ -707,11 +732,13 @@ that none fails on it.
      - ``test-common`` (the merge under bursts of up to six named stripes
        a clock, which fails when a waiting tag is dropped), the proofs
        ``ecc_merge:count3`` and ``ecc_merge:count6`` with their simulation in
-       both simulators, and the top-level ``ecc_spectral_levels`` test
-       (seeds 1 and 2), in which levels 1 and 2 read column words of stripes
-       1 and 0 in one clock and both stripes are logged and flag all 16 of
-       their packets. With the earlier merge the same test logged stripe 1
-       alone and published all 16 packets of stripe 0 unflagged.
+       the simulator (``make formal``) and in Verilator (``make
+       formal-sim``, outside CI), and the top-level
+       ``ecc_spectral_levels`` test (seeds 1 and 2), in which levels 1 and
+       2 read column words of stripes 1 and 0 in one clock and both stripes
+       are logged and flag all 16 of their packets. With the earlier merge
+       the same test logged stripe 1 alone and published all 16 packets of
+       stripe 0 unflagged.
    * - CR-loadertwo
      - When a staging word and a swept leaf word of the cube loader were
        both uncorrectable in one clock, both cubes took the load error but
