@@ -105,6 +105,7 @@
 #define LMJ_RING_ALIGN_MASK 0xFFFFFFF0u
 
 /* limits checked at START */
+#define LMJ_SLOT_BYTES_MIN 4096u
 #define LMJ_SLOT_BYTES_LOSSLESS_MIN 409600u
 #define LMJ_DRING_SIZE_MIN 4096u
 #define LMJ_DESC_COUNT_MIN 2u
@@ -148,6 +149,7 @@
 #define LMJ_PACKET_OVERHEAD_BYTES 48u
 
 /* header and trailer byte offsets */
+#define LMJ_HEADER_MAGIC 0u
 #define LMJ_HEADER_ENGINE_ID 4u
 #define LMJ_HEADER_JOB 8u
 #define LMJ_HEADER_STRIPE 9u
