@@ -121,10 +121,11 @@ Registers
 All registers are 32 bits wide. The APB4 slave answers with one wait state,
 writes the byte lanes that PSTRB selects and ignores PPROT. An access to an
 address not listed or not word aligned, or a write to a read-only register,
-completes with PSLVERR = 1 and has no effect. Reserved bits read 0. The low
-bits that an alignment rule requires to be zero are not stored, so COEF_BASE,
-STREAM_BASE and SLOT_BYTES keep bits 31:12 and DRING_BASE and DESC_BASE keep
-bits 31:4.
+completes with PSLVERR = 1 and has no effect. A write-only (WO) register
+reads 0, and a bit of IRQ_STATUS (RW1C) is cleared by writing 1 to it.
+Reserved bits read 0. The low bits that an alignment rule requires to be
+zero are not stored, so COEF_BASE, STREAM_BASE and SLOT_BYTES keep bits
+31:12 and DRING_BASE and DESC_BASE keep bits 31:4.
 
 The job registers, JOB_BANDS to SLOT_BYTES (0x010 to 0x02C), take effect at
 the next accepted START, which copies them into the job context. They can
@@ -158,14 +159,14 @@ are empty.
      - CTRL
      - WO
      - 0
-     - bit 0 START, bit 1 ABORT; writing 1 acts once, reads return 0
+     - bit 0 START, bit 1 ABORT, each acting once when written with 1
    * - 0x00C
      - STATUS
      - RO
      - 0x6
      - bit 0 a job in flight, bit 1 ingest idle, bit 2 engine idle (nothing
-       in flight), bit 3 the last START written was refused, bit 4 job ended
-       with error
+       in flight), bit 3 the last START written was refused, bit 4 a job
+       ended with a descriptor error
    * - 0x010
      - JOB_BANDS
      - RW
@@ -243,12 +244,12 @@ are empty.
      - DESC_PROD
      - RO
      - 0
-     - descriptors published, free running modulo 2^16
+     - descriptors published, bits 15:0, free running modulo 2^16
    * - 0x04C
      - DESC_CONS
      - RW
      - 0
-     - descriptors consumed by software, free running modulo 2^16
+     - descriptors consumed by software, bits 15:0, free running modulo 2^16
    * - 0x050
      - IRQ_STATUS
      - RW1C
@@ -259,7 +260,7 @@ are empty.
      - IRQ_ENABLE
      - RW
      - 0
-     - same bits as IRQ_STATUS
+     - bits 5:0, the bits of IRQ_STATUS
    * - 0x058
      - ERROR_LOG
      - RO
@@ -382,7 +383,7 @@ so an aborted packet is not counted.
 STAT_SATURATED counts every coefficient whose magnitude the cube writer
 clipped to 524,287, up to six in one clock (two for each level). Neither
 filter can reach that limit from 14-bit samples. The 9/7 path's magnitudes
-are bounded by 148,219, and the 5/3 path cannot saturate (algorithm
+are bounded by 448,051, and the 5/3 path cannot saturate (algorithm
 chapter), so the counter stays at 0 in normal operation.
 
 .. list-table:: Error log reasons
@@ -401,7 +402,8 @@ chapter), so the counter stays at 0 in normal operation.
    * - 5
      - mass-memory error response on a descriptor, job ended
    * - 6
-     - START refused
+     - START refused other than for reasons 9 and 10 (invalid job registers
+       or a busy engine)
    * - 7
      - job aborted
    * - 8
@@ -412,14 +414,16 @@ chapter), so the counter stays at 0 in normal operation.
      - START refused, DRING_SIZE smaller than SLOT_BYTES
 
 The error log keeps the last event. When several events arrive in one clock,
-the one kept is the first in the order 5, 4, 3, 8, 7, 6, 9 or 10, and 1
-or 2. For reasons 1 and 2 the stripe field is the stripe number ingest was
-assembling. Reason 3 names the job and stripe of the failed burst (see
-LPDDR errors). For reasons 4 and 5 they are the job and stripe of the
-packet whose burst, or of the descriptor whose write, got the error
-response. For reason 8 the job and stripe are those of the stripe record
-named by the event's tag, and both fields are zero for an event without a
-tag.
+the one kept is the first in the order 5, 4, 3, 8, 7, 6, 9 or 10, and 1 or 2.
+For reasons 1 and 2 the job field is the JOB_ID of the last accepted START
+and the stripe field is the stripe number ingest was assembling. Reason 7
+names the same job with stripe 0, and reasons 6, 9 and 10 name JOB_ID as
+written at the refused START, also with stripe 0. Reason 3 names the job and
+stripe of the failed burst (see LPDDR errors). For reasons 4 and 5 they are
+the job and stripe of the packet whose burst, or of the descriptor whose
+write, got the error response. For reason 8 the job and stripe are those of
+the stripe record named by the event's tag, and both fields are zero for an
+event without a tag.
 
 Job control
 -----------
@@ -438,14 +442,16 @@ and when the job registers are valid:
 * JOB_STRIPES at least 1.
 
 No other register is checked. Otherwise START is refused. STATUS bit 3 and
-IRQ_STATUS bit 5 are set, and the error log records the reason with JOB_ID
-as the job: reason 9 for a lossless job with the 9/7 filter, reason 10 when
-DRING_SIZE is smaller than SLOT_BYTES and every other check passes, and
-reason 6 for every other refusal. A packet holds at most SLOT_BYTES - 976
-bytes, and both sizes are multiples of 4,096, so a ring of SLOT_BYTES is the
-smallest that holds every packet of the job. STATUS bit 3 shows the outcome
-to the next APB read, and a later accepted START clears it. A write that
-sets START and ABORT together is taken as an abort and a refused START.
+IRQ_STATUS bit 5 are set, and the error log records the reason with JOB_ID as
+the job. The reason is 9 for a lossless job with the 9/7 filter, whatever
+else fails. It is 10 when DRING_SIZE is smaller than SLOT_BYTES and every
+other register check passes, also while the engine is busy, and 6 in every
+other case. A packet holds at most SLOT_BYTES - 976 bytes, and both sizes are
+multiples of 4,096, so a ring of SLOT_BYTES is the smallest that holds every
+packet of the job. STATUS bit 3 shows the outcome to the next APB read, and a
+later accepted START clears it, together with bit 4. A write that sets START
+and ABORT together is taken as an abort and a refused START. STATUS bit 3 and
+IRQ_STATUS bit 5 are set, and the error log records reason 7.
 
 A START refused only because the previous job is still in ingest or in the
 transform can be written again until it is accepted. Reason 6 does not tell
@@ -831,16 +837,37 @@ and the cases logged without a tag.
 Interrupt
 ---------
 
-``irq_o`` is the OR of IRQ_STATUS AND IRQ_ENABLE. IRQ_STATUS bit 0 is set
-whenever DESC_PROD advances. Bit 1 (job done) is set when a job ends,
-whether its last stripe was published or dropped, and when an aborted job
-has drained. For a published last stripe it is set in the clock DESC_PROD
-advances past the descriptor with bit 2 (last packet of its job), so that
-descriptor can be read once bit 1 is seen. A job whose last stripe is
-dropped has no such descriptor and also sets bit 3, as every dropped stripe
-does. This holds for either drop reason (1 or 2), and for an overflow that
-closes the last stripe before its first beat. A descriptor error ends its job
-without bit 1, which is set only by the ABORT that follows.
+``irq_o`` is the OR of IRQ_STATUS AND IRQ_ENABLE, registered, so it follows
+a change of either register by one clock. A cause that arises in the clock
+of a write that clears its bit leaves the bit set.
+
+.. list-table::
+   :header-rows: 1
+
+   * - IRQ_STATUS bit
+     - Set when
+   * - 0
+     - DESC_PROD advances
+   * - 1
+     - a job ends, whether its last stripe was published or dropped, or an
+       ABORT has drained
+   * - 2
+     - a descriptor write gets an error response (reason 5)
+   * - 3
+     - a stripe is dropped (reason 1 or 2)
+   * - 4
+     - an uncorrectable memory error is reported (reason 8)
+   * - 5
+     - START is refused
+
+For a published last stripe, bit 1 is set in the clock DESC_PROD advances
+past the descriptor with bit 2 (last packet of its job), so that descriptor
+can be read once bit 1 is seen. A job whose last stripe is dropped has no
+such descriptor and also sets bit 3, as every dropped stripe does. This
+holds for either drop reason, and for an overflow that closes the last
+stripe before its first beat. A descriptor error ends its job without bit
+1, which is set only by the ABORT that follows. An ABORT written while no
+job is active also sets bit 1 when its drain ends.
 
 Software sequence
 -----------------
