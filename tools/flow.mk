@@ -17,10 +17,13 @@ ASAP7_MACRO_LIBS ?= $(wildcard $(ASAP7_LIB_DIR)/fakeram7_*.lib $(ASAP7_LIB_DIR)/
 # A run passes only when the simulator exits cleanly and the testbench
 # prints its closing line with no failures. A violated unique or priority
 # decision is only a warning of the simulator, so its report fails the run.
+# run_check of the Makefile looks for the same line in every transcript.
+SIM_DECISION_WARNING := : warning: violation:
+
 define lmj_sim_closing
 out=$$($(1) 2>&1); status=$$?; printf '%s\n' "$$out"; \
 test $$status -eq 0 || { echo "simulator exit status $$status"; exit 1; }; \
-! printf '%s\n' "$$out" | grep -q ': warning: violation: ' || { echo "violated unique or priority decision"; exit 1; }; \
+! printf '%s\n' "$$out" | grep -qF -e '$(SIM_DECISION_WARNING) ' || { echo "violated unique or priority decision"; exit 1; }; \
 printf '%s\n' "$$out" | grep -Eq '^[0-9]+ passed, 0 failed' \
   || { echo "no clean closing line"; exit 1; }
 endef
