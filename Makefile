@@ -28,7 +28,8 @@ define verilator_build
 endef
 
 # run_check: run name, command. The transcript goes to $(RUNS)/NAME.log. A run passes
-# only with exit status zero and a closing line "N passed, 0 failed". The rates that
+# only with exit status zero, a closing line "N passed, 0 failed" and no violated unique or
+# priority decision reported by the simulator. The rates that
 # the testbenches measure are printed with the result. A failing run listed in
 # dv/known_failures.txt is a known issue and counts as neither passed nor failed.
 define run_check
@@ -37,6 +38,7 @@ $(2) >$$log 2>&1; status=$$?; \
 line=$$(grep -E '^[0-9]+ passed, [0-9]+ failed' $$log | tail -n 1); \
 passed=$$(echo "$$line" | awk '{ print $$1 + 0 }'); failed=$$(echo "$$line" | awk '{ print $$3 + 0 }'); \
 note=""; test $$status -eq 0 || note=", exit status $$status"; test -n "$$line" || note="$$note, no closing line"; \
+! grep -qF -e '$(SIM_DECISION_WARNING) ' $$log || note="$$note, violated unique or priority decision"; \
 test -z "$$note" -o $$failed -gt 0 || failed=1; \
 known=$$(awk '$$1 == "$(1)"' dv/known_failures.txt); label="$(1)"; counted="$$passed passed, $$failed failed"; \
 test -z "$$known" -o $$failed -gt 0 || note="$$note, passes but is listed as a known failure"; \
