@@ -473,22 +473,20 @@ with seed 1 only, so a run given below with seed 2 was made by hand with
      - The selects were unknown only before the testbench's first reset.
        Both decodes are qualified by the valid or open-cube condition their
        results are used under.
-     - Not yet covered in CI. ``make test-top-sim`` runs ``registers`` in
-       the simulator, and it passed with no such report in its log, but the
-       simulator gives the report as a warning and exits with status zero.
-       That run, like every unit run in the simulator, is judged by
-       ``run_check`` of the Makefile, which looks at the exit status and
-       the closing line only, so the report would not fail it. A throwaway
-       module with a violated ``unique case``, and another with a violated
-       ``priority case``, passed the simulator in the same way. Only the
-       runs judged by the closing check of the tool include in ``tools/``
-       fail on the report, and both modules failed there. These are ``make
-       test-top-random-sim`` and the netlist's reset run of ``make gates``,
-       both outside CI. ``make test-top-random-sim`` then failed on the
-       stream writer's decode at time 0, before the first reset, where a
-       random start left its state register at an unused encoding. The
-       decode now has a default item, and the run passes (1,247 passed, 0
-       failed, seed 1).
+     - ``run_check`` of the Makefile now fails a run whose transcript holds
+       the simulator's report of a violated ``unique`` or ``priority``
+       decision, as the closing check of the tool include in ``tools/``
+       already did, so every simulator run in CI is judged on it, ``make
+       test-top-sim`` (``registers``) and the unit runs included. Before
+       that change the report, a warning with exit status zero, failed only
+       ``make test-top-random-sim`` and the netlist's reset run of ``make
+       gates``, both outside CI, and a throwaway module with a violated
+       ``unique case`` and another with a violated ``priority case`` passed
+       ``run_check``. ``make test-top-random-sim`` failed on the stream
+       writer's decode at time 0, before the first reset, where a random
+       start left its state register at an unused encoding. The decode now
+       has a default item, and the run passes (1,247 passed, 0 failed, seed
+       1).
    * - CR-eccall
      - Top-level injection reached only three kinds of memory, so an
        uncorrectable error in the ingest FIFO, the spectral stores, the
