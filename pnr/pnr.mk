@@ -18,7 +18,9 @@ PNR_LISTS_cube_loader := rtl/common/common.f rtl/cube/cube.f
 PNR_UTILIZATION_cube_loader := 40
 PNR_TOP_cube_writer := lmj_cube_writer
 PNR_LISTS_cube_writer := rtl/common/common.f rtl/cube/cube.f
-PNR_UTILIZATION_cube_writer := 40
+# at 40% the router left two signal wires shorted to the power rail ends of two row-buffer
+# macros on M4 (the layout of the RTL in which stripe records carry the coefficient base)
+PNR_UTILIZATION_cube_writer := 35
 PNR_TOP_lpddr_port := lmj_lpddr_port
 PNR_LISTS_lpddr_port := rtl/common/common.f rtl/cube/cube.f
 # few cells and 2,098 ports, which need a longer edge than 40% would give
