@@ -443,7 +443,10 @@ base and slot size while the first stripes still wait for their reports,
 and requires every packet of both jobs to be read from the slots it was
 written to. After each abort it checks that no new request was issued,
 that at most the descriptor already issued was published, and that the
-next stripe is packetized from DRING_WR. For fixed-rate stripes the
+next stripe is packetized from DRING_WR. Two more aborts land while a
+packet waits for room in the data ring and then in a two-entry descriptor
+ring, with software taking nothing, and the packetizer must become idle and
+packetize the next stripe. For fixed-rate stripes the
 testbench writes whole hull records with random points, offers allocator
 results with random thresholds and leftovers (over budget included) after a
 random wait, and checks every payload length against a cut computed from the

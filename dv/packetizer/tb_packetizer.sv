@@ -948,15 +948,21 @@ module tb;
   end
 
   // ring waits, seen from inside the reader
+  // 14 is StateSpace in the reader's state order
+  localparam int unsigned ReaderSpace = 14;
+
   int unsigned ring_wait = 0;
   int unsigned desc_wait = 0;
+  logic reader_ring_short;
+  logic reader_waits;
+
+  assign reader_ring_short = dut.u_reader.ring_free_q[32]
+                           || dut.u_reader.ring_free_q[31:0] < dut.u_reader.packet_bytes_q;
+  assign reader_waits = 32'(dut.u_reader.state_q) == ReaderSpace && dut.u_reader.settle_q == 2'd2;
 
   always @(posedge clk_i) begin
-    if (32'(dut.u_reader.state_q) == 13 && dut.u_reader.settle_q == 2'd2) begin
-      if (dut.u_reader.ring_free_q[32] || dut.u_reader.ring_free_q[31:0]
-          < dut.u_reader.packet_bytes_q) begin
-        ring_wait++;
-      end
+    if (reader_waits) begin
+      if (reader_ring_short) ring_wait++;
       if (dut.u_reader.desc_free_q == '0) desc_wait++;
     end
   end
@@ -1329,6 +1335,7 @@ module tb;
     start = cycle;
     while (!idle && cycle - start < Timeout) @(posedge clk_i);
     check(idle, $sformatf("%s: idle after abort", what));
+    consumer_enable = 1'b1;
     check(ar_rises == ar_at_abort && aw_rises == aw_at_abort, $sformatf(
           "%s: no new read or write after abort", what));
     check(32'(desc_prod) <= prod_at_abort + 1, $sformatf(
@@ -1810,6 +1817,30 @@ module tb;
       @(negedge clk_i);
       stream_base = earlier_base;
       slot_bytes = earlier_slot;
+    end
+
+    // abort while a packet waits for room in either ring and software takes nothing
+    for (int unsigned full = 0; full < 2; full++) begin
+      longint unsigned start;
+      string ring;
+      ring = (full == 0) ? "data ring" : "descriptor ring";
+      if (full == 0) set_rings(32'h2000_0000, 32'd4096, 64);
+      else set_rings(32'h2000_0000, 32'h10_0000, 2);
+      consume_delay <= 0;
+      consumer_enable = 1'b0;
+      min_stream = (full == 0) ? 1024 : 0;
+      make_stripe(31 + full, 0, 16, ModeLossless, 0, 1'b1, '0, 0, 0, 0, 20);
+      min_stream = 0;
+      start = cycle;
+      while (!(reader_waits && ((full == 0) ? reader_ring_short : dut.u_reader.desc_free_q == '0))
+             && cycle - start < Timeout) begin
+        @(posedge clk_i);
+      end
+      check(reader_waits, $sformatf("a packet waits for %s room before the abort", ring));
+      repeat (rng.below(100)) @(posedge clk_i);
+      abort_and_resync($sformatf("%s full", ring));
+      make_stripe(33 + full, 0, 16, ModeFixedQuality, 0, 1'b1, '0, 0, 0, 0, 50);
+      wait_drained($sformatf("after an abort on a full %s", ring));
     end
 
     check(read_error_packets != 0 && read_error_events >= read_error_packets, $sformatf(
