@@ -507,6 +507,13 @@ Each process of the testbench draws from its own generator, and state that
 the stimulus shares with the bus and lane models is written between clock
 edges, so both simulators run the same checks for a seed.
 
+A run of its own (``+late_flag``, seed 1) stops the software consumer
+until a packet waits for data ring room, then sets the ECC flag in its
+stripe's record. That packet and every later one of the stripe must carry
+trailer bit 1, because the packet has not started. The run fails on the
+engine as it stands and is listed as a known failure of the unit runs
+(Packetizer failures, P-1).
+
 The control testbench also checks the packetizer as the tenth memory error
 source (its tag flags the record, and a lane's error in the same clock is
 logged ahead of it) and its event with a tag and without ``double``, which

@@ -1384,6 +1384,53 @@ module tb;
     repeat (5) @(posedge clk_i);
     check(idle && dring_wr == 0 && desc_prod == 0, "idle and empty rings after reset");
 
+    // A packet held for data ring room has not started, so a stripe flag that reaches its
+    // record in the meantime must be in the packet's trailer, as in every later packet.
+    if ($test$plusargs("late_flag")) begin
+      longint unsigned start;
+      tag_t stripe_tag;
+      int unsigned held_cube;
+      int unsigned flagged;
+      set_rings(32'h2000_0000, 32'd4096, 64);
+      consume_delay <= 0;
+      consumer_enable = 1'b0;
+      min_stream = 1024;
+      stripe_tag = tag_t'(stripe_count % Slots);
+      make_stripe(30, 0, 16, ModeLossless, 0, 1'b1, '0, 0, 0, 0, 20);
+      min_stream = 0;
+      start = cycle;
+      while (!(reader_waits && reader_ring_short) && cycle - start < Timeout) @(posedge clk_i);
+      check(reader_waits && reader_ring_short, "a packet waits for data ring room");
+      held_cube = 32'(dut.u_reader.cube_q);
+      @(negedge clk_i);
+      records[stripe_tag].flags.ecc_error <= 1'b1;
+      $display("cube %0d waits for room, its stripe flagged at clock %0d", held_cube, cycle);
+      repeat (50) @(posedge clk_i);
+      check(reader_waits && 32'(dut.u_reader.cube_q) == held_cube, $sformatf(
+            "cube %0d still waits for room after its stripe was flagged", held_cube));
+      flagged = 0;
+      foreach (expected[index]) begin
+        if (expected[index].cube >= held_cube) begin
+          int unsigned trailer;
+          trailer = expected[index].bytes.size() - 16;
+          expected[index].bytes[trailer] |= 8'h02;
+          put_bytes(expected[index].bytes, trailer + 12, crc_of(expected[index].bytes, trailer + 12),
+                    4);
+          expected[index].error = 1'b1;
+          flagged++;
+        end
+      end
+      check(flagged == 16 - held_cube, $sformatf(
+            "%0d packets expected with trailer bit 1, from cube %0d on", flagged, held_cube));
+      @(negedge clk_i);
+      consumer_enable = 1'b1;
+      wait_drained("stripe flagged while a packet waits for room");
+      $display("run took %0d clocks", cycle);
+      $display("%0d passed, %0d failed", passed, failed);
+      if (failed != 0) $error("packetizer test failed");
+      $finish;
+    end
+
     // every mode, ring wrap across a 4 KB line, read and write errors
     set_rings(32'h2000_0010, 32'd16384, 8);
     consume_delay <= 0;

@@ -31,7 +31,16 @@ endef
 
 $(foreach seed,$(PACKETIZER_SEEDS),$(eval $(call packetizer_seed,$(seed))))
 
-test-packetizer: $(foreach seed,$(PACKETIZER_SEEDS),test-packetizer-verilator-$(seed) test-packetizer-sim-$(seed))
+# a stripe flag that reaches the record while a packet waits for ring room
+.PHONY: test-packetizer-verilator-late-flag test-packetizer-sim-late-flag
+test-packetizer-verilator-late-flag: $(PACKETIZER_BUILD)/tb
+	$(call run_check,packetizer-late-flag,$< +seed=1 +late_flag)
+
+test-packetizer-sim-late-flag: $(PACKETIZER_BUILD)/files.f
+	$(call run_check,packetizer-sim-late-flag,$(call sim_command,$<,tb,1,$(PACKETIZER_C) +seed=1 +late_flag))
+
+test-packetizer: $(foreach seed,$(PACKETIZER_SEEDS),test-packetizer-verilator-$(seed) test-packetizer-sim-$(seed)) \
+  test-packetizer-verilator-late-flag test-packetizer-sim-late-flag
 
 # every seed closes with the same number of checks in both simulators
 UNIT_TESTS += test-packetizer-counts
