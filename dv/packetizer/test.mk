@@ -34,7 +34,8 @@ $(foreach seed,$(PACKETIZER_SEEDS),$(eval $(call packetizer_seed,$(seed))))
 # a stripe flag that reaches the record while a packet waits for ring room
 .PHONY: test-packetizer-verilator-late-flag test-packetizer-sim-late-flag
 test-packetizer-verilator-late-flag: $(PACKETIZER_BUILD)/tb
-	$(call run_check,packetizer-late-flag,$< +seed=1 +late_flag)
+	$(call run_check,packetizer-late-flag,$< +seed=1 +late_flag \
+	  +verilator+coverage+file+$(PACKETIZER_BUILD)/coverage_late_flag.dat)
 
 test-packetizer-sim-late-flag: $(PACKETIZER_BUILD)/files.f
 	$(call run_check,packetizer-sim-late-flag,$(call sim_command,$<,tb,1,$(PACKETIZER_C) +seed=1 +late_flag))
