@@ -478,7 +478,10 @@ base and slot size while the first stripes still wait for their reports,
 and requires every packet of both jobs to be read from the slots it was
 written to. After each abort it checks that no new request was issued,
 that at most the descriptor already issued was published, and that the
-next stripe is packetized from DRING_WR. For fixed-rate stripes the
+next stripe is packetized from DRING_WR. Two more aborts land while a
+packet waits for room in the data ring and then in a two-entry descriptor
+ring, with software taking nothing, and the packetizer must become idle and
+packetize the next stripe. For fixed-rate stripes the
 testbench writes whole hull records with random points, offers allocator
 results with random thresholds and leftovers (over budget included) after a
 random wait, and checks every payload length against a cut computed from the
@@ -538,6 +541,13 @@ the slot end with header bit 3, and no read may leave the slot it starts in.
 Each process of the testbench draws from its own generator, and state that
 the stimulus shares with the bus and lane models is written between clock
 edges, so both simulators run the same checks for a seed.
+
+A run of its own (``+late_flag``, seed 1) stops the software consumer
+until a packet waits for data ring room, then sets the ECC flag in its
+stripe's record. That packet and every later one of the stripe must carry
+trailer bit 1, because the packet has not started. The run fails on the
+engine as it stands and is listed as a known failure of the unit runs
+(Packetizer failures, P-1).
 
 The control testbench also checks the packetizer as the tenth memory error
 source (its tag flags the record, and a lane's error in the same clock is

@@ -948,15 +948,21 @@ module tb;
   end
 
   // ring waits, seen from inside the reader
+  // 14 is StateSpace in the reader's state order
+  localparam int unsigned ReaderSpace = 14;
+
   int unsigned ring_wait = 0;
   int unsigned desc_wait = 0;
+  logic reader_ring_short;
+  logic reader_waits;
+
+  assign reader_ring_short = dut.u_reader.ring_free_q[32]
+                           || dut.u_reader.ring_free_q[31:0] < dut.u_reader.packet_bytes_q;
+  assign reader_waits = 32'(dut.u_reader.state_q) == ReaderSpace && dut.u_reader.settle_q == 2'd2;
 
   always @(posedge clk_i) begin
-    if (32'(dut.u_reader.state_q) == 13 && dut.u_reader.settle_q == 2'd2) begin
-      if (dut.u_reader.ring_free_q[32] || dut.u_reader.ring_free_q[31:0]
-          < dut.u_reader.packet_bytes_q) begin
-        ring_wait++;
-      end
+    if (reader_waits) begin
+      if (reader_ring_short) ring_wait++;
       if (dut.u_reader.desc_free_q == '0) desc_wait++;
     end
   end
@@ -1329,6 +1335,7 @@ module tb;
     start = cycle;
     while (!idle && cycle - start < Timeout) @(posedge clk_i);
     check(idle, $sformatf("%s: idle after abort", what));
+    consumer_enable = 1'b1;
     check(ar_rises == ar_at_abort && aw_rises == aw_at_abort, $sformatf(
           "%s: no new read or write after abort", what));
     check(32'(desc_prod) <= prod_at_abort + 1, $sformatf(
@@ -1376,6 +1383,53 @@ module tb;
     rst_ni <= 1'b1;
     repeat (5) @(posedge clk_i);
     check(idle && dring_wr == 0 && desc_prod == 0, "idle and empty rings after reset");
+
+    // A packet held for data ring room has not started, so a stripe flag that reaches its
+    // record in the meantime must be in the packet's trailer, as in every later packet.
+    if ($test$plusargs("late_flag")) begin
+      longint unsigned start;
+      tag_t stripe_tag;
+      int unsigned held_cube;
+      int unsigned flagged;
+      set_rings(32'h2000_0000, 32'd4096, 64);
+      consume_delay <= 0;
+      consumer_enable = 1'b0;
+      min_stream = 1024;
+      stripe_tag = tag_t'(stripe_count % Slots);
+      make_stripe(30, 0, 16, ModeLossless, 0, 1'b1, '0, 0, 0, 0, 20);
+      min_stream = 0;
+      start = cycle;
+      while (!(reader_waits && reader_ring_short) && cycle - start < Timeout) @(posedge clk_i);
+      check(reader_waits && reader_ring_short, "a packet waits for data ring room");
+      held_cube = 32'(dut.u_reader.cube_q);
+      @(negedge clk_i);
+      records[stripe_tag].flags.ecc_error <= 1'b1;
+      $display("cube %0d waits for room, its stripe flagged at clock %0d", held_cube, cycle);
+      repeat (50) @(posedge clk_i);
+      check(reader_waits && 32'(dut.u_reader.cube_q) == held_cube, $sformatf(
+            "cube %0d still waits for room after its stripe was flagged", held_cube));
+      flagged = 0;
+      foreach (expected[index]) begin
+        if (expected[index].cube >= held_cube) begin
+          int unsigned trailer;
+          trailer = expected[index].bytes.size() - 16;
+          expected[index].bytes[trailer] |= 8'h02;
+          put_bytes(expected[index].bytes, trailer + 12, crc_of(expected[index].bytes, trailer + 12),
+                    4);
+          expected[index].error = 1'b1;
+          flagged++;
+        end
+      end
+      check(flagged == 16 - held_cube, $sformatf(
+            "%0d packets expected with trailer bit 1, from cube %0d on", flagged, held_cube));
+      @(negedge clk_i);
+      consumer_enable = 1'b1;
+      wait_drained("stripe flagged while a packet waits for room");
+      $display("run took %0d clocks", cycle);
+      $display("%0d passed, %0d failed", passed, failed);
+      if (failed != 0) $error("packetizer test failed");
+      $finish;
+    end
 
     // every mode, ring wrap across a 4 KB line, read and write errors
     set_rings(32'h2000_0010, 32'd16384, 8);
@@ -1810,6 +1864,30 @@ module tb;
       @(negedge clk_i);
       stream_base = earlier_base;
       slot_bytes = earlier_slot;
+    end
+
+    // abort while a packet waits for room in either ring and software takes nothing
+    for (int unsigned full = 0; full < 2; full++) begin
+      longint unsigned start;
+      string ring;
+      ring = (full == 0) ? "data ring" : "descriptor ring";
+      if (full == 0) set_rings(32'h2000_0000, 32'd4096, 64);
+      else set_rings(32'h2000_0000, 32'h10_0000, 2);
+      consume_delay <= 0;
+      consumer_enable = 1'b0;
+      min_stream = (full == 0) ? 1024 : 0;
+      make_stripe(31 + full, 0, 16, ModeLossless, 0, 1'b1, '0, 0, 0, 0, 20);
+      min_stream = 0;
+      start = cycle;
+      while (!(reader_waits && ((full == 0) ? reader_ring_short : dut.u_reader.desc_free_q == '0))
+             && cycle - start < Timeout) begin
+        @(posedge clk_i);
+      end
+      check(reader_waits, $sformatf("a packet waits for %s room before the abort", ring));
+      repeat (rng.below(100)) @(posedge clk_i);
+      abort_and_resync($sformatf("%s full", ring));
+      make_stripe(33 + full, 0, 16, ModeFixedQuality, 0, 1'b1, '0, 0, 0, 0, 50);
+      wait_drained($sformatf("after an abort on a full %s", ring));
     end
 
     check(read_error_packets != 0 && read_error_events >= read_error_packets, $sformatf(
