@@ -305,7 +305,11 @@ the cut, so a cut never adds budget to the later cubes.
 With the payload length known, the reader computes the packet length and
 waits until the data ring and the descriptor ring have room. Room is counted
 from an allocation pointer that runs ahead of DRING_WR by the packets
-already started, so the condition of the interface is met with margin. The
+already started, so the condition of the interface is met with margin.
+The reader copies the stripe's record when it loads the cube's report and
+gathers the record's flags into that copy every clock until the packet
+starts, so a flag set during a hull record read or a wait for room still
+reaches the packet. The
 reader then issues the hull record header read (one beat) for the assembler
 and the payload reads in bursts of up to 16 beats on read ID 0. A read is
 issued only when the read buffer has room for its whole burst, counting
@@ -545,9 +549,8 @@ edges, so both simulators run the same checks for a seed.
 A run of its own (``+late_flag``, seed 1) stops the software consumer
 until a packet waits for data ring room, then sets the ECC flag in its
 stripe's record. That packet and every later one of the stripe must carry
-trailer bit 1, because the packet has not started. The run fails on the
-engine as it stands and is listed as a known failure of the unit runs
-(Packetizer failures, P-1).
+trailer bit 1, because the packet has not started (Packetizer failures,
+P-1, now fixed).
 
 The control testbench also checks the packetizer as the tenth memory error
 source (its tag flags the record, and a lane's error in the same clock is

@@ -348,6 +348,13 @@ module lmj_pkt_reader #(
       settle_q <= '0;
       tail_q <= 1'b0;
     end else begin
+      // A stripe flag set after the report load, while a hull record is read or the rings are
+      // full, must still reach this packet. Record flags are only ever set, and the copy is
+      // taken whole at the next report load, so other states may gather flags freely.
+      if (state_q != StateReportLoad) begin
+        record_q.flags <= record_q.flags | stripe_record.flags;
+      end
+
       case (state_q)
         StateIdle: begin
           if (stripe_start) begin
