@@ -834,3 +834,14 @@ with seed 1 only, so a run given below with seed 2 was made by hand with
        a sweep, in the clock of FillDone, with an address stalled on
        ar_ready, and when idle). The top-level ``abort_loading_rate`` test
        failed on the earlier RTL and passes with seed 1.
+   * - CR-lateflag
+     - A stripe flag set in the record while a packet waited for ring room,
+       or while a fixed-rate hull record was read, was missing from that
+       packet, which the interface requires to carry it. The reader took
+       its copy of the record at the report load only.
+     - minor
+     - The reader gathers the record's flags into its copy in every state
+       until the packet starts.
+     - ``packetizer-late-flag`` and ``packetizer-sim-late-flag`` of
+       ``test-packetizer`` (both failed on the earlier RTL, 148 passed, 2
+       failed, and pass now)
