@@ -1235,6 +1235,20 @@ module tb;
       write_reg(12'h020, 32'h5a);
     end
 
+    // the smallest slot and data ring, 4,096 bytes each, take a fixed rate job
+    write_reg(12'h014, 32'h0008_0001);
+    write_reg(12'h02c, 32'd4096);
+    write_reg(12'h034, 32'd4096);
+    expect_start(1'b1, "fixed rate job with the smallest slot and data ring");
+    check(job_rec.layout.slot_bytes == 32'd4096 && dring_size == 32'd4096,
+          "smallest slot and data ring copied at start");
+    pulse_abort_and_drain();
+    write_reg(12'h02c, 32'd8192);
+    expect_start(1'b0, "smallest data ring below a slot of 8,192 bytes", 8'd10);
+    write_reg(12'h034, 32'h0008_0000);
+    write_reg(12'h02c, 32'h0008_0000);
+    write_reg(12'h014, 32'h0008_0000);
+
     // share unit against the reference
     for (int unsigned trial = 0; trial < 3000; trial++) begin
       int unsigned budget;
