@@ -58,11 +58,12 @@ lane worst slack, estimate                   +9 ps                            ``
 lane latest path, netlist as written         +558.7 ps                        ``make synth-lane``
 lane interval loop, netlist as written       +595.3 ps                        ``make synth-lane``
 lifting step 0, step 1 and scaling, estimate +16, +20 and +1 ps               ``make synth-lift``
-engine cells, registers                      459,843 and 123,840              ``make synth``
-engine area, macros included                 1,515,631.3 um²                  ``make synth``
+engine cells, registers                      459,676 and 123,844              ``make synth``
+engine area, macros included                 1,515,634.2 um²                  ``make synth``
 engine macros                                578, holding 34,527,104 bits     ``make synth``
-engine worst slack, estimate                 +46 ps                           ``make synth``
-engine interval loop of the four lanes       +709.7 ps                        ``make synth``
+engine worst slack, estimate                 +66 ps                           ``make synth``
+engine latest path, netlist as written       +119.9 ps                        ``make synth``
+engine interval loop of the four lanes       +697.3 ps                        ``make synth``
 ============================================ ================================ ================
 
 The lane's latest path in the estimate runs from the read-valid register of
@@ -72,11 +73,19 @@ section Decision register), so the sequencer's output FIFO no longer feeds
 the coder's first stage in the same clock.
 
 The engine meets the clock in the estimate. Its latest path runs from the
-mirror register of step 0 of the level 2 spectral lifting unit into its
-low-band register, and misses by 77.4 ps on the netlist as written, with an
-ideal clock and unbuffered nets. The run before the stripe records carried
-the job's layout had its latest path in the level 3 along-track datapath
-(+3 ps, 67.6 ps to spare on the netlist as written). A run of an earlier tree
+high-band register of the second lifting step of the level 3 along-track
+datapath into its low-band register, and has 119.9 ps to spare on the
+netlist as written, with an ideal clock and unbuffered nets. Small changes
+far from the lifting units move it. With the packetizer reader's record
+flags taken at the report load only, the estimate was +33 ps, with the
+latest path in step 0 of the level 2 spectral lifting unit (+65.5 ps on the
+netlist as written), and before the along-track stage's tail-read tag was
+fixed it was +14 ps, on the same step at level 3. The run before that, with
+one register fewer in control, put the latest path on the same step of
+level 2 and missed by 77.4 ps on the netlist as written, and the
+run before the stripe records carried the job's layout had its latest path
+in the level 3 along-track datapath (+3 ps, 67.6 ps to spare on the netlist
+as written). A run of an earlier tree
 before its memory error fixes, with the coder's decision register alone,
 missed by 74 ps on a path from the mass memory response port into a
 statistics counter of control, through the counter's adder, with 703.7 ps
@@ -143,7 +152,7 @@ Unit               Top                    File lists                            
                                           ``rtl/cube/cube.f``
 ``cube_loader``    ``lmj_cube_loader``    ``rtl/common/common.f``,                  40%
                                           ``rtl/cube/cube.f``
-``cube_writer``    ``lmj_cube_writer``    ``rtl/common/common.f``,                  40%
+``cube_writer``    ``lmj_cube_writer``    ``rtl/common/common.f``,                  35%
                                           ``rtl/cube/cube.f``
 ``rate_alloc``     ``lmj_rate_alloc``     ``rtl/common/common.f``,                  40%
                                           ``rtl/ctrl/ctrl.f``
@@ -258,7 +267,11 @@ Layout results
 ~~~~~~~~~~~~~~
 
 The figures below were printed by ``pnr/check_reports.sh`` for each unit laid
-out with ``make pnr-UNIT`` and ``PNR_CORES=2``, all from the RTL of this tree.
+out by ``make pnr`` with ``PNR_CORES=2``. The three along-track stages and the
+packetizer were laid out from the RTL of this tree, and the other 14 units
+from the RTL of commit e9d8f8c, which differs from it only in
+``lmj_dwt_along.sv`` and ``lmj_pkt_reader.sv``, files that none of them
+contains.
 Slacks are the worst at each corner in ps, and every total negative slack was
 0. Cells exclude fillers and taps. In the equivalence column, passed means
 that ``make equiv-UNIT`` proved the same routed netlist equal to its RTL
@@ -267,33 +280,39 @@ that ``make equiv-UNIT`` proved the same routed netlist equal to its RTL
 ================== =============== ======= ====== =============== === ============== ============== ===========
 Unit               Die (um)        Cells   Macros Routed nets     DRC WC setup, hold BC setup, hold Equivalence
 ================== =============== ======= ====== =============== === ============== ============== ===========
-``ingest``         266.74 x 266.74 5,947   8      6,297/6,297     0   +931.7, +68.8  +1384.4, +22.9 passed
+``ingest``         267.22 x 267.22 10,460  8      10,906/10,906   0   +860.5, +68.3  +1350.8, +28.0 passed
 ``lpddr_port``     57.58 x 57.58   7,393   0      8,614/8,614     0   +1468.7, +66.7 +1638.6, +23.4 passed
-``cube_loader``    100.42 x 100.42 21,921  6      22,898/22,898   0   +1108.9, +67.1 +1511.6, +29.8 passed
-``cube_writer``    226.95 x 226.95 101,829 24     102,947/102,947 0   +1029.8, +55.6 +1735.7, +16.5 passed
-``rate_alloc``     114.48 x 114.48 16,506  12     17,973/17,973   0   +754.8, +65.5  +1633.1, +26.4 passed
-``lane``           502.25 x 502.25 61,075  42     63,811/63,811   0   +152.2, +45.5  +1352.6, +20.9 passed
+``cube_loader``    100.55 x 100.55 21,747  6      22,723/22,723   0   +1079.2, +64.7 +1560.5, +26.4 passed
+``cube_writer``    242.79 x 242.79 104,712 24     106,063/106,063 0   +1053.1, +59.1 +1740.9, +15.1 passed
+``rate_alloc``     114.58 x 114.58 18,092  12     19,558/19,558   0   +693.2, +64.9  +1668.4, +25.8 passed
+``lane``           502.25 x 502.25 61,220  42     63,955/63,955   0   +169.8, +33.4  +1387.2, +19.6 passed
 ``stream_arbiter`` 54.12 x 54.12   2,788   0      3,620/3,620     0   +1515.1, +18.2 +1664.1, +9.6  passed
-``control``        67.98 x 67.98   16,261  0      16,827/16,827   0   +615.8, +72.6  +1436.3, +16.0 passed
-``packetizer``     144.72 x 144.72 50,422  24     52,905/52,905   0   +292.7, +56.4  +1401.4, +13.4 passed
-``dwt_spectral1``  143.84 x 143.84 17,085  2      18,653/18,653   0   +338.5, +52.6  +1373.3, +13.9 passed
-``dwt_cross1``     49.49 x 49.49   6,141   0      6,902/6,902     0   +486.9, +55.9  +1419.5, +24.6 passed
-``dwt_along1``     508.41 x 508.41 35,310  29     37,081/37,081   0   +556.0, +35.0  +1293.6, +25.5 passed
-``dwt_spectral2``  116.80 x 116.80 16,845  8      18,393/18,393   0   +479.6, +54.4  +1373.7, +18.4 passed
-``dwt_cross2``     49.23 x 49.23   6,069   0      6,832/6,832     0   +494.1, +57.0  +1360.9, +23.8 passed
-``dwt_along2``     711.15 x 711.15 41,053  58     43,878/43,878   0   +467.2, +48.4  +1253.4, +22.6 passed
-``dwt_spectral3``  98.54 x 98.54   16,671  19     18,208/18,208   0   +566.2, +53.1  +1430.0, +13.8 passed
-``dwt_cross3``     48.91 x 48.91   5,995   0      6,738/6,738     0   +491.2, +61.2  +1416.5, +27.3 passed
-``dwt_along3``     390.44 x 390.44 20,384  17     21,683/21,683   0   +561.9, +38.3  +1345.4, +18.4 passed
+``control``        77.41 x 77.41   21,954  0      22,630/22,630   0   +673.9, +70.3  +1352.7, +28.4 passed
+``packetizer``     145.50 x 145.50 51,280  24     54,200/54,200   0   +222.7, +55.7  +1357.3, +11.4 passed
+``dwt_spectral1``  143.83 x 143.83 16,963  2      18,543/18,543   0   +329.2, +54.2  +1377.8, +12.9 passed
+``dwt_cross1``     49.51 x 49.51   6,123   0      6,885/6,885     0   +413.7, +58.8  +1426.0, +26.8 passed
+``dwt_along1``     508.38 x 508.38 35,772  29     37,527/37,527   0   +218.8, +42.1  +1414.4, +21.5 passed
+``dwt_spectral2``  116.85 x 116.85 16,959  8      18,499/18,499   0   +525.1, +52.1  +1354.7, +16.6 passed
+``dwt_cross2``     49.29 x 49.29   6,112   0      6,861/6,861     0   +546.0, +57.0  +1320.8, +24.2 passed
+``dwt_along2``     711.17 x 711.17 42,940  58     45,723/45,723   0   +457.3, +53.7  +1384.3, +20.6 passed
+``dwt_spectral3``  98.54 x 98.54   16,715  19     18,258/18,258   0   +537.8, +55.1  +1421.7, +18.6 passed
+``dwt_cross3``     48.88 x 48.88   5,958   0      6,711/6,711     0   +483.6, +58.2  +1368.5, +25.3 passed
+``dwt_along3``     390.44 x 390.44 22,117  17     23,412/23,412   0   +547.9, +35.9  +1276.3, +21.6 passed
 ================== =============== ======= ====== =============== === ============== ============== ===========
 
 Every unit meets its targets. The lane has the least setup slack at WC, on
-the path from its AXI response input to the stream writer's count of
-outstanding bursts. Timed again at WC on the routed layout of ``make
-pnr-lane``, its worst path between registers has 737.9 ps to spare, from the
-sequencer's walk buffer to the chip enable of an octree store macro, and its
-decision register reaches the coder's first stage with 1,302.0 ps to spare.
-The stream arbiter has the least hold slack, at BC.
+the path from its fill input (``fill_i``) into a leaf store macro, and its
+worst path between registers has 429.0 ps to spare, from the sequencer's
+busy register to the store's idle-cube register. The packetizer's worst
+setup path at WC runs from its ``abort_i`` input to the reader's slot
+address register (``slot_addr_q``), which the stripe record's slot size
+feeds (+222.7 ps). A layout before the reader gathered the record's flags
+until the packet starts had +71.8 ps on the same path. The stream arbiter
+has the least hold slack, at BC.
+
+At 40% utilization the cube writer's router left eight violations at two
+row-buffer macro pins (two shorts of a signal wire to a power rail end on
+M4), and the layout failed. At 35% it closed with none.
 
 The packetizer was laid out again after its CRC unit was written as parity
 trees. Before that change its CRC state register had 262.0 ps to spare from
@@ -326,8 +345,8 @@ bus port (``axi_rsp_i``) through the round-robin grant to ``aw_ready`` of a
 lane. Its worst hold path at BC is a bit of the write response ID, which is
 passed from the bus port to the lanes through buffers only.
 
-Layouts of the 18 units took from 39 s (``control``) to 746 s
-(``cube_writer``) each, with up to two layouts at a time on a shared machine.
+Layouts of the 18 units took from 46 s (``stream_arbiter``) to 735 s
+(``cube_writer``) each, with up to three layouts at a time on a shared machine.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
