@@ -381,15 +381,15 @@ Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
 The figures below were taken on a shared machine, on the engine netlist of
-``make synth`` of this tree (454,932 cells, 122,930 registers and 578
+``make synth`` of this tree (459,676 cells, 123,844 registers and 578
 macros), except the ``registers`` run, which was taken on the netlist before
 the CRC unit was written as parity trees.
 
 =================== ========================================= ==================
 Target              Result                                    Run time
 =================== ========================================= ==================
-``make gates``      ``2815 passed, 0 failed``                 17 s
-``make gates-test`` ``hot_pixel``, seed 1, ``1011 passed,     2,661 s
+``make gates``      ``2815 passed, 0 failed``                 under a minute
+``make gates-test`` ``hot_pixel``, seed 1, ``1011 passed,     1,207 s
                     0 failed`` after 345,241 clocks
 ``make gates-test`` ``registers``, seed 1, ``307 passed,      28 s
                     0 failed`` after 829 clocks
@@ -399,15 +399,16 @@ In ``make gates`` at least one control output was unknown before the first
 reset, and all 14 were known at the end of the reset and at each of the 200
 clocks after it. In ``hot_pixel`` the 262,144 samples of the stripe were
 decoded and compared with what the sensor sent, and none differed. The
-simulator averaged 130 clocks per second over that run. On the earlier
-netlist it averaged 123, between 72 and 208 in each stretch of 10,000
-clocks, with the fewest after the last sample while the lanes code. With two simulator threads (``GATE_TEST_THREADS=2``)
-the first 20,000 clocks ran at about 185 clocks per second, within the
-spread of the single-thread runs on the loaded machine, so one thread is
-the default. A build of the same netlist and testbench in Verilator, with
-the kit's cell models, was stopped after 74 minutes, before Verilator had
-written any C++, which is longer than the whole ``hot_pixel`` run in the
-simulator.
+simulator averaged 290 clocks per second over that run. An earlier netlist
+averaged 123, between 72 and 208 in each stretch of 10,000 clocks, on a
+more heavily loaded machine, with the fewest after the last sample while
+the lanes code. With two simulator threads (``GATE_TEST_THREADS=2``)
+the first 20,000 clocks of such a run went at about 185 clocks per second,
+within the spread of the single-thread runs on the loaded machine, so one
+thread is the default. A build of the same netlist and testbench in
+Verilator, with the kit's cell models, was stopped after 74 minutes, before
+Verilator had written any C++, which is longer than the whole ``hot_pixel``
+run in the simulator.
 
 ``main16_lossless`` was run on an earlier netlist and stopped after 200,000
 clocks, at 39 clocks per second, because its 524,288 samples need about 1.8
