@@ -656,17 +656,17 @@ module lmj_dwt_along #(
 
   assign idle_o = idle_q;
 
-  // memory errors, tagged with the stripe of the word read a clock before. A tail read
-  // belongs to the stripe that has ended, while the entry beside it already comes from the
-  // next one.
+  // memory errors, tagged with the stripe of the word read two clocks before, when the
+  // store's check reports it. A tail read belongs to the stripe that has ended, while the
+  // entry beside it already comes from the next one.
   lmj_pkg::ecc_event_t ecc_q;
-  logic tail_read_q;
+  logic [1:0] tail_read_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      tail_read_q <= 1'b0;
+      tail_read_q <= '0;
     end else begin
-      tail_read_q <= tail_read;
+      tail_read_q <= {tail_read_q[0], tail_read};
     end
   end
 
@@ -678,7 +678,7 @@ module lmj_dwt_along #(
           single: |store_ecc_single,
           double: |store_ecc_double,
           has_tag: |store_ecc_double,
-          tag: tail_read_q ? tail_tag_q : info_q[1].tag
+          tag: tail_read_q[1] ? tail_tag_q : info_q[1].tag
       };
     end
   end
