@@ -39,6 +39,7 @@ module tb;
   string float_path[MaxStripes];
   string tolerance_path[MaxStripes];
   int unsigned cut[MaxStripes];
+  int unsigned flip_bits;
 
   // stripe arrays, indexed line, band, pixel
   int unsigned lines;
@@ -77,6 +78,72 @@ module tb;
 
   lmj_pkg::ecc_event_t ecc_event;
 
+  // line stores, numbered as the stage's store array
+  localparam int unsigned LineStores = 6;
+  localparam int unsigned StoreEven = 0;
+  localparam int unsigned StoreOdd = 1;
+  localparam int unsigned StoreDetail = 2;
+  localparam int unsigned StoreSmooth = 3;
+  localparam int unsigned StoreSecondDetail = 4;
+  localparam int unsigned StorePosition = 5;
+  localparam string StoreNames[LineStores] = '{
+      "even",
+      "odd",
+      "detail",
+      "smooth",
+      "second detail",
+      "position"
+  };
+
+  // store words and their tiling into 2,048 x 39 macros
+  localparam int unsigned Pack = (Level == 3) ? 4 : 8;
+  localparam int unsigned CoefField = 21;
+  localparam int unsigned PositionField = 17;
+  localparam int unsigned MacroBits = 39;
+  localparam int unsigned MacroAddressBits = 11;
+  localparam int unsigned MacroIndexBits = 6;
+
+  function automatic int unsigned stored_bits(input int unsigned data_bits);
+    int unsigned hamming;
+    hamming = 1;
+    while ((1 << hamming) < data_bits + hamming + 1) hamming++;
+    return data_bits + hamming + 1;
+  endfunction
+
+  function automatic int unsigned field_bits(input int unsigned store);
+    return (store == StorePosition) ? PositionField : CoefField;
+  endfunction
+
+  // memory-error flips
+  localparam int unsigned MaxFlips = 40;
+  localparam int unsigned FlipLine = 6;
+  localparam int unsigned EventWindow = 16;
+
+  typedef struct packed {
+    int unsigned stripe;
+    int unsigned store;
+    int unsigned word;
+    bit tail;
+    bit due;
+    bit flipped;
+    bit read_known;
+    int unsigned read_clock;
+    int unsigned events;
+    int unsigned delay;
+    lmj_pkg::ecc_event_t seen;
+  } flip_t;
+
+  flip_t flips[MaxFlips];
+  int unsigned flip_count;
+  int unsigned stray_events;
+  int unsigned clocks;
+  event flip_request;
+
+  // driver position, for the flips
+  int unsigned drive_stripe = 0;
+  int unsigned drive_line = 0;
+  int unsigned drive_position = 0;
+
   lmj_dwt_along #(
       .Cfg  (Cfg),
       .Level(Level)
@@ -97,9 +164,9 @@ module tb;
       .ecc_o       (ecc_event)
   );
 
-  // nothing flips a stored bit here, so no memory error may be reported
+  // without flips no memory error may be reported
   assert_no_ecc_event :
-  assert property (@(posedge clk) disable iff (!rst_n)
+  assert property (@(posedge clk) disable iff (!rst_n || flip_bits != 0)
     ecc_event.single === 1'b0 && ecc_event.double === 1'b0)
   else $error("memory error reported");
 
@@ -111,7 +178,7 @@ module tb;
   // handshakes are judged on the values before the edge
   clocking cb @(posedge clk);
     input rst_n, in_valid, in_ready, pair_valid, pair_ready, pair, next_valid, next_ready;
-    input next_beat, idle;
+    input next_beat, idle, ecc_event;
   endclocking
 
   function automatic void check(input bit condition, input string what);
@@ -292,9 +359,13 @@ module tb;
         next_in.tag = tag_t'(stripe + 1);
         next_in.first = (beat == 0);
         next_in.last = (beat == lines * band_lines[stripe] * pixels - 1);
+        drive_stripe = stripe;
+        drive_line = line;
+        drive_position = outer;
         in_valid <= 1'b1;
         in_beat  <= next_in;
         do @(cb); while (!cb.in_ready);
+        if (flip_bits != 0) note_read(stripe, line, outer);
         beat++;
       end
     end
@@ -410,6 +481,205 @@ module tb;
     end
   end
 
+  // flip plan
+  function automatic void add_flip(input int unsigned stripe, input int unsigned store,
+                                   input int unsigned word, input bit tail);
+    if (flip_count == MaxFlips) begin
+      $display("FAIL more than %0d flips", MaxFlips);
+      failed++;
+      return;
+    end
+    flips[flip_count] = '0;
+    flips[flip_count].stripe = stripe;
+    flips[flip_count].store = store;
+    flips[flip_count].word = word;
+    flips[flip_count].tail = tail;
+    flip_count++;
+  endfunction
+
+  // Every whole stripe gets a flip in each store that line 6 reads, and a 9/7 stripe one in each
+  // store that its tail reads. A line-6 flip is made as the line starts, long after the word's
+  // last write, and a tail flip at the stripe's last beat, after line Y-1 wrote the word. Either
+  // word is read once before it is written again. Words are 8 apart, so the events of two flips
+  // never share a clock or a window.
+  function automatic void plan_flips();
+    int unsigned words;
+    int unsigned last_store;
+    flip_count = 0;
+    for (int unsigned stripe = 0; stripe < stripes; stripe++) begin
+      if (cut[stripe] == 0) begin
+        words = band_lines[stripe] * pixels / Pack;
+        last_store = stripe97[stripe] ? StoreSecondDetail : StoreDetail;
+        for (int unsigned store = StoreEven; store <= last_store; store++) begin
+          add_flip(stripe, store, words / 4 + 8 * store, 1'b0);
+        end
+        if (stripe97[stripe]) begin
+          for (int unsigned store = StoreDetail; store <= StorePosition; store++) begin
+            add_flip(stripe, store, words / 2 + 8 * (store - StoreDetail), 1'b1);
+          end
+        end
+      end
+    end
+  endfunction
+
+  // One flip inverts the top bit of the word's second field, so an uncorrected read shows in
+  // the output. Two flips invert Hamming bits 0 and 1, so the data read stays exact and every
+  // stripe can still be compared with the reference.
+  function automatic int unsigned flip_index(input int unsigned store, input int unsigned which);
+    if (flip_bits == 1) return 2 * field_bits(store) - 1;
+    return Pack * field_bits(store) + which;
+  endfunction
+
+  for (genvar store = 0; store < LineStores; store++) begin : gen_flip_store
+    localparam int unsigned Columns = (stored_bits(
+        Pack * field_bits(store)
+    ) + MacroBits - 1) / MacroBits;
+
+    for (genvar column = 0; column < Columns; column++) begin : gen_flip_column
+      always @(flip_request) begin
+        int unsigned bit_index;
+        for (int unsigned flip = 0; flip < flip_count; flip++) begin
+          if (flips[flip].due && flips[flip].store == store) begin
+            for (int unsigned which = 0; which < flip_bits; which++) begin
+              bit_index = flip_index(store, which);
+              if (bit_index / MacroBits == column) begin
+                dut.gen_store[store].u_store.gen_macros.gen_row[0].gen_column[column].u_macro
+                    .gen_macro.u_macro.flip_bit(
+                    MacroAddressBits'(flips[flip].word), MacroIndexBits'(bit_index % MacroBits));
+              end
+            end
+          end
+        end
+      end
+    end
+  end
+
+  // flips are made between clock edges
+  always @(negedge clk) begin
+    bit any;
+    clocks++;
+    if (rst_n && flip_bits != 0) begin
+      any = 1'b0;
+      for (int unsigned flip = 0; flip < flip_count; flip++) begin
+        if (!flips[flip].flipped && flips[flip].stripe == drive_stripe && (flips[flip].tail ?
+            drive_line == lines - 1 && drive_position == band_lines[drive_stripe] * pixels - 1 :
+            drive_line == FlipLine && drive_position == 0)) begin
+          flips[flip].due = 1'b1;
+          any = 1'b1;
+        end
+      end
+      if (any) begin
+        ->flip_request;
+        #1;
+        for (int unsigned flip = 0; flip < flip_count; flip++) begin
+          if (flips[flip].due) begin
+            flips[flip].due = 1'b0;
+            flips[flip].flipped = 1'b1;
+          end
+        end
+      end
+    end
+  end
+
+  // A line-6 word is read when its first position is taken. The tail starts in the clock after
+  // the stripe's last beat and reads word k at its position Pk.
+  function automatic void note_read(input int unsigned stripe, input int unsigned line,
+                                    input int unsigned position);
+    for (int unsigned flip = 0; flip < flip_count; flip++) begin
+      if (flips[flip].stripe == stripe && !flips[flip].read_known) begin
+        if (!flips[flip].tail && line == FlipLine && position == Pack * flips[flip].word) begin
+          flips[flip].read_clock = clocks;
+          flips[flip].read_known = 1'b1;
+        end
+        if (flips[flip].tail && line == lines - 1
+            && position == band_lines[stripe] * pixels - 1) begin
+          flips[flip].read_clock = clocks + 1 + Pack * flips[flip].word;
+          flips[flip].read_known = 1'b1;
+        end
+      end
+    end
+  endfunction
+
+  // memory error monitor
+  always @(cb) begin
+    lmj_pkg::ecc_event_t seen;
+    int found;
+    seen = cb.ecc_event;
+    if (cb.rst_n && flip_bits != 0 && (seen.single || seen.double)) begin
+      found = -1;
+      for (int flip = 0; flip < int'(flip_count); flip++) begin
+        if (found < 0 && flips[flip].read_known && flips[flip].events == 0
+            && clocks >= flips[flip].read_clock
+            && clocks - flips[flip].read_clock <= EventWindow) begin
+          found = flip;
+        end
+      end
+      if (found < 0) begin
+        stray_events++;
+        $display(
+            "clock %0d: event single %0b double %0b has_tag %0b tag %0d without a flipped read",
+            clocks, seen.single, seen.double, seen.has_tag, seen.tag);
+      end else begin
+        flips[found].events++;
+        flips[found].seen  = seen;
+        flips[found].delay = clocks - flips[found].read_clock;
+      end
+    end
+  end
+
+  // A corrected error names no stripe, because an event with a tag and without the double bit
+  // flags the named stripe. An uncorrectable one names the stripe whose word was read.
+  task automatic check_flips();
+    lmj_pkg::ecc_event_t expected;
+    lmj_pkg::ecc_event_t seen;
+    string where;
+    bit as_expected;
+    int unsigned shortest;
+    int unsigned longest;
+    check(flip_bits <= 2, $sformatf("%0d bits flipped in a word", flip_bits));
+    check(stall == 0 && order == 0 && lines > FlipLine,
+          "flips at one beat per clock in band order");
+    check(flip_count != 0, "flips planned");
+    shortest = EventWindow;
+    longest  = 0;
+    for (int unsigned flip = 0; flip < flip_count; flip++) begin
+      expected = '0;
+      expected.single = (flip_bits == 1);
+      expected.double = (flip_bits == 2);
+      expected.has_tag = (flip_bits == 2);
+      expected.tag = expected.has_tag ? tag_t'(flips[flip].stripe + 1) : '0;
+      seen = flips[flip].seen;
+      where = $sformatf(
+          "stripe %0d %s store word %0d%s",
+          flips[flip].stripe,
+          StoreNames[flips[flip].store],
+          flips[flip].word,
+          flips[flip].tail ? " in the tail" : ""
+      );
+      check(flips[flip].flipped && flips[flip].read_known, $sformatf("%s flipped", where));
+      check(flips[flip].events == 1, $sformatf("%s: %0d events", where, flips[flip].events));
+      as_expected = seen.single == expected.single && seen.double == expected.double
+          && seen.has_tag == expected.has_tag && (!expected.has_tag || seen.tag == expected.tag);
+      check(flips[flip].events == 0 || as_expected, $sformatf(
+            "%s: single %0b double %0b has_tag %0b tag %0d, expected %0b %0b %0b %0d",
+            where,
+            seen.single,
+            seen.double,
+            seen.has_tag,
+            seen.tag,
+            expected.single,
+            expected.double,
+            expected.has_tag,
+            expected.tag
+            ));
+      if (flips[flip].events != 0 && flips[flip].delay < shortest) shortest = flips[flip].delay;
+      if (flips[flip].events != 0 && flips[flip].delay > longest) longest = flips[flip].delay;
+    end
+    check(stray_events == 0, $sformatf("%0d memory error events without a flip", stray_events));
+    $display("%0d words flipped, events %0d to %0d clocks after the read", flip_count, shortest,
+             longest);
+  endtask
+
   // a pair leaves on every even line from 2 (5/3) or 4 (9/7) and on the last line
   function automatic int unsigned written_before(input int unsigned stripe,
                                                  input int unsigned beats);
@@ -517,6 +787,7 @@ module tb;
     if (!$value$plusargs("stall=%d", stall)) stall = 0;
     if (!$value$plusargs("order=%d", order)) order = 0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
+    if (!$value$plusargs("flip=%d", flip_bits)) flip_bits = 0;
     rng = new(seed);
     lines = Cfg.stripe_lines >> (Level - 1);
     pixels = Cfg.strip_pixels >> (Level - 1);
@@ -579,6 +850,9 @@ module tb;
       records[stripe+1].filter = stripe97[stripe] ? Filter97 : Filter53;
       allowed_drops += tail_wait(stripe);
     end
+    stray_events = 0;
+    flip_count   = 0;
+    if (flip_bits != 0) plan_flips();
 
     in_valid = 1'b0;
     in_beat = '0;
@@ -613,6 +887,7 @@ module tb;
     check(stall != 0 || ready_drops <= allowed_drops, $sformatf(
           "in_ready fell %0d times, %0d allowed by the tail waits", ready_drops, allowed_drops));
     check(bad_positions == 0, $sformatf("%0d beats with a bad tag or position", bad_positions));
+    if (flip_bits != 0) check_flips();
     for (int unsigned stripe = 0; stripe < stripes; stripe++) begin
       check_stripe(stripe);
     end

@@ -6,9 +6,11 @@ DWT_ALONG_SOURCES = $(shell cat rtl/common/common.f rtl/macros/macros.f) \
   $(filter %.sv,$(shell cat $(DWT_ALONG_FILES)))
 
 # name: first seed, level, stripes, stall, order, beats of stripe 1 before its
-# abort, then the filter and band count of each stripe, separated by dots
+# abort, then the filter and band count of each stripe, separated by dots, and
+# in the memory-error runs the bits flipped in each word
 DWT_ALONG_RUNS = l1 l1_stall l2 l2_stall l3 l3_stall \
-  l1_97 l1_97_stall l1_mix l2_97 l2_97_stall l2_mix l3_97 l3_97_stall l3_mix
+  l1_97 l1_97_stall l1_mix l2_97 l2_97_stall l2_mix l3_97 l3_97_stall l3_mix \
+  $(foreach level,1 2 3,l$(level)_ecc_double l$(level)_ecc_single)
 dwt_along_l1 = 101 1 2 0 0 0 53.53 256.256
 dwt_along_l1_stall = 111 1 3 1 1 65869 53.53.53 32.32.32
 dwt_along_l2 = 201 2 2 0 0 0 53.53 256.256
@@ -24,9 +26,15 @@ dwt_along_l2_mix = 241 2 4 0 1 0 97.53.97.53 32.48.64.16
 dwt_along_l3_97 = 321 3 2 0 0 0 97.97 256.256
 dwt_along_l3_97_stall = 331 3 3 1 1 3885 97.97.97 16.16.16
 dwt_along_l3_mix = 341 3 4 0 0 0 97.53.97.53 32.48.64.16
+dwt_along_l1_ecc_double = 151 1 3 0 0 0 97.97.53 16.16.16 2
+dwt_along_l1_ecc_single = 161 1 3 0 0 0 97.97.53 16.16.16 1
+dwt_along_l2_ecc_double = 251 2 3 0 0 0 97.97.53 16.16.16 2
+dwt_along_l2_ecc_single = 261 2 3 0 0 0 97.97.53 16.16.16 1
+dwt_along_l3_ecc_double = 351 3 3 0 0 0 97.97.53 16.16.16 2
+dwt_along_l3_ecc_single = 361 3 3 0 0 0 97.97.53 16.16.16 1
 
 # the simulator runs, four-state, on the smallest cases
-DWT_ALONG_SIM_RUNS = l3_stall l3_97_stall
+DWT_ALONG_SIM_RUNS = l3_stall l3_97_stall l3_ecc_double l3_ecc_single
 
 UNIT_TESTS += test-dwt-along test-dwt-along-sim test-dwt-along-sim-random
 COVERAGE_DATA += $(foreach run,$(DWT_ALONG_RUNS),$(DWT_ALONG_BUILD)/$(run)/coverage.dat)
@@ -55,7 +63,7 @@ $(DWT_ALONG_BUILD)/$(1)/stripe0.ref: dv/dwt_along/prepare.sh dv/model/dwt_ref.py
 	  $(call dwt_along_field,$(2),7,$(index)) &&) true
 
 dwt_along_args_$(1) = +stripes=$(word 3,$(2)) +stall=$(word 4,$(2)) +order=$(word 5,$(2)) \
-  +seed=$(word 2,$(2))$(word 4,$(2))7 +cut1=$(word 6,$(2)) \
+  +seed=$(word 2,$(2))$(word 4,$(2))7 +cut1=$(word 6,$(2)) +flip=$(or $(word 9,$(2)),0) \
   $$(foreach index,$(wordlist 1,$(word 3,$(2)),1 2 3 4), \
     $$(foreach stripe,$$(call dwt_along_stripe,$$(index)), \
     +bands$$(stripe)=$$(call dwt_along_field,$(2),8,$$(index)) \
