@@ -498,10 +498,10 @@ module tb;
   endfunction
 
   // Every whole stripe gets a flip in each store that line 6 reads, and a 9/7 stripe one in each
-  // store that its tail reads. A line-6 flip is made as the line starts, long after the word's
-  // last write, and a tail flip at the stripe's last beat, after line Y-1 wrote the word. Either
-  // word is read once before it is written again. Words are 8 apart, so the events of two flips
-  // never share a clock or a window.
+  // store that its tail reads and one more in the first tail word. A line-6 flip is made as the
+  // line starts, long after the word's last write, and a tail flip at the stripe's last beat,
+  // after line Y-1 wrote the word. Either word is read once before it is written again. The words
+  // of one line or tail are at least 8 apart, so no two events share a clock or a window.
   function automatic void plan_flips();
     int unsigned words;
     int unsigned last_store;
@@ -514,6 +514,7 @@ module tb;
           add_flip(stripe, store, words / 4 + 8 * store, 1'b0);
         end
         if (stripe97[stripe]) begin
+          add_flip(stripe, StoreDetail, 0, 1'b1);
           for (int unsigned store = StoreDetail; store <= StorePosition; store++) begin
             add_flip(stripe, store, words / 2 + 8 * (store - StoreDetail), 1'b1);
           end
