@@ -845,3 +845,19 @@ with seed 1 only, so a run given below with seed 2 was made by hand with
      - ``packetizer-late-flag`` and ``packetizer-sim-late-flag`` of
        ``test-packetizer`` (both failed on the earlier RTL, 148 passed, 2
        failed, and pass now)
+   * - CR-tailtag
+     - An uncorrectable error in a line-store word read by a 9/7 stripe's
+       tail (the last pair, sent from the stores while the next stripe's
+       first lines arrive) was tagged with the entry on the input port,
+       which belongs to the next stripe. The next stripe was flagged and
+       the stripe whose coefficients were hit was published unflagged.
+     - serious
+     - The along-track stage marks a tail read in a two-clock delay line,
+       to the clock in which the store's check reports it, and then tags
+       the event with the stripe the tail finishes.
+     - The ``l1_ecc_double``, ``l2_ecc_double`` and ``l3_ecc_double`` runs
+       of ``test-dwt-along`` and ``l3_ecc_double`` of
+       ``test-dwt-along-sim`` (every flipped tail word must give one event
+       with the finished stripe's tag). They failed on the earlier RTL with
+       the next stripe's tag (level 3, 102 passed, 8 failed), and failed in
+       the same way on a first fix whose delay line was one clock short.

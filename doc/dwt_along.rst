@@ -351,13 +351,12 @@ of them the first of a word, so the tail does not wait. Tail word k is read
 long after its own write, because a line has at least 64 words.
 
 The stores' corrected and uncorrectable reads are ORed into one event on
-``ecc_o``. A word read with an uncorrectable error is used as read. The
-event carries the tag that was on the input port in the clock of the read,
-which for a stripe read is the tag of the beat that made the read. Tail
-reads are tagged the same way, so an uncorrectable tail read of a 9/7
-stripe names the stripe then offered at the input, normally the next one,
-and not the stripe of the tail. The interface chapter asks for the stripe of
-the line read in either case.
+``ecc_o``, three clocks after the read. A word read with an uncorrectable
+error is used as read. For a stripe read the event carries the tag of the
+beat that made the read. A tail read is marked in a two-clock delay line
+beside the pipeline, and its event carries the tag of the stripe the tail
+finishes, not that of the next stripe, whose first lines are already
+arriving.
 The engine joins the events of the three levels with ``lmj_ecc_merge``.
 
 Pipeline
@@ -483,10 +482,25 @@ counts and allows as an upper limit.
      - 9/7, 5/3, 9/7, 5/3
      - 32, 48, 64, 16
      - as l1_mix, pixel-major order
+   * - l1_ecc_double, l2_ecc_double, l3_ecc_double
+     - 1, 2, 3
+     - 9/7, 9/7, 5/3
+     - 16
+     - one beat per clock, two check bits flipped in a word of every store
+       read on line 6 of each stripe and in five tail words of each 9/7
+       stripe, while the next stripe arrives. Every flip must give one
+       uncorrectable event with the tag of the stripe whose word was read,
+       and every stripe must stay exact.
+   * - l1_ecc_single, l2_ecc_single, l3_ecc_single
+     - 1, 2, 3
+     - 9/7, 9/7, 5/3
+     - 16
+     - as the ecc_double runs with one flipped bit, each giving one
+       corrected event without a tag
 
-``make test-dwt-along`` runs all fifteen in Verilator with line coverage, and
-``make test-dwt-along-sim`` runs l3_stall and l3_97_stall in the four-state
-simulator.
+``make test-dwt-along`` runs all twenty-one in Verilator with line coverage,
+and ``make test-dwt-along-sim`` runs l3_stall, l3_97_stall, l3_ecc_double
+and l3_ecc_single in the four-state simulator.
 
 .. list-table:: Results of ``make test-dwt-along``
    :header-rows: 1
