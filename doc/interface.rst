@@ -846,19 +846,43 @@ Software sequence
 -----------------
 
 After reset, software writes COEF_BASE, STREAM_BASE, the ring registers and
-IRQ_ENABLE. Both rings are empty, and DRING_RD and DESC_CONS are 0. For each
-job it writes the job registers, writes START and reads STATUS. While bit 3
-is set, START is written again a little later, or the registers are
-corrected. The sensor sends the job's first line only after START is
-accepted, because beats before it are discarded.
+IRQ_ENABLE. COEF_BASE and STREAM_BASE are job registers, but they keep their
+values, so later jobs that use the same LPDDR layout need not write them
+again. Both rings are empty, and DRING_RD and DESC_CONS are 0. IRQ_ENABLE is
+normally 0x3F, so that errors raise the interrupt as well.
 
-On IRQ_STATUS bit 0, software clears the bit, reads DESC_PROD and takes the
-new descriptors and packets as described under Rings. The descriptor error
-bit and the header and trailer flags tell which packets are affected by an
-error. ERROR_LOG keeps only the last event and is not cleared by a read, so
-the statistics counters, read at START and at the end of the job, give the
-number of each kind of event. The job has ended when IRQ_STATUS bit 1 is
-set.
+The LPDDR layout and the rings are sized from SLOT_BYTES. At the smallest
+lossless slot, 409,600 bytes, the 512 stream slots take 200 MiB from
+STREAM_BASE, and the data ring must have at least 524,288 bytes, the next
+power of two. DESC_COUNT can be any value in its range. A larger ring lets
+software take packets less often.
+
+For each job, software writes the job registers, writes START and reads
+STATUS. While bit 3 is set, START is written again a little later, or the
+registers are corrected. The sensor sends the job's first line only after
+START is accepted, because beats before it are discarded.
+
+On an interrupt, software reads IRQ_STATUS and writes the value read back to
+it, which clears those bits. It then reads DESC_PROD and takes the
+descriptors from DESC_CONS up to it, in order. Descriptor n is at
+DESC_BASE + 16 x (n mod DESC_COUNT), and its packet starts at DRING_BASE +
+(start mod DRING_SIZE) and wraps at the ring end. Software then adds the lengths of the
+packets taken to DRING_RD and writes it, and writes DESC_CONS with the index
+after the last descriptor taken. IRQ_STATUS must be cleared before DESC_PROD
+is read. A descriptor published in between then sets bit 0 again and is not
+left waiting for a later interrupt.
+
+The descriptor error bit and the header and trailer flags tell which packets
+are affected by an error. ERROR_LOG keeps only the last event and is not
+cleared by a read, so the statistics counters, read at START and at the end
+of the job, give the number of each kind of event.
+
+IRQ_STATUS bit 1 (job done) is set in the clock DESC_PROD passes the job's
+last descriptor, so the last packet is among the descriptors taken in the
+same interrupt. After a clean job, DRING_WR equals DRING_RD and DESC_PROD
+equals DESC_CONS. When the last stripe was dropped (bit 3 with bit 1),
+packets of earlier stripes can still be published after bit 1, so software
+takes descriptors up to DESC_PROD until STATUS bit 2 is set.
 
 After IRQ_STATUS bit 2 (descriptor error), or to stop a job, software clears
 IRQ_STATUS bit 1, writes ABORT and waits for the bit. It then takes the

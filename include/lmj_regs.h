@@ -100,8 +100,10 @@
 #define LMJ_JOB_ID_MASK 0xFFu
 #define LMJ_DESC_INDEX_MASK 0xFFFFu
 
-/* stored address bits */
+/* bits kept of COEF_BASE, STREAM_BASE and SLOT_BYTES */
 #define LMJ_LPDDR_ALIGN_MASK 0xFFFFF000u
+
+/* bits kept of DRING_BASE and DESC_BASE */
 #define LMJ_RING_ALIGN_MASK 0xFFFFFFF0u
 
 /* limits checked at START */
@@ -117,7 +119,7 @@
 #define LMJ_STREAM_SLOTS 512u
 #define LMJ_SLOT_HULL_BYTES 1024u
 
-/* IRQ_STATUS and IRQ_ENABLE */
+/* IRQ_STATUS (write 1 to clear) and IRQ_ENABLE */
 #define LMJ_IRQ_DESC_PUBLISHED (1u << 0)
 #define LMJ_IRQ_JOB_DONE (1u << 1)
 #define LMJ_IRQ_JOB_ERROR (1u << 2)
@@ -141,13 +143,15 @@
 #define LMJ_REASON_LOSSLESS_97 9u
 #define LMJ_REASON_RING_SHORT 10u
 
-/* packets in the data ring */
+/* packets in the data ring: header, payload padded to 16 bytes, trailer */
 #define LMJ_PACKET_MAGIC 0x4C4D4A50u
 #define LMJ_PACKET_HEADER_BYTES 32u
 #define LMJ_PACKET_TRAILER_BYTES 16u
 #define LMJ_PACKET_OVERHEAD_BYTES 48u
 
-/* header and trailer byte offsets */
+/* Header offsets count from the packet's first byte, trailer offsets from the
+   trailer's, LMJ_PACKET_TRAILER_BYTES before the packet end. The mode byte holds
+   the mode and filter fields at their JOB_MODE positions. */
 #define LMJ_HEADER_ENGINE_ID 4u
 #define LMJ_HEADER_JOB 8u
 #define LMJ_HEADER_STRIPE 9u
@@ -173,12 +177,14 @@
 #define LMJ_TRAILER_FLAG_ECC_ERROR (1u << 1)
 #define LMJ_TRAILER_FLAG_CUBE_LPDDR_ERROR (1u << 2)
 
-/* descriptors */
+/* descriptors, at DESC_BASE + LMJ_DESCRIPTOR_BYTES * (index mod DESC_COUNT) */
 #define LMJ_DESCRIPTOR_BYTES 16u
 #define LMJ_DESC_FLAG_ERROR (1u << 0)
 #define LMJ_DESC_FLAG_STRIPE_END (1u << 1)
 #define LMJ_DESC_FLAG_JOB_END (1u << 2)
 
+/* Fields are little endian, so the struct matches the ring on a little-endian
+   processor. The stripe number is stripe_low | stripe_high << 8. */
 struct lmj_descriptor {
   uint32_t start;
   uint32_t length;
