@@ -1430,6 +1430,7 @@ module tb;
   `include "dv/top/tb_tests_97.svh"
   `include "dv/top/tb_tests_flush.svh"
   `include "dv/top/tb_tests_random.svh"
+  `include "dv/top/tb_tests_header.svh"
 
   initial begin
     rst_n = 1'b1;
@@ -1546,6 +1547,7 @@ module tb;
       end
       "filter_switch": test_filter_switch();
       "random_jobs": test_random_jobs();
+      "header_job": test_header_job();
       default: tb_check(0, {"unknown test ", test_name});
     endcase
 

@@ -13,7 +13,8 @@ TOP_TB_FILES := $(shell cat dv/top/tb.f)
 TOP_TB_INCLUDES := $(wildcard dv/top/*.svh)
 TOP_WAIVERS := dv/top/tb.vlt $(wildcard rtl/lint.vlt rtl/*/*.vlt)
 TOP_MODEL_SOURCES := $(addprefix dv/model/,transform.cpp cube.cpp coder.cpp packet.cpp scene.cpp api.cpp)
-TOP_CXX_SOURCES := $(TOP_MODEL_SOURCES) dv/top/tb_top_dpi.cpp dv/top/tb_flush_dpi.cpp
+TOP_CXX_SOURCES := $(TOP_MODEL_SOURCES) dv/top/tb_top_dpi.cpp dv/top/tb_flush_dpi.cpp \
+  dv/top/tb_header_dpi.cpp
 TOP_BUILD_JOBS ?= 0
 TOP_OBJECT_RULES := dv/top/engine_objects.mk
 # one build for every test: random_start picks random initial values at run time.
@@ -45,7 +46,7 @@ TOP_CI_TESTS := registers main16_lossless main16_rate main64_lossless zero_regio
   ecc_read_buffer ecc_packet_buffer ecc_report_store ecc_spectral_levels ecc_histogram \
   lpddr_error_cube_writer_decerr lpddr_error_stream_writer_decerr lpddr_error_cube_loader_decerr \
   lpddr_error_packetizer_decerr payload_error_decerr descriptor_error_decerr \
-  main16_97_rate main16_97_quality filter_switch flush_cut overflow_last_stripe
+  main16_97_rate main16_97_quality filter_switch flush_cut overflow_last_stripe header_job
 TOP_LONG_TESTS := main192_lossless main192_rate quality192_middle missing96_192 missing191_192 \
   main192_97_rate quality192_97
 TOP_RATE_TESTS := rate_fixed_half rate_fixed_one rate_fixed_two rate_lossless
