@@ -10,7 +10,8 @@ TOP_RTL := $(wildcard rtl/*.sv rtl/*/*.sv rtl/*/*.f)
 # the engine's list leaves out the macro models, which synthesis takes as black boxes
 TOP_MACROS := rtl/macros/macros.f
 TOP_TB_FILES := $(shell cat dv/top/tb.f)
-TOP_TB_INCLUDES := $(wildcard dv/top/*.svh)
+# the include files of the testbench, the model and the register header that the C++ side reads
+TOP_TB_INCLUDES := $(wildcard dv/top/*.svh dv/model/*.h) include/lmj_regs.h
 TOP_WAIVERS := dv/top/tb.vlt $(wildcard rtl/lint.vlt rtl/*/*.vlt)
 TOP_MODEL_SOURCES := $(addprefix dv/model/,transform.cpp cube.cpp coder.cpp packet.cpp scene.cpp api.cpp)
 TOP_CXX_SOURCES := $(TOP_MODEL_SOURCES) dv/top/tb_top_dpi.cpp dv/top/tb_flush_dpi.cpp \
