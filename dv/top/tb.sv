@@ -1497,7 +1497,8 @@ module tb;
       "lpddr_error_packetizer", "ecc_ingest_fifo", "ecc_column_store", "ecc_tail_store",
       "ecc_line_store_level2", "ecc_line_store_level3", "ecc_row_buffer", "ecc_staging_buffer",
       "ecc_octree_store", "ecc_set_queue", "ecc_point_ram", "ecc_point_data", "ecc_read_buffer",
-      "ecc_packet_buffer", "ecc_report_store", "ecc_spectral_levels", "ecc_histogram":
+      "ecc_packet_buffer", "ecc_report_store", "ecc_spectral_levels", "ecc_histogram",
+      "lpddr_error_later_stripes":
       test_errors(test_name);
       "short_line", "long_line", "missing_bands": begin
         test_line_fault(

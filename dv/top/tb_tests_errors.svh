@@ -1240,6 +1240,212 @@
     check_samples(job, 1);
   endtask
 
+  // Errors on stripe 1 of two jobs: a cube writer burst of the first job, answered with SLVERR,
+  // and a packetizer read of the second, answered with DECERR. The second job has its own
+  // COEF_BASE and STREAM_BASE and starts while the first one still codes.
+  localparam int unsigned LaterErrorCube = 9;
+
+  int unsigned later_write_lo = 0;
+  int unsigned later_write_hi = 0;
+  int unsigned later_read_lo = 0;
+  int unsigned later_read_hi = 0;
+  int later_write_id = -1;
+  int later_read_id = -1;
+  bit buffer1_written = 1'b0;
+  longint unsigned buffer1_first_beat = 0;
+  logic [31:0] log_entries[$];
+  bit log_watch_on = 1'b0;
+
+  function automatic bit in_range(input int unsigned address, input int unsigned bytes,
+                                  input int unsigned lo, input int unsigned hi);
+    return hi > lo && address < hi && lo < address + bytes;
+  endfunction
+
+  always @(posedge clk) begin
+    if (rst_n && lpddr_req.aw_valid && lpddr_rsp.aw_ready) begin
+      if (later_write_id < 0 && in_range(
+              lpddr_req.aw.addr, (int'(lpddr_req.aw.len) + 1) * 16, later_write_lo, later_write_hi
+          )) begin
+        later_write_id <= int'(lpddr_req.aw.id);
+      end
+      if (!buffer1_written && lpddr_req.aw.addr >= CoefBase + CoefBufferBytes &&
+          lpddr_req.aw.addr < CoefBase + 2 * CoefBufferBytes) begin
+        buffer1_written <= 1'b1;
+        buffer1_first_beat <= u_sensor.beats;
+      end
+    end
+    if (rst_n && lpddr_req.ar_valid && lpddr_rsp.ar_ready && later_read_id < 0 && in_range(
+            lpddr_req.ar.addr, (int'(lpddr_req.ar.len) + 1) * 16, later_read_lo, later_read_hi
+        )) begin
+      later_read_id <= int'(lpddr_req.ar.id);
+    end
+  end
+
+  // every value ERROR_LOG takes, read every 200 clocks
+  task automatic watch_error_log();
+    logic [31:0] data;
+    while (log_watch_on) begin
+      reg_read(RegErrorLog, data);
+      if (log_entries.size() == 0 || log_entries[$] != data) begin
+        log_entries.push_back(data);
+        $display("ERROR_LOG %08x at clock %0d: reason %0d, job %0d, stripe %0d", data, cycle,
+                 data[7:0], data[31:24], data[23:8]);
+      end
+      wait_cycles(200);
+    end
+  endtask
+
+  function automatic int lpddr_entries(output logic [31:0] entries[$]);
+    entries.delete();
+    foreach (log_entries[index]) begin
+      if (32'(log_entries[index][7:0]) == ReasonLpddr) entries.push_back(log_entries[index]);
+    end
+    return entries.size();
+  endfunction
+
+  task automatic test_lpddr_error_later_stripes();
+    job_t first_job;
+    job_t second_job;
+    logic [31:0] data;
+    logic [31:0] expected_first;
+    logic [31:0] expected_second;
+    logic [31:0] entries[$];
+    longint unsigned stripe_beats;
+    longint unsigned deadline;
+    int unsigned errors;
+    bit reached;
+    bit idle;
+
+    program_rings(32'h0100_0000, 1024);
+    first_job  = make_job(0, PatternScene, 16, 2, JobLossless, 121);
+    second_job = make_job(1, PatternScene, 16, 2, JobFixedRate, 122);
+    prepare(first_job);
+    prepare(second_job);
+    stripe_beats = longint'(StripeLines) * first_job.bands * Pixels;
+    expected_first = {8'(first_job.job_id), 16'd1, 8'(ReasonLpddr)};
+    expected_second = {8'(second_job.job_id), 16'd1, 8'(ReasonLpddr)};
+
+    // Stripe 1 of a job started on the idle engine takes coefficient buffer 1, because stripe 0
+    // holds buffer 0 until it is loaded, and every stripe 1 takes stream area 1.
+    later_write_lo = CoefBase + CoefBufferBytes + ErrorCube * CubeBytes;
+    later_write_hi = later_write_lo + CubeBytes;
+    later_read_lo = LaterStreamBase + (256 + LaterErrorCube) * second_job.slot_bytes + 1024;
+    later_read_hi = later_read_lo + 16;
+    u_lpddr.write_error_lo = later_write_lo;
+    u_lpddr.write_error_hi = later_write_hi;
+    u_lpddr.read_error_lo = later_read_lo;
+    u_lpddr.read_error_hi = later_read_hi;
+    tb_expect_flags(first_job.job_id, 1, ErrorCube, TrailerLpddrCube, 0);
+    tb_expect_flags(first_job.job_id, 1, -1, TrailerLpddrCube, 1);
+    tb_expect_flags(second_job.job_id, 1, LaterErrorCube, TrailerLpddrRead, 0);
+
+    log_watch_on = 1'b1;
+    fork
+      watch_error_log();
+    join_none
+    consumer_on = 1'b1;
+    program_job(first_job);
+    start_when_accepted(first_job, 100000);
+    run_lines(first_job);
+
+    // The second START waits for the first entry, so that a refused START cannot overwrite it
+    // before it is read. The error response has then been sent, and later ones are DECERR.
+    deadline = cycle + job_timeout(first_job);
+    void'(lpddr_entries(entries));
+    while ((entries.size() == 0 || u_lpddr.write_errors_sent == 0) && cycle < deadline) begin
+      wait_cycles(100);
+      void'(lpddr_entries(entries));
+    end
+    tb_check(entries.size() != 0, "no LPDDR error logged for the first job");
+    $display("first job's error logged by clock %0d, %0d beats sent", cycle, u_sensor.beats);
+    u_lpddr.decode_errors = 1'b1;
+    program_job(second_job);
+    reg_write(RegCoefBase, LaterCoefBase);
+    reg_write(RegStreamBase, LaterStreamBase);
+    start_when_accepted(second_job, 200000);
+    $display("second job started at clock %0d", cycle);
+    run_lines(second_job);
+
+    wait_packets(first_job.packets + second_job.packets, job_timeout(first_job) + job_timeout(
+                 second_job), reached);
+    tb_check(
+        reached, $sformatf(
+        "%0d of %0d packets after the timeout", consumed, first_job.packets + second_job.packets));
+    void'(tb_missing(first_job.job_id, 1));
+    void'(tb_missing(second_job.job_id, 1));
+    wait_idle(100000, idle);
+    tb_check(idle, "engine not idle after the last packet");
+    log_watch_on = 1'b0;
+    consumer_on  = 1'b0;
+    wait_cycles(consume_interval + 1000);
+    consume_once();
+
+    // the bursts hit and their clients
+    tb_check(buffer1_written && buffer1_first_beat >= stripe_beats, $sformatf(
+             "coefficient buffer 1 first written after %0d beats, before stripe 1 began",
+             buffer1_first_beat
+             ));
+    tb_check(later_write_id >= 0 && later_write_id[3:2] == 2'(ClientCubeWriter), $sformatf(
+             "write burst at the error window has ID %0d, expected client %0d",
+             later_write_id,
+             ClientCubeWriter
+             ));
+    tb_check(later_read_id >= 0 && later_read_id[3:2] == 2'(ClientPacketizer), $sformatf(
+             "read burst at the error window has ID %0d, expected client %0d",
+             later_read_id,
+             ClientPacketizer
+             ));
+    tb_check(u_lpddr.write_errors_sent == 1 && u_lpddr.read_errors_sent != 0, $sformatf(
+             "%0d write responses and %0d read beats with errors",
+             u_lpddr.write_errors_sent,
+             u_lpddr.read_errors_sent
+             ));
+    errors = u_lpddr.read_errors_sent + u_lpddr.write_errors_sent;
+    $display("%0d LPDDR read beats and %0d write responses with errors, IDs %0d and %0d",
+             u_lpddr.read_errors_sent, u_lpddr.write_errors_sent, later_read_id, later_write_id);
+
+    // both entries in order, each naming its job and stripe 1
+    void'(lpddr_entries(entries));
+    tb_check(entries.size() == 2 && entries[0] == expected_first && entries[1] == expected_second,
+             $sformatf(
+             "%0d LPDDR entries in ERROR_LOG, first %08x, last %08x, expected %08x then %08x",
+             entries.size(),
+             entries.size() != 0 ? entries[0] : 0,
+             entries.size() != 0 ? entries[$] : 0,
+             expected_first,
+             expected_second
+             ));
+    foreach (log_entries[index]) begin
+      tb_check(
+          log_entries[index] == 0 || 32'(log_entries[index][7:0]) == ReasonLpddr ||
+                   32'(log_entries[index][7:0]) == ReasonRefused,
+          $sformatf("ERROR_LOG %08x, reason %0d", log_entries[index], log_entries[index][7:0]));
+    end
+    expect_reg(RegErrorLog, '1, expected_second, "ERROR_LOG at the end");
+
+    // counters, status and the stripes around the errors
+    expect_reg(RegStatLpddrErrors, '1, errors, "STAT_LPDDR_ERRORS");
+    expect_reg(RegStatBusErrors, '1, errors, "STAT_BUS_ERRORS");
+    expect_reg(RegStatMassErrors, '1, 0, "STAT_MASS_ERRORS");
+    expect_reg(RegStatEccUncorrected, '1, 0, "STAT_ECC_UNCORRECTED");
+    expect_reg(RegStatDropped, '1, 0, "STAT_DROPPED");
+    expect_reg(RegStatPackets, '1, first_job.packets + second_job.packets, "STAT_PACKETS");
+    expect_reg(RegDringWr, '1, tb_ring_written(), "DRING_WR");
+    reg_read(RegStatus, data);
+    tb_check(!data[StatusError], $sformatf("STATUS %08x with the job error bit", data));
+    reg_read(RegIrqStatus, data);
+    tb_check(data[IrqJobDone] && data[IrqDescriptor] && !data[IrqJobError] && !data[IrqEcc],
+             $sformatf("IRQ_STATUS %08x at the end", data));
+    for (int stripe = 0; stripe < 2; stripe++) begin
+      tb_check(tb_stripe_published(first_job.job_id, stripe) == first_job.bands, $sformatf(
+               "job %0d stripe %0d not whole", first_job.job_id, stripe));
+      tb_check(tb_stripe_published(second_job.job_id, stripe) == second_job.bands, $sformatf(
+               "job %0d stripe %0d not whole", second_job.job_id, stripe));
+    end
+    check_samples(first_job, 1);
+    tb_budget_report(second_job.job_id, 0);
+  endtask
+
   task automatic run_lines(input job_t job);
     u_sensor.rate_permille = 1000;
     u_sensor.send_lines(job.slot, 0, job.stripes * StripeLines, job.bands);
@@ -1497,6 +1703,7 @@
       "ecc_histogram":
       test_ecc_memory(ecc_memory(name));
       "ecc_point_data": test_point_data();
+      "lpddr_error_later_stripes": test_lpddr_error_later_stripes();
       "ecc_spectral_levels": test_ecc_spectral_levels();
       default: tb_check(0, {"unknown test ", name});
     endcase

@@ -45,6 +45,7 @@ TOP_CI_TESTS := registers main16_lossless main16_rate main64_lossless zero_regio
   ecc_read_buffer ecc_packet_buffer ecc_report_store ecc_spectral_levels ecc_histogram \
   lpddr_error_cube_writer_decerr lpddr_error_stream_writer_decerr lpddr_error_cube_loader_decerr \
   lpddr_error_packetizer_decerr payload_error_decerr descriptor_error_decerr \
+  lpddr_error_later_stripes \
   main16_97_rate main16_97_quality filter_switch flush_cut overflow_last_stripe
 TOP_LONG_TESTS := main192_lossless main192_rate quality192_middle missing96_192 missing191_192 \
   main192_97_rate quality192_97
@@ -76,7 +77,8 @@ $(TOP_BUILD)/files.f: $(TOP_FILELIST) $(TOP_MACROS) dv/top/tb.f
 TOP_LONGEST_FIRST := filter_switch back_to_back reset_packetizing abort_packetizing \
   reset_descriptor main64_lossless reset_coding reset_transform abort_coding abort_ingest \
   ring_drop abort_transform reset_ingest main16_lossless quality_zero ecc_packet_buffer \
-  quality_top quality_middle main16_97_quality ecc_point_data long_line missing_bands short_line \
+  quality_top quality_middle main16_97_quality lpddr_error_later_stripes ecc_point_data \
+  long_line missing_bands short_line \
   ecc_read_buffer overflow_last_stripe ecc_set_queue ecc_column_store ecc_double_cube_store \
   ecc_double_pixel_list lpddr_error_packetizer ecc_line_store_level3 ecc_double_line_store \
   ecc_line_store_level2 ecc_staging_buffer ecc_octree_store lpddr_error_cube_writer_decerr \
