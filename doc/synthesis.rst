@@ -58,12 +58,12 @@ lane worst slack, estimate                   +9 ps                            ``
 lane latest path, netlist as written         +558.7 ps                        ``make synth-lane``
 lane interval loop, netlist as written       +595.3 ps                        ``make synth-lane``
 lifting step 0, step 1 and scaling, estimate +16, +20 and +1 ps               ``make synth-lift``
-engine cells, registers                      459,676 and 123,844              ``make synth``
-engine area, macros included                 1,515,634.2 um²                  ``make synth``
+engine cells, registers                      460,224 and 123,847              ``make synth``
+engine area, macros included                 1,515,662.3 um²                  ``make synth``
 engine macros                                578, holding 34,527,104 bits     ``make synth``
-engine worst slack, estimate                 +66 ps                           ``make synth``
-engine latest path, netlist as written       +119.9 ps                        ``make synth``
-engine interval loop of the four lanes       +697.3 ps                        ``make synth``
+engine worst slack, estimate                 +38 ps                           ``make synth``
+engine latest path, netlist as written       +222.6 ps                        ``make synth``
+engine interval loop of the four lanes       +635.1 ps                        ``make synth``
 ============================================ ================================ ================
 
 The lane's latest path in the estimate runs from the read-valid register of
@@ -72,11 +72,14 @@ The coder takes its decisions through a register of its own (Lane coder,
 section Decision register), so the sequencer's output FIFO no longer feeds
 the coder's first stage in the same clock.
 
-The engine meets the clock in the estimate. Its latest path runs from the
-high-band register of the second lifting step of the level 3 along-track
-datapath into its low-band register, and has 119.9 ps to spare on the
-netlist as written, with an ideal clock and unbuffered nets. Small changes
-far from the lifting units move it. With the packetizer reader's record
+The engine meets the clock in the estimate. Its latest path runs from a
+held even-line register of the level 1 along-track datapath into the
+high-band register of its first lifting step, and has 222.6 ps to spare on
+the netlist as written, with an ideal clock and unbuffered nets. Small
+changes far from the lifting units move it. With the along-track stage's
+first tail-read fix, one clock short, the estimate was +66 ps, with the
+latest path in the second lifting step of the level 3 along-track datapath
+(+119.9 ps on the netlist as written). With the packetizer reader's record
 flags taken at the report load only, the estimate was +33 ps, with the
 latest path in step 0 of the level 2 spectral lifting unit (+65.5 ps on the
 netlist as written), and before the along-track stage's tail-read tag was
@@ -271,7 +274,9 @@ out by ``make pnr`` with ``PNR_CORES=2``. The three along-track stages and the
 packetizer were laid out from the RTL of this tree, and the other 14 units
 from the RTL of commit e9d8f8c, which differs from it only in
 ``lmj_dwt_along.sv`` and ``lmj_pkt_reader.sv``, files that none of them
-contains.
+contains. A first layout of the along-track stages with a tail-read fix one
+clock short had their worst WC setup at +218.8 ps (level 1), +457.3 ps and
++547.9 ps.
 Slacks are the worst at each corner in ps, and every total negative slack was
 0. Cells exclude fillers and taps. In the equivalence column, passed means
 that ``make equiv-UNIT`` proved the same routed netlist equal to its RTL
@@ -291,13 +296,13 @@ Unit               Die (um)        Cells   Macros Routed nets     DRC WC setup, 
 ``packetizer``     145.50 x 145.50 51,280  24     54,200/54,200   0   +222.7, +55.7  +1357.3, +11.4 passed
 ``dwt_spectral1``  143.83 x 143.83 16,963  2      18,543/18,543   0   +329.2, +54.2  +1377.8, +12.9 passed
 ``dwt_cross1``     49.51 x 49.51   6,123   0      6,885/6,885     0   +413.7, +58.8  +1426.0, +26.8 passed
-``dwt_along1``     508.38 x 508.38 35,772  29     37,527/37,527   0   +218.8, +42.1  +1414.4, +21.5 passed
+``dwt_along1``     508.38 x 508.38 35,648  29     37,435/37,435   0   +566.1, +25.5  +1280.5, +25.4 passed
 ``dwt_spectral2``  116.85 x 116.85 16,959  8      18,499/18,499   0   +525.1, +52.1  +1354.7, +16.6 passed
 ``dwt_cross2``     49.29 x 49.29   6,112   0      6,861/6,861     0   +546.0, +57.0  +1320.8, +24.2 passed
-``dwt_along2``     711.17 x 711.17 42,940  58     45,723/45,723   0   +457.3, +53.7  +1384.3, +20.6 passed
+``dwt_along2``     711.16 x 711.16 41,415  58     44,238/44,238   0   +470.8, +46.4  +1335.4, +21.7 passed
 ``dwt_spectral3``  98.54 x 98.54   16,715  19     18,258/18,258   0   +537.8, +55.1  +1421.7, +18.6 passed
 ``dwt_cross3``     48.88 x 48.88   5,958   0      6,711/6,711     0   +483.6, +58.2  +1368.5, +25.3 passed
-``dwt_along3``     390.44 x 390.44 22,117  17     23,412/23,412   0   +547.9, +35.9  +1276.3, +21.6 passed
+``dwt_along3``     390.45 x 390.45 20,382  17     21,647/21,647   0   +561.8, +50.2  +1337.7, +20.8 passed
 ================== =============== ======= ====== =============== === ============== ============== ===========
 
 Every unit meets its targets. The lane has the least setup slack at WC, on
@@ -346,7 +351,8 @@ lane. Its worst hold path at BC is a bit of the write response ID, which is
 passed from the bus port to the lanes through buffers only.
 
 Layouts of the 18 units took from 46 s (``stream_arbiter``) to 735 s
-(``cube_writer``) each, with up to three layouts at a time on a shared machine.
+(``cube_writer``) each, with up to three layouts at a time on a shared
+machine.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
@@ -381,7 +387,7 @@ Gate-level results
 ~~~~~~~~~~~~~~~~~~
 
 The figures below were taken on a shared machine, on the engine netlist of
-``make synth`` of this tree (459,676 cells, 123,844 registers and 578
+``make synth`` of this tree (460,224 cells, 123,847 registers and 578
 macros), except the ``registers`` run, which was taken on the netlist before
 the CRC unit was written as parity trees.
 
@@ -389,7 +395,7 @@ the CRC unit was written as parity trees.
 Target              Result                                    Run time
 =================== ========================================= ==================
 ``make gates``      ``2815 passed, 0 failed``                 under a minute
-``make gates-test`` ``hot_pixel``, seed 1, ``1011 passed,     1,207 s
+``make gates-test`` ``hot_pixel``, seed 1, ``1011 passed,     600 s
                     0 failed`` after 345,241 clocks
 ``make gates-test`` ``registers``, seed 1, ``307 passed,      28 s
                     0 failed`` after 829 clocks
@@ -399,7 +405,10 @@ In ``make gates`` at least one control output was unknown before the first
 reset, and all 14 were known at the end of the reset and at each of the 200
 clocks after it. In ``hot_pixel`` the 262,144 samples of the stripe were
 decoded and compared with what the sensor sent, and none differed. The
-simulator averaged 290 clocks per second over that run. An earlier netlist
+simulator averaged 575 clocks per second over that run, on a machine
+otherwise running six single-thread top-level runs. An earlier netlist of
+the same size took 1,207 s for the same run on a more heavily loaded
+machine. An older netlist
 averaged 123, between 72 and 208 in each stretch of 10,000 clocks, on a
 more heavily loaded machine, with the fewest after the last sample while
 the lanes code. With two simulator threads (``GATE_TEST_THREADS=2``)
