@@ -12,6 +12,18 @@ coverage`` and ``make mutants`` run in CI. The top-level tests run there
 with seed 1 only, so a run given below with seed 2 was made by hand with
 ``TOP_SEED=2``. A check marked outside CI is run only by its own target.
 
+On the released RTL, every check named in CI passed in one ``.ci/run`` on a
+clean clone of commit 09eb509, with its known failures listed in
+``dv/known_failures.txt``. Of the checks outside CI, ``make synth``, ``make
+synth-lane``, ``make pnr``, ``make equiv``, ``make gates`` and ``make
+gates-test`` passed on the released RTL or on units whose files it leaves
+unchanged, as did ``quality192_middle``, ``main192_lossless`` and
+``missing96_192`` of ``make test-top-long`` and the three fixed-rate runs of
+``make test-top-rate``. The
+other long top-level runs named here, and the seed-2 runs, were last run on
+earlier RTL, which the README's known issues list by commit, and
+``quality192_97`` fails as a known failure (F-5).
+
 .. list-table:: First review
    :header-rows: 1
    :widths: 5 35 10 30 20

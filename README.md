@@ -65,75 +65,67 @@ control: APB4 registers, job start and abort, stripe records, dispatch, statisti
   with every stripe, statistics and an error log. The register header is
   `include/lmj_regs.h`.
 
-## Measured results
+## Release 1.0
 
-The figures in the first table were measured on this tree, by the make
-target named with each (the unit benches, proofs, mutants and coverage in
-CI, synthesis and `make gates` outside it). Synthesis and `make gates` ran
-on the RTL of commit 3b55ac9, before control's rule that logs an LPDDR
-error report only after an error response, which adds one register.
+Release 1.0 is the tree of this README. Its RTL is that of commit 1d492d5;
+the commits after it change only testbenches, build files and documents.
+The figures below were measured on that RTL, each by the make target named
+with it. The unit benches, proofs, mutants, coverage and top-level tests
+are from one `.ci/run` on a clean clone of commit 09eb509, which holds this
+release's RTL and tests, and took 2,617 s with 2,814,969 checks passed and
+0 failed.
 
-| Figure | Result | Target |
-|---|---|---|
-| lane decisions per clock, dense and sparse cube | 0.996 and 0.966, with no idle clock in steady state | `make test-lane` |
-| sequencer decisions per clock, dense and sparse cube | 1.000 and 0.997, with no idle clock in steady state (seeds 1 to 3) | `make test-sequencer` |
-| cube writer, levels mixed, 40 to 300 cycle write latency | 703 input samples per 1,000 clocks | `make test-cube-writer` |
-| cube loader, back-to-back cubes | 4,682 clocks per cube | `make test-cube-loader` |
-| 9/7 fixed point against double precision, three scenes, 0.5 and 1.0 bits per sample | largest difference 0.028 dB, every scene within 0.1 dB | `make test-psnr` |
-| largest 9/7 coefficient (samples tripled), fixed point | bound 448,051 for any input, below the 524,287 limit; 439,932 reached by the worst-case input | `make test-dwt-ref` |
-| rate allocator search, a stripe alone | 398 clocks | `make test-rate-alloc` |
-| lossless stripes reconstructed sample by sample at the top level | every stripe published whole and unflagged, 262,144 samples per 16-band stripe | lossless tests of `make test` |
-| engine at 3.0 ns, slow corner (synthesis estimate) | +46 ps, met | `make synth` |
-| engine size | 459,843 cells, 578 macros holding 34.5 Mbit | `make synth` |
-| macro bits by group against the specification's budget | along-track 24.5 of 28.4, lanes 8.7 of 7.7, other 1.3 of 0.5, total 34.5 of 37 Mbit | `make synth` |
-| lane alone at 3.0 ns (synthesis estimate) | +9 ps worst slack, interval loop +595.3 ps | `make synth-lane` |
-| engine netlist from unknown state through reset | every valid, ready, PREADY, PSLVERR and interrupt output known after reset, 2,815 checks | `make gates` |
-| formal proofs | 59 proved: 28 of the FIFOs, arbiters and LPDDR port (unbounded), the error merge with 3 and 6 sources (unbounded, no waiting tag lost), SECDED at 26 widths and the CRC-32 row sets against the bit-serial step (no state, depth 1 covers every input), the CRC-32 unit against its row sets (k-induction, k = 6), 5/3 lifting with its inverse (unbounded) | `make formal` |
-| mutation table, 58 deliberate one-line faults (29 rows of the first draws, 29 of the later one over the lifting, SECDED, rate allocator, CRC-32, ingest timeout and the engine's wiring) | 56 rows in CI: 52 killed, rows 57 and 58 proved equivalent by their own checks, rows 4 and 19 waived with reasons; of the two wiring rows run outside CI, row 64 killed in an earlier run of six tests and row 66 killed by the check of the stripe records in the top-level testbench | `make mutants`, `make mutants MUTANT_UNITS=top` |
-| line and branch coverage of the RTL, unit and top-level tests | 98.2% of lines and 99.0% of branches (shared infrastructure, `rtl/common` and `rtl/top`, 83.8% of lines) | `make coverage` |
+Configurations: the unit benches run each unit at its own parameters
+(listed in each unit's chapter); the top-level CI tests (68 of them, `make
+test`) run jobs of 16 to 64 bands and one to three stripes, in every mode
+and with both filters. Synthesis, `make gates` and `make gates-test` hold
+the engine at its default parameters (up to 256 bands). The long runs hold
+the configuration given in their row.
 
-The figures below were measured on earlier RTL and have not been measured
-again on this tree. The layouts of every unit but two are of the RTL at
-commit f29e4bf, and the gate-level top-level test of RTL older
-than that. The ingest and cube loader layouts were run
-after their own changes of this tree but before the stripe record carried
-the job's layout and before the shared error merge went into the loader.
-Since commit f29e4bf the RTL of ingest, the cube loader, the cube writer's
-row collector, the rate allocator, control, the packetizer, the sequencer's
-fetcher, the stream writer, the error merge, the package and the engine top
-have changed.
+This release does not include: a layout of the whole engine (the units are
+laid out one by one, and the engine's glue has none), equivalence of the
+engine's netlist as a whole, gate-level runs with memory errors, one input
+sample per clock in 9/7 jobs longer than about three million samples
+(known issues), and, on this RTL, the runs of the table of earlier figures in
+the known issues.
 
-| Figure | Result | Target |
-|---|---|---|
-| layout of every engine unit (ingest, LPDDR port, cube loader, cube writer, rate allocator, lane, stream arbiter, control, packetizer) and of the spectral, cross-track and along-track stages of all three levels, level-1 along-track at 32 bands, at 3.0 ns, WC and BC | 18 layouts, every net routed, no router DRC violation, worst setup +152.2 ps (lane, WC) and worst hold +9.6 ps (stream arbiter, BC) | `make pnr` |
-| routed netlists of those 18 layouts against their RTL | equivalent, exit status 0 for each | `make equiv` |
-| one top-level test on the engine netlist, four-state from unknown values | hot_pixel, 1011 passed, 0 failed, 345,241 clocks, every one of the 262,144 samples equal to the sensor's | `make gates-test` |
+| Figure | Configuration | Result | Target |
+|---|---|---|---|
+| lane decisions per clock | one lane, dense and sparse cube | 0.996 and 0.966, no idle clock in steady state | `make test-lane` |
+| sequencer decisions per clock | dense, sparse and wavelet-like cube, seeds 1 to 3 | 1.000, 0.997 and 0.999, no idle clock in steady state | `make test-sequencer` |
+| cube writer throughput | levels mixed, 5/3, 40 to 300 clock write latency | 703 input samples per 1,000 clocks | `make test-cube-writer` |
+| cube loader | back-to-back cubes | 4,682 clocks per cube (8,949 for the first) | `make test-cube-loader` |
+| 9/7 fixed point against double precision | three scenes, 0.5 and 1.0 bits per sample | largest difference 0.028 dB, every scene within 0.1 dB | `make test-psnr` |
+| largest 9/7 coefficient, samples tripled | any input | bound 448,051, below the 524,287 limit; 439,932 reached by the worst-case input | `make test-dwt-ref` |
+| rate allocator search | a stripe alone | 398 clocks after the stripe's last beat | `make test-rate-alloc` |
+| top-level tests against the C++ model | 68 tests, 16 to 64 bands, seed 1 | all pass; every lossless stripe published whole, unflagged and rebuilt sample by sample | `make test` |
+| formal proofs | FIFOs, arbiters, LPDDR port, error merge, SECDED at 26 widths, CRC-32, 5/3 lifting | 59 proved | `make formal` |
+| mutation table, deliberate test bugs | 69 rows run in CI | 64 killed, 2 proved equivalent, 2 waived with reasons, row 73 survived (known issues) | `make mutants` |
+| line and branch coverage | unit and top-level tests | 98.2% of lines, 99.0% of branches (`rtl/common` and `rtl/top` 83.8% of lines) | `make coverage` |
+| engine at 3.0 ns, slow corner | default parameters | +38 ps in the estimate; latest path +222.6 ps on the netlist as written | `make synth` |
+| engine size | default parameters | 460,224 cells, 123,847 registers, 578 macros holding 34.5 Mbit | `make synth` |
+| macro bits by group against the specification's budget | default parameters | along-track 24.5 of 28.4, lanes 8.7 of 7.7, other 1.3 of 0.5, total 34.5 of 37 Mbit | `make synth` |
+| lane alone at 3.0 ns | one lane | +9 ps estimate, interval loop +595.3 ps | `make synth-lane` |
+| engine netlist from unknown state through reset | default parameters | every valid, ready, PREADY, PSLVERR and interrupt output known after reset, 2,815 checks passed | `make gates` |
+| one top-level test on the engine netlist, four-state from unknown values | hot_pixel, one lossless stripe of 16 bands | 1011 passed, 0 failed in 345,241 clocks, all 262,144 samples equal to the sensor's | `make gates-test` |
+| layout of the 18 engine units at 3.0 ns, WC and BC | ingest, LPDDR port, cube loader, cube writer, rate allocator, lane, stream arbiter, control, packetizer, and the three stages of each level (level-1 along-track at 32 bands) | every net routed, no router DRC violation, worst setup +169.8 ps (lane, WC), worst hold +9.6 ps (stream arbiter, BC) | `make pnr` |
+| routed netlists of those 18 layouts against their RTL | as laid out | equivalent, exit status 0 for each | `make equiv` |
+| fixed rate, sensor at 101.9 Msamples/s (rate_fixed_half, rate_fixed_one, rate_fixed_two) | 16 stripes of 16 bands at 0.5, 1.0 and 2.0 bits per sample | 101.9, 101.8 and 101.9 Msamples/s sustained (101.0, 100.3 and 99.3 end to end), no stripe dropped, 100.0% of the budget in each of the 48 stripes | `make test-top-rate` |
+| long lossless job (main192_lossless) | 2 stripes of 192 bands, 5/3 | passes in 11,910,569 clocks, all 6,291,456 samples rebuilt exactly | `make test-top-long` |
+| long fixed-quality job (quality192_middle) | 2 stripes of 192 bands, quality plane 6 | passes in 7,215,553 clocks | `make test-top-long` |
+| 96 of 192 band-lines missing (missing96_192) | 2 stripes of 192 bands at the flight rate | passes in 14,974,473 clocks | `make test-top-long` |
 
-The top-level runs below were measured at commit c8a5870, which carries the
-coder's decision register, from the build of `make test-top-rate` (one
-thread, -O2), one run to a core. The LPDDR model answers reads in 40 to 300
-clocks and accepts writes in 75% of clocks in the rate runs. The sensor
-offers 101.9 Msamples/s (305 beats per 1,000 clocks) in fixed-rate runs and
-51.9 in lossless runs, and an assertion fails the run if it is ever
-stalled. The later commits change memory error handling, the statistics counters,
-the packetizer's error log and reader (one more clock per cube), the
-loader's abort, the sequencer's queue scan and the stripe records, and these
-runs were not repeated after them.
+The layouts of the three along-track stages and the packetizer were made
+from this RTL; those of the other 14 units from commit e9d8f8c, whose files
+of those units are the same as this release's (`doc/synthesis.rst`). The
+lane figure of `make synth-lane` is of commit e9d8f8c, whose lane files are
+the same as this release's.
 
-| Figure | Result | Target |
-|---|---|---|
-| fixed rate, 16 stripes of 16 bands at 0.5, 1.0 and 2.0 bits per sample | 101.9 Msamples/s sustained at each rate (100.9, 100.3 and 99.3 end to end), no stripe dropped | `make test-top-rate` |
-| budget use of those 48 fixed-rate stripes | 100.0% in every stripe | `make test-top-rate` |
-| lossless, 16 stripes of 16 bands (rate_lossless) | 51.9 Msamples/s sustained (51.1 end to end), no stripe dropped, all 4,194,304 samples rebuilt exactly | `make test-top-rate` |
-| fixed rate at 1.0 bit per sample, 4 stripes of 192 bands (rate192_fixed_one) | 101.9 Msamples/s sustained (96.1 end to end), no stripe dropped, 100.0% of the budget in each of the 4 stripes | `make test-top-rate192` |
-| lossless, 2 stripes of 192 bands (rate192_lossless) | 52.0 Msamples/s sustained (46.8 end to end), no stripe dropped, all 6,291,456 samples rebuilt exactly | `make test-top-rate192` |
-| fixed rate at 0.5 and 2.0 bits per sample, 2 stripes of 192 bands each (rate192_fixed_half, rate192_fixed_two) | 101.9 Msamples/s sustained (95.5 and 85.8 end to end), no stripe dropped, 100.0% of the budget in each stripe | `make test-top-rate192` |
-| long top-level jobs of 2 stripes of 192 bands: lossless (main192_lossless), 5/3 and 9/7 fixed rate at the flight rate (main192_rate, main192_97_rate), fixed quality (quality192_middle) | pass in 11.9, 23.8, 23.7 and 7.2 million clocks, 100.0% of the budget in every fixed-rate stripe | `make test-top-long` |
-| 96 of 192 band-lines missing at the flight rate (missing96_192), and a line with 191 of 192 missing (missing191_192) | pass in 15.0 and 25.4 million clocks | `make test-top-long` |
-
-The 16-stripe figures are at 16 bands. The 192-band rate runs are cut to 4
-stripes at 1.0 bit per sample and to 2 stripes otherwise, so that each ends
-in under 75 minutes.
+The top-level rate and long runs use the build of `make test-top-rate`
+(one thread, -O2), one run to a core. The LPDDR model answers reads in 40
+to 300 clocks and accepts writes in 75% of clocks in the rate runs. The
+sensor offers 101.9 Msamples/s (305 beats per 1,000 clocks) in fixed-rate
+runs, and an assertion fails the run if it is ever stalled.
 
 `doc/synthesis.rst` gives the paths, the layout figures of each unit and the
 gate-level runs.
@@ -143,20 +135,16 @@ gate-level runs.
 Each line is a missed target, a failing test, a feature not yet built or a
 weakness found by reading.
 
-- The engine meets 3.0 ns in the synthesis estimate by 46 ps only (`make
+- The engine meets 3.0 ns in the synthesis estimate by 38 ps only (`make
   synth`), and the estimate moves with small changes far from its latest
-  path (+3 ps on the tree before the stripe records carried the job's
-  layout, with the latest path elsewhere). Its latest path, in step 0 of
-  the level 2 spectral lifting unit, misses by 77.4 ps on the netlist as
-  written, and the lifting stages have been laid out only at earlier RTL.
-  With the coder's decision register alone an earlier tree missed by 74
-  ps, on a path from the mass memory response port into a statistics
-  counter, which control now registers.
+  path (+33 to +66 ps over the last three versions of the RTL). A user who
+  changes the RTL must run `make synth` and `make pnr` again before relying
+  on the clock.
 - The lane's netlist as written, timed whole, misses the clock by 3,516.5 ps
   on the coder's stop net, which fans out unbuffered from the coder into the
   write data of the sequencer's queue RAMs. The estimate of `make
   synth-lane` does not time that net, and the layout's repair closes it
-  (+152.2 ps setup at WC in `make pnr-lane`).
+  (+169.8 ps setup at WC in `make pnr-lane`).
 - The engine does not hold one input sample per clock in the 9/7 mix, which
   the architecture asks of the transform so that the sensor's peak rate
   never backs up into ingest. The cube writer holds the transform input in
@@ -190,11 +178,7 @@ weakness found by reading.
   layout, and the level-1 along-track stage was laid out at 32 bands, not at
   the default 256. The stream arbiter, with 2,092 ports and about 1,500
   cells, is laid out at 5% utilization so that its pins fit the die edge.
-- `make gates-test` has not been run on the netlist of this tree, and its
-  figure is of earlier RTL. Its copy of the testbench is made on this tree
-  and, given the RTL in place of the netlist, runs `registers` in the
-  simulator with 307 passed, 0 failed.
-- The gate-level top-level test (`make gates-test`) takes about 45 minutes
+- The gate-level top-level test (`make gates-test`) takes 10 to 20 minutes
   and is not part of CI. Tests that flip memory bits reach into the RTL's
   hierarchy and cannot run on the netlist, and the copy of the testbench
   that it runs has no check of the stripe records.
@@ -256,13 +240,16 @@ weakness found by reading.
   before it is logged, or two units report for one response, a later load
   error from a memory error alone can be logged as reason 3 for its stripe.
   Its packets are flagged either way.
-- The top-level LPDDR error tests check the job and stripe in ERROR_LOG, but
-  their error hits stripe 0 of the only job, which the earlier RTL also
-  logged correctly. The logging of another stripe is shown in the control
-  testbench only.
-- random_jobs (`make test-top-random`, outside CI, seeds 1 to 10) shrinks
-  nearly every job to one stripe of 16 bands to keep its run short, and no
-  run of it has dropped a stripe.
+- random_jobs (`make test-top-random`, outside CI) passed with seeds 1 and
+  2 on this tree, seed 2 with two stripes dropped on overflow. Seeds 3 to 10
+  have not been run on the test as it now stands.
+- Mutation row 73 (control's ready queue) survives its test. It reads the
+  same slot size as the design by the argument of its waiver, but its
+  equivalence check did not finish, so it is listed as a survivor, not a
+  pass. No user effect is known.
+- The mutation rows over the engine's wiring (`make mutants
+  MUTANT_UNITS=top`) were not run on this release's RTL. Row 64 was killed
+  in an earlier run and row 66 by the check of the stripe records.
 - flush_cut reaches a cut inside a cube's flush only at a cube cap of one
   share. At the default cap every final pass falls below the threshold, and
   only two-byte flushes cut after their first byte were found.
@@ -271,11 +258,28 @@ weakness found by reading.
   depends on the lanes being slower than the sensor, so a much faster lane
   would make it fail.
 - CI is above its aim of half an hour: `.ci/run` on a clean clone of commit
-  ba4fd53 took 2,624 s (44 minutes) on eight cores, with every step passing
-  (2,804,140 passed, 0 failed, 66 top-level tests). The previous tree, with
-  62 top-level tests and a smaller packetizer and ingest bench, took 38
-  minutes. The top-level tests on eight slots are most of the time.
+  09eb509 took 2,617 s (44 minutes) on eight cores, with every step passing
+  (2,814,969 passed, 0 failed, 68 top-level tests). The top-level tests on
+  eight slots are most of the time.
+- The figures below were not measured again on this release's RTL. Each
+  run takes 40 to 75 minutes on one core. The rows marked e9d8f8c ran on
+  that commit, whose RTL differs from this release's only in the
+  along-track stage's tag of an error in a 9/7 tail read and in the
+  packetizer reader's gathering of the stripe record's flags, neither of
+  which these error-free runs reach. The rows marked c8a5870 ran on that
+  older commit, before the later changes to memory error handling, the
+  statistics counters, the packetizer's error log and reader, the loader's
+  abort, the sequencer's queue scan and the stripe records. A user who
+  relies on these rates should run the target again on this tree.
 
+  | Figure | Configuration | Result | Target | RTL |
+  |---|---|---|---|---|
+  | lossless throughput (rate_lossless) | 16 stripes of 16 bands, sensor at 51.9 Msamples/s | 51.9 Msamples/s sustained (51.1 end to end), no stripe dropped, all 4,194,304 samples rebuilt exactly | `make test-top-rate` | e9d8f8c |
+  | fixed rate at 0.5 and 2.0 bits per sample (rate192_fixed_half, rate192_fixed_two) | 2 stripes of 192 bands each | 101.9 Msamples/s sustained (95.5 and 85.8 end to end), no stripe dropped, 100.0% of the budget in each stripe | `make test-top-rate192` | e9d8f8c |
+  | long jobs at the flight rate, 5/3 and 9/7 (main192_rate, main192_97_rate) | 2 stripes of 192 bands | pass in 23,799,788 and 23,722,255 clocks, 100.0% of the budget in every stripe | `make test-top-long` | e9d8f8c |
+  | a line with 191 of 192 band-lines missing (missing191_192) | 2 stripes of 192 bands, flight rate | pass in 25,404,518 clocks | `make test-top-long` | e9d8f8c |
+  | fixed rate at 1.0 bit per sample (rate192_fixed_one) | 4 stripes of 192 bands | 101.9 Msamples/s sustained (96.1 end to end), no stripe dropped, 100.0% of the budget in each stripe | `make test-top-rate192` | c8a5870 |
+  | lossless (rate192_lossless) | 2 stripes of 192 bands | 52.0 Msamples/s sustained (46.8 end to end), no stripe dropped, all 6,291,456 samples rebuilt exactly | `make test-top-rate192` | c8a5870 |
 ## Building and testing
 
 The test command, which CI runs, is
