@@ -115,6 +115,44 @@ A filled sample has the value 8192, which the level shift makes 0. A line
 missing up to 96 of 192 band-lines is filled without a drop at the flight
 rate. Dropped stripes produce no packets, and the next stripe starts clean.
 
+Bad-pixel map
+-------------
+
+The bad-pixel map has one bit per detector element (band b, pixel p), 1 for
+a bad element. It is held in 4,096 words of 32 bits, and element (b, p) is
+bit p mod 32 of word 16b + p / 32. Software accesses it through
+BADPIX_INDEX and BADPIX_DATA. A read of BADPIX_DATA returns the word at the
+index, a write replaces it, and either steps the index, so the whole map is
+written or read by setting the index once and making 4,096 data accesses.
+BADPIX_DATA accesses take more wait states than other registers. The map is
+not reset, so software writes it whole before the first job that uses it.
+
+A BADPIX_INDEX or BADPIX_DATA access while STATUS bit 2 (engine idle) is 0
+completes with PSLVERR = 1 and changes neither the map nor the index. The
+map is therefore constant while any job is in flight.
+
+A job uses the map when JOB_MODE bit 24 was set at its START. The bit is
+copied with the other job registers and carried with each stripe. The map is
+read only for stripes of such a job, so a job without the bit is not
+affected by the map's contents, including memory errors in it.
+
+Only samples received from the sensor are replaced. A position made by fill
+(a short line, missing band-lines or the idle timeout) passes unchanged and
+is not counted, even when its element is in the map. A received sample whose
+element is bad takes the mean, rounded down, of the nearest good sample on
+each side within the same band-line and at most four pixels away (pixels
+p - 4 to p - 1 and p + 1 to p + 4). A good sample is one received from the
+sensor whose element is not bad. With a good sample on one side only, it
+takes that sample. With none, it takes the fill value 8192, is counted in
+STAT_FILLED and sets the fill flags of its cube like any filled sample.
+Replaced values are never used as neighbours. STAT_REPLACED counts the
+samples that took a neighbour's value, not those that took 8192.
+
+A map word read with an uncorrectable memory error leaves its 32 elements
+unreplaced for that read. The stripe is flagged and the error logged with
+reason 8, as for any other memory. A lossless job rebuilds exactly the
+samples after replacement.
+
 Registers
 ---------
 
@@ -178,7 +216,8 @@ are empty.
      - 0x00080000
      - bits 1:0 mode (0 lossless, 1 fixed rate, 2 fixed quality), bit 4
        filter (0 5/3, 1 9/7), bits 12:8 quality plane (fixed quality), bits
-       23:16 cube cap in quarter shares (fixed rate)
+       23:16 cube cap in quarter shares (fixed rate), bit 24 bad-pixel
+       replacement enable
    * - 0x018
      - JOB_STRIPES
      - RW
@@ -360,6 +399,22 @@ are empty.
      - RO
      - 0
      - coefficients saturated by the cube writer
+   * - 0x0A4
+     - STAT_REPLACED
+     - RO
+     - 0
+     - received samples replaced from their neighbours by the bad-pixel map
+   * - 0x0A8
+     - BADPIX_INDEX
+     - RW
+     - 0
+     - bad-pixel map word index, bits 11:0, stepped by one (modulo 4,096) by
+       every BADPIX_DATA access that completes without PSLVERR
+   * - 0x0AC
+     - BADPIX_DATA
+     - RW
+     - 0
+     - the map word at BADPIX_INDEX, read or written whole
 
 Every statistics register is a 32-bit counter. It saturates at 2^32 - 1,
 is cleared by reset only, and counts every event of a clock, so several
@@ -470,7 +525,15 @@ ABORT ends the active job at once and drops every stripe of every job still
 in the engine. Ingest keeps tready high and discards samples, no new bus
 transaction is issued, every outstanding one completes, no descriptor is
 published for an unfinished packet, and the engine returns to idle (STATUS
-bit 2). A packet whose descriptor write is already issued completes. START
+bit 2).
+
+A burst whose address was queued in the engine, or raised by a unit, before
+the ABORT reached it can still start. From the clock after the APB write of
+ABORT completes, the LPDDR master starts at most four read bursts and four
+write bursts (AR and AW handshakes), and the mass-memory master at most one
+write burst. Every burst that starts completes with all its beats and its
+response. No burst starts on either master after STATUS bit 2 is set until
+the next START. A packet whose descriptor write is already issued completes. START
 is refused while the abort drains, and IRQ_STATUS bit 1 is set when it
 ends. Descriptors published up to then are consumed as usual. DRING_WR and
 DESC_PROD are cleared by reset only, and DRING_WR also counts the bytes of
@@ -860,12 +923,16 @@ of a write that clears its bit leaves the bit set.
    * - 5
      - START is refused
 
-For a published last stripe, bit 1 is set in the clock DESC_PROD advances
-past the descriptor with bit 2 (last packet of its job), so that descriptor
-can be read once bit 1 is seen. A job whose last stripe is dropped has no
-such descriptor and also sets bit 3, as every dropped stripe does. This
-holds for either drop reason, and for an overflow that closes the last
-stripe before its first beat. A descriptor error ends its job without bit
+A job ends after every packet of its stripes that were not dropped has been
+published. For a published last stripe, bit 1 is set in the clock DESC_PROD
+advances past the descriptor with bit 2 (last packet of its job), so that
+descriptor can be read once bit 1 is seen. A job whose last stripe is dropped
+has no such descriptor and also sets bit 3, as every dropped stripe does.
+Its bit 1 is set in the clock DESC_PROD advances past the last packet of its
+other stripes, or in the clock of the drop when no packet of the job is
+still to be published. This holds for either drop reason, and for an
+overflow that closes the last stripe before its first beat. DESC_PROD does
+not move for a job after its bit 1. A descriptor error ends its job without bit
 1, which is set only by the ABORT that follows. An ABORT written while no
 job is active also sets bit 1 when its drain ends.
 
@@ -906,10 +973,9 @@ of the job, give the number of each kind of event.
 
 IRQ_STATUS bit 1 (job done) is set in the clock DESC_PROD passes the job's
 last descriptor, so the last packet is among the descriptors taken in the
-same interrupt. After a clean job, DRING_WR equals DRING_RD and DESC_PROD
-equals DESC_CONS. When the last stripe was dropped (bit 3 with bit 1),
-packets of earlier stripes can still be published after bit 1, so software
-takes descriptors up to DESC_PROD until STATUS bit 2 is set.
+same interrupt, also when the job's last stripe was dropped (bit 3 with
+bit 1). After a clean job, DRING_WR equals DRING_RD and DESC_PROD equals
+DESC_CONS.
 
 After IRQ_STATUS bit 2 (descriptor error), or to stop a job, software clears
 IRQ_STATUS bit 1, writes ABORT and waits for the bit. It then takes the

@@ -45,6 +45,9 @@
 #define LMJ_STAT_TRUNCATED 0x098u
 #define LMJ_STAT_OVERLONG 0x09Cu
 #define LMJ_STAT_SATURATED 0x0A0u
+#define LMJ_STAT_REPLACED 0x0A4u
+#define LMJ_BADPIX_INDEX 0x0A8u
+#define LMJ_BADPIX_DATA 0x0ACu
 
 /* reset values */
 #define LMJ_ID_VALUE 0x4C4D0001u
@@ -88,6 +91,8 @@
 #define LMJ_QUALITY_PLANE_MASK (0x1Fu << LMJ_QUALITY_PLANE_SHIFT)
 #define LMJ_CUBE_CAP_SHIFT 16u
 #define LMJ_CUBE_CAP_MASK (0xFFu << LMJ_CUBE_CAP_SHIFT)
+#define LMJ_BADPIX_ENABLE_SHIFT 24u
+#define LMJ_BADPIX_ENABLE (0x1u << LMJ_BADPIX_ENABLE_SHIFT)
 
 #define LMJ_JOB_MODE_VALUE(mode, filter, plane, cap)                                   \
   ((((uint32_t)(mode) << LMJ_MODE_SHIFT) & LMJ_MODE_MASK) |                             \
@@ -112,6 +117,12 @@
 #define LMJ_DRING_SIZE_MIN 4096u
 #define LMJ_DESC_COUNT_MIN 2u
 #define LMJ_DESC_COUNT_MAX 32768u
+
+/* bad-pixel map: BADPIX_INDEX selects a word, each BADPIX_DATA access steps it */
+#define LMJ_BADPIX_WORDS 4096u
+#define LMJ_BADPIX_INDEX_MASK 0xFFFu
+#define LMJ_BADPIX_WORD(band, pixel) ((((uint32_t)(band)) << 4) | (((uint32_t)(pixel)) >> 5))
+#define LMJ_BADPIX_BIT(pixel) (1u << (((uint32_t)(pixel)) & 31u))
 
 /* LPDDR regions */
 #define LMJ_COEF_BUFFERS 3u

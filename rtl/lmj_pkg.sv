@@ -141,9 +141,29 @@ package lmj_pkg;
     stripe_flags_t flags;
     logic [15:0] fill_segments;
     logic [15:0] fill_columns;
+    logic badpix;
   } stripe_rec_t;
 
   typedef logic [TagWidth-1:0] tag_t;
+
+  // bad-pixel map, one bit per detector element, one band's 32 pixels a word
+  localparam int unsigned MapWords = 4096;
+  localparam int unsigned MapAddrWidth = 12;
+  localparam int unsigned MapWordWidth = 32;
+
+  // Map access from the registers. The request is held until done, which pulses once with the
+  // read data. Control raises it only while the engine is idle.
+  typedef struct packed {
+    logic valid;
+    logic write;
+    logic [MapAddrWidth-1:0] index;
+    logic [MapWordWidth-1:0] data;
+  } map_req_t;
+
+  typedef struct packed {
+    logic done;
+    logic [MapWordWidth-1:0] data;
+  } map_rsp_t;
   typedef logic signed [CoefWidth-1:0] coef_t;
   typedef logic [StoreWidth-1:0] store_coef_t;
 
