@@ -57,6 +57,7 @@ module tb #(
         .clk_i       (clk),
         .rst_ni      (rst_n),
         .start_i     (start[lane]),
+        .abort_i     (1'b0),
         .job_i       (job[lane]),
         .top_planes_i(top_planes[lane]),
         .load_error_i(load_error[lane]),

@@ -45,6 +45,7 @@ module tb_recorder #(
       .clk_i          (clk),
       .rst_ni         (rst_n),
       .start_i        (start),
+      .abort_i        (1'b0),
       .top_planes_i   (top_planes),
       .load_error_i   (load_error),
       .tag_i          (tag),

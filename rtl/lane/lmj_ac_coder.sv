@@ -8,6 +8,7 @@ module lmj_ac_coder #(
     input  logic                                      clk_i,
     input  logic                                      rst_ni,
     input  logic                                      start_i,
+    input  logic                                      abort_i,
     input  lmj_pkg::mode_e                            mode_i,
     input  logic           [lmj_pkg::LengthWidth-1:0] cap_bytes_i,
     input  logic           [lmj_pkg::LengthWidth-1:0] capacity_i,
@@ -218,6 +219,9 @@ module lmj_ac_coder #(
       last_position_q <= '0;
       open_q <= 1'b0;
       discard_q <= 1'b0;
+    end else if (abort_i) begin
+      open_q <= 1'b0;
+      discard_q <= 1'b0;
     end else if (start_i) begin
       mode_q <= mode_i;
       cap_q <= cap_bytes_i;
@@ -268,7 +272,7 @@ module lmj_ac_coder #(
       s1_switch_q <= 1'b0;
       s1_dist_q <= '0;
     end else begin
-      s1_valid_q <= take;
+      s1_valid_q <= take && !abort_i;
       if (take) begin
         s1_kind_q <= dec_i.kind;
         s1_bit_q <= dec_i.bit_value;
@@ -376,7 +380,7 @@ module lmj_ac_coder #(
       s2_addend_q <= '0;
       s2_dist_q <= '0;
     end else begin
-      s2_valid_q <= s1_valid_q;
+      s2_valid_q <= s1_valid_q && !abort_i;
       if (s1_valid_q) begin
         s2_add_q <= (s1_op == OpLps) || (s1_op == OpPassEnd);
         s2_align_q <= (s1_op == OpPassEnd);
@@ -446,7 +450,6 @@ module lmj_ac_coder #(
       position_next_q <= PositionWidth'(1'b1);
       position_far_q <= PositionWidth'(2'd2);
       ended_q <= 1'b0;
-      flush_pending_q <= 1'b0;
       overflow_q <= 1'b0;
     end else if (start_i) begin
       low_q <= '0;
@@ -455,7 +458,6 @@ module lmj_ac_coder #(
       position_next_q <= PositionWidth'(1'b1);
       position_far_q <= PositionWidth'(2'd2);
       ended_q <= 1'b0;
-      flush_pending_q <= 1'b0;
       overflow_q <= 1'b0;
     end else if (s2_active) begin
       low_q  <= LowWidth'(byte_out ? (low_new & keep_mask) : low_new);
@@ -465,16 +467,23 @@ module lmj_ac_coder #(
         position_next_q <= position_far_q;
         position_far_q <= position_far_q + 1'b1;
       end
-      if (s2_flush) begin
+      if (s2_flush || end_early) begin
         ended_q <= 1'b1;
-        flush_pending_q <= 1'b0;
-      end else if (end_early) begin
-        ended_q <= 1'b1;
-        flush_pending_q <= 1'b1;
       end
       if (reached) begin
         overflow_q <= 1'b1;
       end
+    end
+  end
+
+  // an abort drops the flush of an early end
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      flush_pending_q <= 1'b0;
+    end else if (start_i || abort_i) begin
+      flush_pending_q <= 1'b0;
+    end else if (s2_active) begin
+      flush_pending_q <= !s2_flush && end_early;
     end
   end
 
@@ -486,9 +495,9 @@ module lmj_ac_coder #(
       s3_lead_q <= '0;
       s3_final_q <= 1'b0;
     end else begin
-      event_valid_q <= s2_active;
-      s3_valid_q <= s2_active && byte_out;
-      s3_final_q <= s2_active && s2_flush;
+      event_valid_q <= s2_active && !abort_i;
+      s3_valid_q <= s2_active && byte_out && !abort_i;
+      s3_final_q <= s2_active && s2_flush && !abort_i;
       if (s2_active) begin
         event_q   <= event_d;
         s3_lead_q <= lead;
@@ -524,7 +533,7 @@ module lmj_ac_coder #(
       buffered_q <= '0;
       pending_q <= '0;
       release_q <= 1'b0;
-    end else if (start_i) begin
+    end else if (start_i || abort_i) begin
       buffered_valid_q <= 1'b0;
       buffered_q <= '0;
       pending_q <= '0;
@@ -551,7 +560,7 @@ module lmj_ac_coder #(
   ) u_token_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
+      .flush_i    (abort_i),
       .in_valid_i (token_push),
       .in_ready_o (token_in_ready),
       .in_data_i  (token_d),
@@ -603,6 +612,12 @@ module lmj_ac_coder #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     start_i |-> !s1_valid_q && !s2_valid_q && !s3_valid_q && !release_q && !flush_pending_q)
   else $error("cube started while the coder was still working");
+
+  assert_abort_empties :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    abort_i |=> !s1_valid_q && !s2_valid_q && !s3_valid_q && !release_q && !flush_pending_q &&
+      !event_valid_o && !token_valid_o && !dec_ready_o && !stop_o)
+  else $error("coder still working after an abort");
 
   assert_input_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) accept |-> !$isunknown(dec_i))

@@ -5,6 +5,7 @@ module lmj_lane #(
 ) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
+    input  logic                  abort_i,
     input  lmj_pkg::fill_req_t    fill_i,
     output lmj_pkg::fill_rsp_t    fill_rsp_o,
     input  logic                  loaded_valid_i,
@@ -45,18 +46,21 @@ module lmj_lane #(
   logic recorder_single;
   logic recorder_double;
   logic stop;
+  logic sequencer_stop;
   logic dec_valid;
   logic dec_ready;
   lmj_pkg::decision_t dec;
 
   // swap once the sequencer lets go of the active buffer, start once the coder is free too
-  assign swap  = pending && !sequencer_busy && !waiting_q;
-  assign start = waiting_q && !sequencer_busy && !coder_busy;
+  assign swap  = pending && !sequencer_busy && !waiting_q && !abort_i;
+  assign start = waiting_q && !sequencer_busy && !coder_busy && !abort_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       waiting_q <= 1'b0;
       waiting_cube_q <= '0;
+    end else if (abort_i) begin
+      waiting_q <= 1'b0;
     end else if (swap) begin
       waiting_q <= 1'b1;
       waiting_cube_q <= pending_cube;
@@ -70,6 +74,7 @@ module lmj_lane #(
   ) u_store (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
+      .abort_i            (abort_i),
       .fill_i             (fill_i),
       .fill_rsp_o         (fill_rsp_o),
       .loaded_valid_i     (loaded_valid_i),
@@ -88,6 +93,9 @@ module lmj_lane #(
       .ecc_idle_single_o  (store_idle_single)
   );
 
+  // an abort clears the sequencer as a stop does
+  assign sequencer_stop = stop || abort_i;
+
   lmj_sequencer #(
       .Cfg(Cfg)
   ) u_sequencer (
@@ -97,7 +105,7 @@ module lmj_lane #(
       .job_i         (waiting_cube_q.job),
       .top_planes_i  (waiting_cube_q.top_planes),
       .roots_i       (waiting_cube_q.roots),
-      .stop_i        (stop),
+      .stop_i        (sequencer_stop),
       .dec_valid_o   (dec_valid),
       .dec_ready_i   (dec_ready),
       .dec_o         (dec),
@@ -120,6 +128,7 @@ module lmj_lane #(
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .start_i     (start),
+      .abort_i     (abort_i),
       .job_i       (waiting_cube_q.job),
       .top_planes_i(waiting_cube_q.top_planes),
       .load_error_i(waiting_cube_q.lpddr_error),
@@ -187,6 +196,16 @@ module lmj_lane #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     leaf_req || octree_req |-> !start ##1 !start ##1 !start)
   else $error("cube started before a store read was checked");
+
+  // abort
+  assert_abort_empties :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    abort_i |=> !sequencer_busy && !waiting_q && !pending && !dec_valid)
+  else $error("cube kept after an abort");
+
+  assert_abort_no_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_i |-> !done_valid_o)
+  else $error("done report in the abort clock");
 
   assert_swap_sequencer_free :
   assert property (@(posedge clk_i) disable iff (!rst_ni) swap |-> !sequencer_busy && !start)

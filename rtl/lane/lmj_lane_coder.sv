@@ -10,6 +10,7 @@ module lmj_lane_coder #(
     input  logic                                clk_i,
     input  logic                                rst_ni,
     input  logic                                start_i,
+    input  logic                                abort_i,
     // verilator lint_off UNUSEDSIGNAL
     // the coefficient address and lane number are the loader's
     input  job_t                                job_i,
@@ -60,6 +61,7 @@ module lmj_lane_coder #(
   logic [LengthWidth-1:0] stream_bytes;
   logic slot_overflow;
   logic recorder_busy;
+  logic writer_busy;
   logic write_error;
   logic recorder_double;
   logic ecc_error_q;
@@ -81,6 +83,8 @@ module lmj_lane_coder #(
       top_planes_q <= '0;
       load_error_q <= 1'b0;
       ecc_error_q <= 1'b0;
+    end else if (abort_i) begin
+      busy_q <= 1'b0;
     end else if (start_i) begin
       ecc_error_q <= 1'b0;
       busy_q <= 1'b1;
@@ -99,8 +103,9 @@ module lmj_lane_coder #(
     end
   end
 
-  // the hull copy can trail the done report when the allocator is slow
-  assign busy_o = busy_q || recorder_busy || decision_valid_q;
+  // The hull copy can trail the done report when the allocator is slow. After an abort the
+  // writer stays busy until every write it has issued is answered.
+  assign busy_o = busy_q || recorder_busy || decision_valid_q || writer_busy;
 
   // decision register in front of the coder
   assign handoff = decision_valid_q && coder_ready;
@@ -108,12 +113,15 @@ module lmj_lane_coder #(
   // A stopped coder drains the sequencer until the cube is reported. The register takes a new
   // decision in the clock that the coder takes the held one, and none after the cube end.
   assign dec_ready_o = busy_q && (stop_o || (intake_open_q && (!decision_valid_q || coder_ready)));
-  assign load = dec_valid_i && dec_ready_o && !stop_o;
+  assign load = dec_valid_i && dec_ready_o && !stop_o && !abort_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       decision_valid_q <= 1'b0;
       decision_q <= '0;
+      intake_open_q <= 1'b0;
+    end else if (abort_i) begin
+      decision_valid_q <= 1'b0;
       intake_open_q <= 1'b0;
     end else if (start_i) begin
       decision_valid_q <= 1'b0;
@@ -140,6 +148,7 @@ module lmj_lane_coder #(
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .start_i      (start_i),
+      .abort_i      (abort_i),
       .mode_i       (job_i.mode),
       .cap_bytes_i  (job_i.cap_bytes),
       .capacity_i   (capacity),
@@ -164,6 +173,7 @@ module lmj_lane_coder #(
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .start_i        (start_i),
+      .abort_i        (abort_i),
       .top_planes_i   (top_planes_i),
       .load_error_i   (load_error_i),
       .tag_i          (job_i.tag),
@@ -194,6 +204,7 @@ module lmj_lane_coder #(
       .clk_i         (clk_i),
       .rst_ni        (rst_ni),
       .start_i       (start_i),
+      .abort_i       (abort_i),
       .slot_addr_i   (job_i.slot_addr),
       .capacity_i    (capacity),
       .token_valid_i (token_valid),
@@ -206,7 +217,8 @@ module lmj_lane_coder #(
       .axi_rsp_i     (axi_rsp_i),
       .done_valid_o  (done_valid_o),
       .done_ready_i  (done_ready_i),
-      .write_error_o (write_error)
+      .write_error_o (write_error),
+      .busy_o        (writer_busy)
   );
 
   always_comb begin
@@ -222,7 +234,7 @@ module lmj_lane_coder #(
 
 `ifndef SYNTHESIS
   assert_start_free :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy_q)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) start_i |-> !busy_o && !abort_i)
   else $error("cube started while the coder was busy");
 
   assert_slot_room :
@@ -266,7 +278,7 @@ module lmj_lane_coder #(
   else $error("decision accepted over a held one");
 
   assert_register_holds :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i)
     decision_valid_q && !coder_ready && !stop_o && !start_i |=> decision_valid_q && $stable(
       decision_q
   ))
@@ -279,6 +291,33 @@ module lmj_lane_coder #(
   assert_register_stop_drops :
   assert property (@(posedge clk_i) disable iff (!rst_ni) stop_o || start_i |=> !decision_valid_q)
   else $error("decision held across a stop or a start");
+
+  // abort
+  logic aborted_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      aborted_q <= 1'b0;
+    end else if (abort_i) begin
+      aborted_q <= 1'b1;
+    end else if (start_i) begin
+      aborted_q <= 1'b0;
+    end
+  end
+
+  assert_no_done_after_abort :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_i || aborted_q |-> !done_valid_o)
+  else $error("done report of an aborted cube");
+
+  assert_no_hull_after_abort :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    aborted_q && !recorder_busy |-> !hull_valid_o)
+  else $error("hull beat of an aborted cube after the recorder went idle");
+
+  assert_abort_stops :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    abort_i |=> !busy_q && !decision_valid_q && !dec_ready_o)
+  else $error("coder still open after an abort");
 
   assert_register_after_end :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

@@ -6,6 +6,7 @@ module lmj_lane_store #(
 ) (
     input  logic                                        clk_i,
     input  logic                                        rst_ni,
+    input  logic                                        abort_i,
     input  fill_req_t                                   fill_i,
     output fill_rsp_t                                   fill_rsp_o,
     input  logic                                        loaded_valid_i,
@@ -104,7 +105,7 @@ module lmj_lane_store #(
     assign ecc_double[buffer] = |buffer_ecc_double;
   end
 
-  // buffer roles and the loaded cube
+  // buffer roles and the loaded cube, which an abort discards
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       active_q <= 1'b0;
@@ -113,7 +114,9 @@ module lmj_lane_store #(
       fill_octree_q <= 1'b0;
       fill_read_buffer_q <= 1'b0;
     end else begin
-      if (swap_i) begin
+      if (abort_i) begin
+        idle_loaded_q <= 1'b0;
+      end else if (swap_i) begin
         active_q <= !active_q;
         idle_loaded_q <= 1'b0;
       end else if (loaded_valid_i) begin
@@ -203,6 +206,14 @@ module lmj_lane_store #(
   assert_idle_reads_filled :
   assert property (@(posedge clk_i) disable iff (!rst_ni) ecc_idle_double_q |-> $past(fill_read, 3))
   else $error("uncorrectable idle buffer read that the fill port did not make");
+
+  assert_abort_frees :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_i |=> fill_rsp_o.buffer_free)
+  else $error("loaded cube kept after an abort");
+
+  assert_no_swap_on_abort :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) abort_i |-> !swap_i)
+  else $error("buffers swapped in the abort clock");
 
   assert_fill_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(fill_i.valid))

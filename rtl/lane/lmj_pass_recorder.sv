@@ -8,6 +8,7 @@ module lmj_pass_recorder #(
     input  logic                                     clk_i,
     input  logic                                     rst_ni,
     input  logic                                     start_i,
+    input  logic                                     abort_i,
     input  logic          [ lmj_pkg::PlaneWidth-1:0] top_planes_i,
     input  logic                                     load_error_i,
     input  lmj_pkg::tag_t                            tag_i,
@@ -156,6 +157,14 @@ module lmj_pass_recorder #(
   logic [OutCountWidth-1:0] hull_count;
   logic [OutCountWidth-1:0] fill_count;
   hull_t hull_beat;
+  logic hull_out_valid;
+  logic hull_open_q;
+  logic record_dropped_q;
+
+  // An abort drops the record unless the allocator has taken its header, because the
+  // allocator holds its input to one lane until the last beat. Such a record is sent whole.
+  logic drop;
+  assign drop = abort_i && !hull_open_q;
 
   // weighted distortion of each coded item
   always_comb begin
@@ -179,7 +188,7 @@ module lmj_pass_recorder #(
       inc_event_q <= '0;
       increment_q <= '0;
     end else begin
-      inc_valid_q <= event_valid_i && (state_q == RecCollect);
+      inc_valid_q <= event_valid_i && (state_q == RecCollect) && !abort_i;
       if (event_valid_i) begin
         inc_event_q <= event_i;
         increment_q <= increment_d;
@@ -230,7 +239,7 @@ module lmj_pass_recorder #(
     end else begin
       pending_valid_q <= {
         pending_valid_q[Stages-2:0], point_write && (state_q == RecCollect) && !start_i
-      };
+      } & {Stages{!drop}};
       for (int unsigned stage = 0; stage < Stages; stage++) begin
         pending_q[stage] <= pending_next[stage];
       end
@@ -412,6 +421,9 @@ module lmj_pass_recorder #(
           state_q <= state_q;
         end
       endcase
+      if (drop) begin
+        state_q <= RecIdle;
+      end
     end
   end
 
@@ -424,6 +436,8 @@ module lmj_pass_recorder #(
     if (!rst_ni) begin
       verify_valid_q <= '0;
       verify_addr_q  <= '{default: '0};
+    end else if (drop) begin
+      verify_valid_q <= '0;
     end else begin
       verify_valid_q <= {verify_valid_q[0], verify_issue};
       verify_addr_q  <= '{verify_q, verify_addr_q[0]};
@@ -496,6 +510,7 @@ module lmj_pass_recorder #(
       .clk_i   (clk_i),
       .rst_ni  (rst_ni),
       .start_i (slope_start),
+      .abort_i (drop),
       .prev_i  (prev_q),
       .top_i   (top_q),
       .next_i  (next_q),
@@ -524,6 +539,10 @@ module lmj_pass_recorder #(
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      emit_read_q   <= 1'b0;
+      emit_last_q   <= 1'b0;
+      emit_origin_q <= 1'b0;
+    end else if (drop) begin
       emit_read_q   <= 1'b0;
       emit_last_q   <= 1'b0;
       emit_origin_q <= 1'b0;
@@ -556,11 +575,11 @@ module lmj_pass_recorder #(
   ) u_hull_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
+      .flush_i    (drop),
       .in_valid_i (out_push),
       .in_ready_o (hull_ready),
       .in_data_i  (hull_beat),
-      .out_valid_o(hull_valid_o),
+      .out_valid_o(hull_out_valid),
       .out_ready_i(hull_ready_i),
       .out_data_o (hull_o),
       .count_o    (hull_count)
@@ -572,7 +591,7 @@ module lmj_pass_recorder #(
   ) u_record_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
+      .flush_i    (abort_i || record_dropped_q),
       .in_valid_i (out_push),
       .in_ready_o (out_ready),
       .in_data_i  (out_beat),
@@ -581,6 +600,25 @@ module lmj_pass_recorder #(
       .out_data_o (record_o),
       .count_o    (out_count)
   );
+
+  // the allocator's side of the record in flight
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hull_open_q <= 1'b0;
+      record_dropped_q <= 1'b0;
+    end else begin
+      if (hull_valid_o && hull_ready_i) begin
+        hull_open_q <= !hull_o.last;
+      end
+      if (start_i) begin
+        record_dropped_q <= 1'b0;
+      end else if (abort_i) begin
+        record_dropped_q <= 1'b1;
+      end
+    end
+  end
+
+  assign hull_valid_o = hull_out_valid && !drop;
 
   assign stream_bytes_o = stream_bytes_q;
   assign slot_overflow_o = overflow_q;
@@ -621,6 +659,37 @@ module lmj_pass_recorder #(
     state_q == RecPush && stack_q != '0 |->
       next_q.length > top_q.length && next_q.distortion > top_q.distortion)
   else $error("hull point pushed that does not rise");
+
+  // abort
+  logic hull_dropped_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hull_dropped_q <= 1'b0;
+    end else if (start_i) begin
+      hull_dropped_q <= 1'b0;
+    end else if (abort_i) begin
+      hull_dropped_q <= drop;
+    end
+  end
+
+  assert_hull_dropped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) hull_dropped_q |-> !hull_out_valid)
+  else $error("hull beat of a dropped record");
+
+  assert_record_dropped :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) record_dropped_q |-> !record_valid_o)
+  else $error("record beat of an aborted cube queued for the writer");
+
+  assert_drop_idles :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    drop |=> state_q == RecIdle && !write_busy && !slope_busy)
+  else $error("recorder still working after an abort");
+
+  assert_open_record_ends :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == RecIdle |-> !hull_open_q && hull_count == '0)
+  else $error("recorder idle inside a hull record");
 
   assert_lengths_rise :
   assert property (@(posedge clk_i) disable iff (!rst_ni)

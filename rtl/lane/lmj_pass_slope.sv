@@ -5,6 +5,7 @@ module lmj_pass_slope #(
     input  logic   clk_i,
     input  logic   rst_ni,
     input  logic   start_i,
+    input  logic   abort_i,
     // verilator lint_off UNUSEDSIGNAL
     // the pass counts play no part in a slope
     input  point_t prev_i,
@@ -254,6 +255,11 @@ module lmj_pass_slope #(
           state_q  <= SlopeIdle;
         end
       endcase
+      // only the control registers, so the wide ones keep their enables
+      if (abort_i) begin
+        state_q <= SlopeIdle;
+        done_q  <= 1'b0;
+      end
     end
   end
 

@@ -9,6 +9,7 @@ module lmj_stream_writer #(
     input  logic                                 clk_i,
     input  logic                                 rst_ni,
     input  logic                                 start_i,
+    input  logic                                 abort_i,
     input  logic     [lmj_pkg::AxiAddrWidth-1:0] slot_addr_i,
     input  logic     [ lmj_pkg::LengthWidth-1:0] capacity_i,
     input  logic                                 token_valid_i,
@@ -24,7 +25,8 @@ module lmj_stream_writer #(
     // verilator lint_on UNUSEDSIGNAL
     output logic                                 done_valid_o,
     input  logic                                 done_ready_i,
-    output logic                                 write_error_o
+    output logic                                 write_error_o,
+    output logic                                 busy_o
 );
 
   import lmj_ac_pkg::*;
@@ -61,7 +63,8 @@ module lmj_stream_writer #(
     WrStream,
     WrClose,
     WrRecord,
-    WrFinish
+    WrFinish,
+    WrAbort
   } wr_state_e;
 
   wr_state_e state_q;
@@ -114,6 +117,7 @@ module lmj_stream_writer #(
   logic w_fire;
   logic w_last;
   logic b_fire;
+  logic discard;
 
   // expand one token into its bytes
   assign byte_available = current_valid_q && (current_q.has_byte || current_q.run_count != '0);
@@ -129,7 +133,7 @@ module lmj_stream_writer #(
     if (!rst_ni) begin
       current_valid_q <= 1'b0;
       current_q <= '0;
-    end else if (start_i) begin
+    end else if (start_i || abort_i) begin
       current_valid_q <= 1'b0;
     end else if (token_ready_o && token_valid_i) begin
       current_valid_q <= 1'b1;
@@ -194,7 +198,7 @@ module lmj_stream_writer #(
           burst_push_data.beats_less_one = record_index_q[BurstBits-1:0];
           burst_push_data.last_strb = '1;
         end
-        WrIdle, WrFinish: begin
+        WrIdle, WrFinish, WrAbort: begin
           beat_push = 1'b0;
         end
         default: begin
@@ -257,10 +261,19 @@ module lmj_stream_writer #(
             state_q <= WrIdle;
           end
         end
+        // the burst already handed on keeps its data, and every write is answered
+        WrAbort: begin
+          if (!in_data_phase_q && !burst_out_valid && !beat_out_valid && outstanding_q == '0) begin
+            state_q <= WrIdle;
+          end
+        end
         WrIdle: begin
           state_q <= state_q;
         end
       endcase
+      if (abort_i) begin
+        state_q <= WrAbort;
+      end
     end
   end
 
@@ -296,10 +309,11 @@ module lmj_stream_writer #(
       .count_o    (burst_count)
   );
 
-  // a burst leaves only once all its beats are queued
+  // A burst leaves only once all its beats are queued. An address not yet taken is withdrawn
+  // on an abort, which the stream arbiter allows, so no new address follows the abort.
   always_comb begin
     axi_req_o = '0;
-    axi_req_o.aw_valid = !in_data_phase_q && burst_out_valid;
+    axi_req_o.aw_valid = !in_data_phase_q && burst_out_valid && !abort_i && (state_q != WrAbort);
     axi_req_o.aw.id = '0;
     axi_req_o.aw.addr = burst_out.addr;
     axi_req_o.aw.len = lmj_pkg::AxiLenWidth'(burst_out.beats_less_one);
@@ -318,8 +332,11 @@ module lmj_stream_writer #(
   assign w_fire = axi_req_o.w_valid && axi_rsp_i.w_ready;
   assign w_last = (beat_index_q == burst_out.beats_less_one);
   assign b_fire = axi_rsp_i.b_valid;
-  assign beat_pop = w_fire;
-  assign burst_pop = w_fire && w_last;
+
+  // queued bursts of an aborted cube are dropped one a clock
+  assign discard = (state_q == WrAbort) && !in_data_phase_q;
+  assign beat_pop = w_fire || (discard && beat_out_valid);
+  assign burst_pop = (w_fire && w_last) || (discard && burst_out_valid);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -347,8 +364,9 @@ module lmj_stream_writer #(
   end
 
   assign done_valid_o = (state_q == WrFinish) && !burst_out_valid && !in_data_phase_q &&
-      (outstanding_q == '0);
+      (outstanding_q == '0) && !abort_i;
   assign write_error_o = write_error_q;
+  assign busy_o = (state_q != WrIdle);
 
 `ifndef SYNTHESIS
   logic [AddrWidth:0] burst_end;
@@ -356,7 +374,7 @@ module lmj_stream_writer #(
       ({1'b0, AddrWidth'(burst_out.beats_less_one)} + 1'b1) * BeatBytes;
 
   assert_aw_stable :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
+  assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i)
     axi_req_o.aw_valid && !axi_rsp_i.aw_ready |=> axi_req_o.aw_valid && $stable(
       axi_req_o.aw
   ))
@@ -414,6 +432,27 @@ module lmj_stream_writer #(
   assert_burst_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) burst_count <= 3'd4)
   else $error("burst queue count out of range");
+
+  // abort
+  assert_no_aw_after_abort :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    abort_i || state_q == WrAbort |-> !axi_req_o.aw_valid)
+  else $error("address raised after an abort");
+
+  assert_no_done_after_abort :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    abort_i || state_q == WrAbort |-> !done_valid_o)
+  else $error("done raised for an aborted cube");
+
+  assert_abort_keeps_burst :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == WrAbort && in_data_phase_q |-> !discard && beat_out_valid)
+  else $error("data of a burst already handed on dropped by the abort");
+
+  assert_idle_answered :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == WrIdle |-> outstanding_q == '0 && !in_data_phase_q && !burst_out_valid)
+  else $error("writer idle with a write not answered");
 `endif
 
 endmodule

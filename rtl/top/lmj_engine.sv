@@ -457,6 +457,7 @@ module lmj_engine #(
     ) u_lane (
         .clk_i         (clk_i),
         .rst_ni        (rst_n),
+        .abort_i       (abort),
         .fill_i        (fill[lane]),
         .fill_rsp_o    (fill_rsp[lane]),
         .loaded_valid_i(loaded_valid[lane]),
