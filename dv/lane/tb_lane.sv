@@ -88,6 +88,22 @@ module tb_lane;
   localparam int KindHot = 3;
   localparam int KindSparse = 4;
 
+  // where an abort case pulls the abort, and the cube that it drops as well
+  localparam int AbortNone = 0;
+  localparam int AbortBurst = 1;
+  localparam int AbortNextLoaded = 2;
+  localparam int AbortRecordWrite = 3;
+  localparam int AbortHullSend = 4;
+  localparam int AbortHullHeld = 5;
+  localparam int AbortLoad = 6;
+  localparam int AbortSlotEnd = 7;
+  localparam int AbortCompanion = 8;
+
+  // stream writer and pass recorder states seen by the abort triggers
+  localparam int WriterRecord = 3;
+  localparam int WriterFinish = 4;
+  localparam int RecorderPoints = 13;
+
   typedef struct {
     string name;
     int kind;
@@ -100,6 +116,7 @@ module tb_lane;
     bit load_error;
     bit measure;
     int point_flips;
+    int abort_when;
   } case_t;
 
   typedef struct {
@@ -133,6 +150,11 @@ module tb_lane;
   logic done_ready;
   cube_done_t done;
   logic busy;
+  logic abort_pulse;
+  logic abort;
+  logic hull_valid;
+  logic hull_ready;
+  hull_beat_t hull;
 
 `ifdef LMJ_TB_CODER
   // the coder alone, with the model's decisions in place of the sequencer
@@ -153,6 +175,7 @@ module tb_lane;
       .clk_i(clk),
       .rst_ni(rst_n),
       .start_i(start),
+      .abort_i(abort),
       .job_i(start_job),
       .top_planes_i(start_top),
       .load_error_i(start_error),
@@ -165,9 +188,9 @@ module tb_lane;
       .done_valid_o(done_valid),
       .done_ready_i(done_ready),
       .done_o(done),
-      .hull_valid_o(),
-      .hull_ready_i(1'b1),
-      .hull_o(),
+      .hull_valid_o(hull_valid),
+      .hull_ready_i(hull_ready),
+      .hull_o(hull),
       .busy_o(busy),
       .ecc_single_o(coder_ecc_single),
       .ecc_double_o(coder_ecc_double)
@@ -175,6 +198,9 @@ module tb_lane;
 
   logic coder_ecc_single;
   logic coder_ecc_double;
+
+  // no abort case runs on the coder alone
+  assign abort = abort_pulse;
 
   // nothing flips a stored bit in this variant, so no memory error may be reported
   assert_no_ecc_event :
@@ -191,6 +217,7 @@ module tb_lane;
   ) dut (
       .clk_i(clk),
       .rst_ni(rst_n),
+      .abort_i(abort),
       .fill_i(fill),
       .fill_rsp_o(fill_rsp),
       .loaded_valid_i(loaded_valid),
@@ -200,12 +227,18 @@ module tb_lane;
       .done_valid_o(done_valid),
       .done_ready_i(done_ready),
       .done_o(done),
-      .hull_valid_o(),
-      .hull_ready_i(1'b1),
-      .hull_o(),
+      .hull_valid_o(hull_valid),
+      .hull_ready_i(hull_ready),
+      .hull_o(hull),
       .busy_o(busy),
       .ecc_o(ecc_event)
   );
+
+  // The slot-end case pulls the abort in the clock in which a byte reaches the slot end, which
+  // only the coder's own stage 2 shows.
+  bit abort_at_slot_end = 1'b0;
+  assign abort = abort_pulse || (abort_at_slot_end && dut.u_coder.u_coder.s2_active
+      && dut.u_coder.u_coder.reached);
 
 `endif
 
@@ -241,6 +274,8 @@ module tb_lane;
   logic [31:0] done_random = 32'h1357_9bdf;
   logic [31:0] load_random = 32'h0f1e_2d3c;
   logic [31:0] case_random = 32'h5eed_0001;
+  logic [31:0] hull_random = 32'h4a11_b0a7;
+  logic [31:0] abort_random = 32'h0ab0_47ed;
 
   function automatic int unsigned draw(ref logic [31:0] state, input int unsigned limit);
     state ^= state << 13;
@@ -262,7 +297,7 @@ module tb_lane;
   task automatic add_case(input string name, input int kind, input int seed, input int param,
                           input mode_e mode, input logic [31:0] cap_bytes, input int quality_plane,
                           input int slot_bytes, input bit load_error, input bit measure,
-                          input int point_flips = 0);
+                          input int point_flips = 0, input int abort_when = AbortNone);
     case_t c;
     c.name = name;
     c.kind = kind;
@@ -275,6 +310,7 @@ module tb_lane;
     c.load_error = load_error;
     c.measure = measure;
     c.point_flips = point_flips;
+    c.abort_when = abort_when;
     cases.push_back(c);
   endtask
 
@@ -285,6 +321,25 @@ module tb_lane;
   int outstanding = 0;
   logic done_seen = 1'b0;
 
+  // Every cube in the lane at an abort is dropped. Until the lane is idle again only the
+  // coding cube's writes already handed on may still reach its slot.
+  bit draining = 1'b0;
+  int aborts = 0;
+  bit aborted_tags[int];
+  bit drain_slot_valid = 1'b0;
+  longint drain_slot_addr;
+  longint drain_slot_bytes;
+  bit hull_open = 1'b0;
+  bit hull_open_at_abort = 1'b0;
+  tag_t hull_tag;
+  int hull_beats = 0;
+  int hull_records[$];
+  // the allocator takes every beat, holds every beat, or takes one in four
+  localparam int HullReady = 0;
+  localparam int HullHeld = 1;
+  localparam int HullSlow = 2;
+  int hull_mode = HullReady;
+
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       axi_rsp <= '0;
@@ -292,6 +347,13 @@ module tb_lane;
       responses.delete();
       outstanding = 0;
     end else begin
+      // the lane withdraws an address that was not taken, and raises none until it is idle
+      if (abort || draining) rule(!axi_req.aw_valid, "no address raised from the abort clock on");
+      // busy falls only after the last response of every write taken from the lane
+      if (!busy)
+        rule(outstanding == 0 && bursts.size() == 0, $sformatf(
+             "lane idle with %0d writes open", outstanding));
+
       // done must wait for every write response
       if (done_valid && !done_seen) begin
         rule(outstanding == 0 && bursts.size() == 0 && responses.size() == 0, $sformatf(
@@ -334,8 +396,10 @@ module tb_lane;
             if (axi_req.w.strb[i]) begin
               longint address;
               address = longint'(base) + longint'(i);
-              if (active.size() == 0 || address < longint'(active[0].slot_addr) ||
-                  address >= longint'(active[0].slot_addr) + longint'(cases[active[0].index].slot_bytes)) begin
+              if ((active.size() == 0 || address < longint'(active[0].slot_addr) ||
+                  address >= longint'(active[0].slot_addr) + longint'(cases[active[0].index].slot_bytes))
+                  && !(draining && drain_slot_valid && address >= drain_slot_addr
+                  && address < drain_slot_addr + drain_slot_bytes)) begin
                 rule(1'b0, $sformatf("write to %h outside the slot", address));
               end
               memory[address] = axi_req.w.data[8*i+:8];
@@ -377,8 +441,52 @@ module tb_lane;
     end
   end
 
+  // abort bookkeeping
+  always @(posedge clk) begin
+    if (rst_n && abort) begin
+      aborts++;
+      foreach (active[i]) aborted_tags[active[i].index] = 1'b1;
+      drain_slot_valid = active.size() != 0;
+      if (drain_slot_valid) begin
+        drain_slot_addr  = longint'(active[0].slot_addr);
+        drain_slot_bytes = longint'(cases[active[0].index].slot_bytes);
+      end
+      active.delete();
+      hull_records.delete();
+      hull_open_at_abort = hull_open;
+      draining = 1'b1;
+    end
+  end
+
+  // Hull records for the rate allocator: a header, then points up to the one marked last, all
+  // with one tag. After an abort only a record whose header was taken may go on, to its end.
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (hull_valid && hull_ready) begin
+        if (!hull_open) begin
+          rule(hull.header, "hull record starts with its header");
+          hull_tag = hull.tag;
+        end else begin
+          rule(!hull.header && hull.tag == hull_tag, "hull points follow their header");
+        end
+        if (draining && !hull_open_at_abort) begin
+          rule(1'b0, $sformatf("hull beat of cube %0d after the abort", hull.tag));
+        end
+        hull_beats = hull.header ? 1 : hull_beats + 1;
+        hull_open  = hull.header || !hull.last;
+        if (!hull_open && !draining && !abort) hull_records.push_back(hull_beats);
+        if (!hull_open) hull_open_at_abort = 1'b0;
+      end
+      hull_ready <= (hull_mode == HullReady) || (hull_mode == HullSlow && draw(
+          hull_random, 4
+      ) == 0);
+    end else begin
+      hull_ready <= 1'b0;
+    end
+  end
+
   // loader
-  task automatic load_cube(input int index);
+  task automatic load_cube(input int index, input int abort_at_word = -1);
     case_t c;
     int id;
     int read_words[8];
@@ -397,7 +505,7 @@ module tb_lane;
 `endif
 
     if (c.measure) begin
-      while (done_count != loaded_count || busy) @(posedge clk);
+      while (active.size() != 0 || busy) @(posedge clk);
       fast_slave = 1'b1;
     end else begin
       fast_slave = 1'b0;
@@ -412,6 +520,14 @@ module tb_lane;
       ) == 0) begin
         fill <= '0;
         @(posedge clk);
+      end
+      // the loader writes nothing from the abort clock on
+      if (w == abort_at_word) begin
+        fill <= '0;
+        abort_pulse <= 1'b1;
+        @(posedge clk);
+        abort_pulse <= 1'b0;
+        return;
       end
       fill.valid <= 1'b1;
       fill.kind <= FillLeaf;
@@ -505,6 +621,116 @@ module tb_lane;
     // buffer_free of this clock still shows the buffer before the load
     @(posedge clk);
   endtask
+
+
+`ifndef LMJ_TB_CODER
+  // the state is read at the falling edge, so the abort lands on the clock edge that follows it
+  task automatic pull_abort();
+    abort_pulse = 1'b1;
+    @(negedge clk);
+    abort_pulse = 1'b0;
+  endtask
+
+  // An abort case loads its cube, and the companion after it where the trigger needs one, pulls
+  // the abort at the trigger and waits for the lane to drain. Both cubes are dropped, and the
+  // case that follows must come out exact.
+  task automatic run_abort(input int index);
+    case_t c;
+    int trigger;
+    int aborts_before;
+    longint unsigned abort_cycle;
+    bit seen;
+    string what;
+    c = cases[index];
+    trigger = c.abort_when;
+
+    // no earlier cube is dropped with it
+    while (active.size() != 0 || busy) @(posedge clk);
+    if ((trigger == AbortNextLoaded || trigger == AbortLoad) &&
+        (index + 1 >= cases.size() || cases[index+1].abort_when != AbortCompanion)) begin
+      check(1'b0, $sformatf("%s: the cube dropped with it follows in the list", c.name));
+      return;
+    end
+
+    case (trigger)
+      AbortHullSend: hull_mode = HullSlow;
+      AbortHullHeld: hull_mode = HullHeld;
+      default: hull_mode = HullReady;
+    endcase
+    aborts_before = aborts;
+    abort_at_slot_end = (trigger == AbortSlotEnd);
+    load_cube(index);
+    @(negedge clk);
+    while (busy && !dut.sequencer_busy && aborts == aborts_before) @(negedge clk);
+
+    seen = 1'b0;
+    case (trigger)
+      AbortBurst: begin
+        what = "a stream burst open while coding";
+        repeat (1000 + draw(abort_random, 3000)) if (busy) @(negedge clk);
+        while (busy && !(dut.sequencer_busy && bursts.size() != 0)) @(negedge clk);
+        seen = dut.sequencer_busy && bursts.size() != 0;
+      end
+      AbortNextLoaded: begin
+        what = "the next cube loaded while coding";
+        load_cube(index + 1);
+        @(negedge clk);
+        while (busy && !(dut.pending && dut.sequencer_busy)) @(negedge clk);
+        seen = dut.pending && dut.sequencer_busy;
+      end
+      AbortRecordWrite: begin
+        what = "hull record writes open";
+        while (busy && !(int'(dut.u_coder.u_writer.state_q) == WriterRecord ||
+                         (int'(dut.u_coder.u_writer.state_q) == WriterFinish && outstanding != 0)))
+        @(negedge clk);
+        seen = int'(dut.u_coder.u_writer.state_q) == WriterRecord ||
+            (int'(dut.u_coder.u_writer.state_q) == WriterFinish && outstanding != 0);
+      end
+      AbortHullSend: begin
+        what = "hull record half sent";
+        while (busy && !(hull_open && hull_valid)) @(negedge clk);
+        seen = hull_open;
+      end
+      AbortHullHeld: begin
+        what = "hull header offered and held";
+        while (busy && !(hull_valid && int'(dut.u_coder.u_recorder.state_q) >= RecorderPoints))
+        @(negedge clk);
+        repeat (8) @(negedge clk);
+        seen = hull_valid && !hull_open;
+      end
+      AbortLoad: begin
+        what = "a load in progress while coding";
+        seen = dut.sequencer_busy;
+        load_cube(index + 1, 500 + int'(draw(abort_random, 3000)));
+        @(negedge clk);
+      end
+      AbortSlotEnd: begin
+        what = "a slot end in the abort clock";
+        while (busy && aborts == aborts_before) @(negedge clk);
+        seen = aborts != aborts_before;
+      end
+      default: what = "a known trigger";
+    endcase
+    check(seen, $sformatf("%s: abort with %s", c.name, what));
+    if (aborts == aborts_before) pull_abort();
+    abort_at_slot_end = 1'b0;
+    abort_cycle = cycle;
+    if (trigger == AbortHullSend)
+      check(hull_open_at_abort, $sformatf("%s: hull record open at the abort", c.name));
+    check(fill_rsp.buffer_free, $sformatf("%s: other buffer free after the abort", c.name));
+
+    while (busy) @(negedge clk);
+    $display("%s: lane idle %0d clocks after the abort", c.name, cycle - abort_cycle);
+    check(aborts == aborts_before + 1, $sformatf("%s: one abort", c.name));
+    check(!hull_open, $sformatf("%s: no hull record left open", c.name));
+    check(protocol_errors == 0, $sformatf(
+          "%s: bus, drain and hull rules (%0d violations)", c.name, protocol_errors));
+    protocol_errors = 0;
+    draining = 1'b0;
+    hull_mode = HullReady;
+    memory.delete();
+  endtask
+`endif
 
 `ifdef LMJ_TB_CODER
   import "DPI-C" function int lmj_tb_full_decisions(
@@ -828,7 +1054,6 @@ module tb_lane;
   } rate_t;
 
   rate_t rates[int];
-  int started_cubes = 0;
   int coding_case = -1;
   int idle_run = 0;
   dec_kind_e last_kind = DecContext;
@@ -836,9 +1061,9 @@ module tb_lane;
   always @(posedge clk) begin
     if (rst_n) begin
       if (dut.start) begin
-        coding_case = started_cubes++;
-        rates[coding_case] = '{start_cycle: cycle, default: 0};
-        idle_run = 0;
+        coding_case = (active.size() != 0) ? active[0].index : -1;
+        if (coding_case >= 0) rates[coding_case] = '{start_cycle: cycle, default: 0};
+        idle_run  = 0;
         last_kind = DecContext;
       end else if (coding_case >= 0) begin
         if (!(dut.dec_valid && dut.dec_ready)) begin
@@ -860,7 +1085,7 @@ module tb_lane;
             coding_case = -1;
           end
         end
-        if (dut.stop) coding_case = -1;
+        if (dut.stop || abort) coding_case = -1;
       end
     end
   end
@@ -993,6 +1218,8 @@ module tb_lane;
           missing,
           wrong
           ));
+    check(hull_records.size() != 0 && hull_records.pop_front() == record_bytes / 16, $sformatf(
+          "%s: hull record sent to the allocator in %0d beats", c.name, record_bytes / 16));
 
     // the written stream through the model decoder, with the lane's own header fields
     wrong = lmj_tb_decode_captured(
@@ -1042,6 +1269,10 @@ module tb_lane;
     if (rst_n) begin
       if (done_valid && done_ready) begin
         active_t a;
+        foreach (aborted_tags[index]) begin
+          if (done.cube == CubeWidth'(index * 7))
+            check(1'b0, $sformatf("done report of aborted case %s", cases[index].name));
+        end
         if (active.size() == 0) begin
           check(1'b0, "done without a loaded cube");
         end else begin
@@ -1071,11 +1302,13 @@ module tb_lane;
   int random_cases;
   int first_case;
   int case_count;
+  int expected_done;
 
   initial begin
     fill = '0;
     loaded = '0;
     loaded_valid = 1'b0;
+    abort_pulse = 1'b0;
 `ifdef LMJ_TB_CODER
     start = 1'b0;
     start_job = '0;
@@ -1113,6 +1346,36 @@ module tb_lane;
              2);
     add_case("point_one_bit_quality", KindRandom, 93, 10, ModeFixedQuality, NoCap, 4, 65536, 0, 0,
              1);
+
+`ifndef LMJ_TB_CODER
+    // aborts, each followed by a cube that must come out exact
+    add_case("abort_burst", KindScene, 14, 5, ModeLossless, NoCap, 0, LosslessSlot, 0, 0, 0,
+             AbortBurst);
+    add_case("after_abort_burst", KindScene, 15, 3, ModeFixedRate, 32'd2000, 0, 65536, 0, 0);
+    add_case("abort_next_loaded", KindScene, 16, 5, ModeLossless, NoCap, 0, LosslessSlot, 0, 0, 0,
+             AbortNextLoaded);
+    add_case("abort_next_dropped", KindRandom, 17, 10, ModeLossless, NoCap, 0, LosslessSlot, 0, 0,
+             0, AbortCompanion);
+    add_case("after_abort_next", KindRandom, 18, 10, ModeLossless, NoCap, 0, LosslessSlot, 0, 0);
+    add_case("abort_record_write", KindScene, 19, 4, ModeFixedQuality, NoCap, 3, 65536, 0, 0, 0,
+             AbortRecordWrite);
+    add_case("after_abort_record", KindHot, 20, -800, ModeLossless, NoCap, 0, LosslessSlot, 0, 0);
+    add_case("abort_hull_send", KindScene, 21, 6, ModeLossless, NoCap, 0, LosslessSlot, 0, 0, 0,
+             AbortHullSend);
+    add_case("after_abort_hull_send", KindSparse, 22, 300, ModeLossless, NoCap, 0, LosslessSlot, 0,
+             0);
+    add_case("abort_hull_held", KindScene, 23, 6, ModeFixedRate, 32'd5000, 0, 65536, 0, 0, 0,
+             AbortHullHeld);
+    add_case("after_abort_hull_held", KindScene, 24, 2, ModeLossless, NoCap, 0, LosslessSlot, 0, 0);
+    add_case("abort_load", KindScene, 25, 5, ModeLossless, NoCap, 0, LosslessSlot, 0, 0, 0,
+             AbortLoad);
+    add_case("abort_load_dropped", KindRandom, 26, 12, ModeLossless, NoCap, 0, LosslessSlot, 0, 0,
+             0, AbortCompanion);
+    add_case("after_abort_load", KindScene, 27, 5, ModeLossless, NoCap, 0, LosslessSlot, 0, 0);
+    add_case("abort_slot_end", KindRandom, 31, 14, ModeLossless, NoCap, 0, 4096, 0, 0, 0,
+             AbortSlotEnd);
+    add_case("after_abort_slot_end", KindRandom, 32, 14, ModeLossless, NoCap, 0, 4096, 0, 0);
+`endif
 
     // seeded mix of cube kinds, modes, caps and slot sizes
     if (!$value$plusargs("random=%d", random_cases)) random_cases = 16;
@@ -1179,25 +1442,32 @@ module tb_lane;
     check(!busy && fill_rsp.buffer_free, "idle after reset");
 `endif
 
+    expected_done = 0;
+    foreach (cases[i]) if (cases[i].abort_when == AbortNone) expected_done++;
+
     fork
       begin
 `ifdef LMJ_TB_CODER
         for (int i = 0; i < cases.size(); i++) feed_cube(i);
 `else
-        for (int i = 0; i < cases.size(); i++) load_cube(i);
+        for (int i = 0; i < cases.size(); i++) begin
+          if (cases[i].abort_when == AbortNone) load_cube(i);
+          else if (cases[i].abort_when != AbortCompanion) run_abort(i);
+        end
 `endif
-        while (done_count != cases.size()) @(posedge clk);
+        while (done_count < expected_done) @(posedge clk);
       end
       begin
         while (cycle < TimeoutCycles) @(posedge clk);
-        check(1'b0, $sformatf("timeout with %0d of %0d cubes done", done_count, cases.size()));
+        check(1'b0, $sformatf("timeout with %0d of %0d cubes done", done_count, expected_done));
       end
     join_any
     disable fork;
 
     repeat (20) @(posedge clk);
     check(!busy && outstanding == 0, "idle at the end");
-    check(done_count == cases.size(), $sformatf("%0d of %0d cubes done", done_count, cases.size()));
+    check(done_count == expected_done, $sformatf("%0d of %0d cubes done", done_count, expected_done
+          ));
 `ifndef LMJ_TB_CODER
     check(
         flip_reads[1] != 0 && flip_reads[2] != 0, $sformatf(
@@ -1209,11 +1479,11 @@ module tb_lane;
           "%0d uncorrectable events for %0d reads of two-bit errors", doubles_seen, flip_reads[2]));
     check(tag_errors == 0, $sformatf(
           "%0d uncorrectable events without the tag of the cube being coded", tag_errors));
-    check(flipped_reads >= cases.size() && uncorrectable_flags == flipped_reads, $sformatf(
-          "%0d uncorrectable fill flags for %0d read-backs of a flipped leaf word in %0d cubes",
+    check(flipped_reads >= loaded_count && uncorrectable_flags == flipped_reads, $sformatf(
+          "%0d uncorrectable fill flags for %0d read-backs of a flipped leaf word in %0d loads",
           uncorrectable_flags,
           flipped_reads,
-          cases.size()
+          loaded_count
           ));
     check(misplaced_flags == 0, $sformatf(
           "%0d clocks with a fill flag not three clocks after a flipped read", misplaced_flags));
