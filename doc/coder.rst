@@ -46,6 +46,10 @@ Ports of lmj_lane_coder
      - in
      - logic
      - one-clock pulse that begins a cube, accepted only while busy_o is low
+   * - abort_i
+     - in
+     - logic
+     - control's one-clock abort, drops the cube (section Abort)
    * - job_i
      - in
      - cube_job_t
@@ -79,7 +83,7 @@ Ports of lmj_lane_coder
      - out
      - logic
      - from start_i until done_o is taken and the hull record has left for
-       the rate allocator
+       the rate allocator, and after an abort until every write is answered
 
 Decision register
 -----------------
@@ -258,6 +262,80 @@ accepted, so the data of each burst follows its address in order. Write
 responses return to the lane named by their ID. The read channel is tied
 off.
 
+Abort
+-----
+
+``lmj_lane`` takes control's one-clock abort on ``abort_i``, the same pulse
+that the cube loader takes, and passes it to the store, the sequencer and the
+lane coder. The lane drops every cube it holds, and it answers every write it
+has already handed on before it reports idle.
+
+In the abort clock the lane neither starts a cube nor swaps its buffers. The
+sequencer is cleared as on a stop. The coder empties its decision register,
+its pipeline and its token queue, so no byte of the cube reaches the writer
+afterwards. A cube loaded into the other buffer, or swapped in and waiting to
+start, is discarded, and ``buffer_free`` is high from the next clock. A load in
+progress into that buffer ends with the loader's own abort, and the next cube
+loaded there writes every word again.
+
+The stream writer raises no address from the abort clock on. An address that
+the stream arbiter has not granted is withdrawn. This address, the hull header
+and the done report below are the only valids that can fall before they are
+taken, and only in the abort clock. The arbiter grants a lane in
+the clock of its request and keeps nothing of a request it has not granted, so
+the withdrawal leaves it consistent, and after the abort it can only hold the
+one address it took before. The writer keeps the burst whose address was
+taken, sends its beats, then drops the queued bursts and beats, one a clock.
+
+The pass recorder drops the hull record unless the rate allocator has already
+taken its header. The allocator reads one lane from a header to its last beat,
+so a record that it has begun is sent to the end and discarded there, because
+the allocator is aborting as well. A header offered but not taken is withdrawn
+in the abort clock. No done report is raised for the aborted cube, also not in
+the abort clock.
+
+.. list-table:: Lane after an abort
+   :header-rows: 1
+
+   * - Part
+     - Action
+     - Done by
+   * - sequencer, decision register, coder pipeline, token queue
+     - emptied
+     - the clock after the abort
+   * - cube loaded or waiting in the other buffer
+     - discarded, ``buffer_free`` high
+     - the clock after the abort
+   * - stream address not yet granted by the arbiter
+     - withdrawn
+     - the abort clock
+   * - stream burst whose address was granted
+     - its beats are sent and its response taken
+     - its write response
+   * - queued stream bursts and beats
+     - dropped
+     - one a clock after the granted burst
+   * - hull record with its header not yet taken
+     - dropped
+     - the clock after the abort
+   * - hull record with its header taken
+     - sent to its last beat
+     - its last beat
+   * - record beats for the slot, done report
+     - never written or raised
+     - the abort clock
+
+``busy_o`` stays high until the last write response has returned and a record
+that was begun has left, so control's drain and the rate allocator's abort both
+wait for it. A start clears every state of the coder, so the next cube codes as
+after reset.
+
+Concurrent assertions check the rules at the end of the modules: no address
+and no done report from the abort clock on in the writer, no done report of an
+aborted cube in the lane coder, no hull beat of a dropped record in the
+recorder, an empty lane and a free buffer in the clock after the abort, and an
+idle writer only with every write answered.
+
 Verification
 ------------
 
@@ -295,6 +373,11 @@ record for one bit, the model's record of the points before the flipped one
 for two, ``ecc_error`` set in the completion report exactly for the two-bit
 cases, and one event per read of a flipped word, tagged with the cube being
 coded.
+
+The lane testbench also runs seven abort cases, each followed by an ordinary
+cube, and checks the drain at the lane's ports (``dv/README.rst``, Lane
+testbench). No abort case runs in the coder testbenches or in the coder variant
+of the lane testbench.
 
 Each cube passes when every written stream byte equals the reference, every
 byte up to the stream length is written, the hull record matches byte for

@@ -279,9 +279,9 @@ its next cube, reads the entry and clears the bit. Control dispatches a
 stripe only after the last packet of the previous stripe of the same
 parity, so one stripe per parity is enough, and an assertion checks that a
 report never lands on a valid entry. ABORT drops queued reports and clears
-every valid bit. A lane that was coding at the abort still reports its cube
-afterwards, so the reader discards every report while ``draining_i`` is
-high, and the packetizer can become idle for the drain to end.
+every valid bit. No lane reports a cube after the abort, and the reader also
+discards every report that arrives while ``draining_i`` is high, so the
+packetizer can become idle for the drain to end.
 
 For a lossless or fixed-quality cube the payload length is the stream length
 of the report. For a fixed-rate cube the reader waits, before the stripe's

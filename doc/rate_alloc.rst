@@ -143,8 +143,8 @@ After reset the allocator writes zero into both histograms, which takes 384
 clocks, and keeps ``hull_ready_o`` low meanwhile. ABORT clears the counters,
 the results and any scan at once. The allocator then takes and discards
 hull beats until the cube loader and every lane are idle (``lanes_idle_i``),
-because lanes finish the cubes they hold, and clears both histograms in the
-same way.
+because a lane sends a hull record to its end once its header has been taken,
+and clears both histograms in the same way.
 
 Memory errors
 -------------

@@ -267,7 +267,9 @@ The lane swaps the buffers as soon as the sequencer is not busy and the idle
 buffer is loaded, which frees the old buffer for the loader at once. It starts
 the swapped cube (``start_i`` of sequencer and coder with the latched job) when
 the coder is not busy either. ``busy_o`` of the lane is high while the
-sequencer or coder is busy or a loaded cube waits.
+sequencer or coder is busy or a loaded cube waits. The lane's ``abort_i``
+clears the sequencer as a stop does and discards the loaded cube of the idle
+buffer, as the Abort section of the coder chapter describes.
 
 Verification
 ------------

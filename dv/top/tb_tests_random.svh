@@ -274,8 +274,8 @@
       end
     end
 
-    // After ABORT, lanes finish the cubes they hold and nothing says whether the stripes it ends
-    // count as dropped, so those two counters are held to ranges.
+    // How many cubes the lanes finish before ABORT depends on timing, and nothing says whether
+    // the stripes it ends count as dropped, so those two counters are held to ranges.
     if (group.aborted) begin
       tb_check(stats[stat_index(RegStatCubes)] >= expected[stat_index(RegStatCubes
                )] && stats[stat_index(RegStatCubes)] - group.stats[stat_index(RegStatCubes

@@ -222,13 +222,6 @@ weakness found by reading.
   start (6) have no figure in the specification and are held only by the
   lane's time per cube of 218,000 clocks, which the lane's dense cube meets
   with 189,345.
-- A lane that holds a cube when ABORT is written codes it to the end, so
-  its stream writes to LPDDR start after the ABORT, and the LPDDR port's
-  two-entry address queues can put an address accepted from a unit before
-  ABORT on the bus after it. The interface says no new bus transaction is
-  issued after ABORT. The drain still ends, because control counts a lane
-  busy until its stream writes are answered. Software sees only that the
-  drain lasts up to one cube's coding time.
 - A job whose last stripe is dropped ends, and sets IRQ_STATUS bit 1, while
   packets of its earlier stripes may still be published. Software should
   keep taking descriptors up to DESC_PROD after bit 1 until STATUS shows the
