@@ -233,7 +233,8 @@ module lmj_control #(
   tag_t ready_tag;
   logic ready_pop;
   logic dropped_free;
-  logic dropped_last;
+  logic job_end_untagged;
+  logic [1:0] last_drop_ends;
   logic records_busy;
   stripe_rec_t [Slots-1:0] records;
   tag_event_t drop_tagged;
@@ -276,6 +277,8 @@ module lmj_control #(
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
       .clear_i            (clear),
+      .aborting_i         (aborting_q || abort_write),
+      .job_start_i        (start_accept),
       .grant_enable_i     (!aborting_q && !abort_write),
       .grant_valid_o      (stripe_grant_o),
       .grant_tag_o        (stripe_grant_tag_o),
@@ -293,6 +296,7 @@ module lmj_control #(
       .loader_error_i     (loader_error_i),
       .ecc_error_i        (ecc_error),
       .drop_i             (drop_tagged),
+      .untagged_last_i    (job_end_untagged),
       .buffer_release_i   (buffer_release_i),
       .buffer_release_id_i(buffer_release_id_i),
       .stripe_end_i       (stripe_end),
@@ -304,7 +308,7 @@ module lmj_control #(
       .ready_tag_o        (ready_tag),
       .ready_pop_i        (ready_pop),
       .dropped_free_o     (dropped_free),
-      .dropped_last_o     (dropped_last),
+      .last_drop_ends_o   (last_drop_ends),
       .busy_o             (records_busy)
   );
 
@@ -334,23 +338,21 @@ module lmj_control #(
       .idle_o        (dispatch_idle)
   );
 
-  // jobs in flight: a job ends at its last packet, at the coefficient end of a last stripe
-  // dropped with a tag, at the drop of a last stripe without a tag, or with a descriptor error.
-  // Two jobs can end in one clock (one job's last packet and the next job's untagged drop),
-  // so the ends are counted, never more than the jobs in flight.
+  // Jobs in flight. A job ends at its last packet, with a descriptor error, or once its last
+  // stripe is dropped and every packet of its other stripes is published. Several jobs can end
+  // in one clock, so the ends are counted, never more than the jobs in flight.
   logic job_end;
   logic job_end_error;
   logic job_end_published;
-  logic job_end_untagged;
   logic [JobCountWidth-1:0] job_ends;
   logic [JobCountWidth-1:0] job_ends_taken;
 
   assign job_end_published = publish_i && publish_job_end_i;
   assign job_end_untagged = drop_valid_i && !drop_tagged_i && drop_last_i;
-  assign job_end = job_end_published || dropped_last || job_end_untagged;
+  assign job_end = job_end_published || (last_drop_ends != '0);
   assign job_end_error = desc_error_i;
-  assign job_ends = JobCountWidth'(job_end_published) + JobCountWidth'(dropped_last)
-                  + JobCountWidth'(job_end_untagged) + JobCountWidth'(job_end_error);
+  assign job_ends = JobCountWidth'(job_end_published) + JobCountWidth'(last_drop_ends)
+                  + JobCountWidth'(job_end_error);
   assign job_ends_taken = (job_ends > jobs_q) ? jobs_q : job_ends;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -576,18 +578,24 @@ module lmj_control #(
   assert property (@(posedge clk_i) disable iff (!rst_ni) jobs_q != '1)
   else $error("job count overflow");
 
-  // a job whose last stripe is dropped raises job done when it ends, whatever the drop's cause:
-  // at the drop without a tag, at the coefficient end with one
+  // a job ended by its dropped last stripe raises job done and leaves the count
   assert_last_drop_job_done :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    job_end_untagged || dropped_last |=> irq_status[IrqJobDone])
+    last_drop_ends != '0 |=> irq_status[IrqJobDone])
   else $error("job ended by a dropped last stripe without IRQ_STATUS bit 1");
 
   assert_last_drop_job_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    (job_end_untagged || dropped_last) && jobs_q != '0 && !abort_write && !start_accept
+    last_drop_ends != '0 && jobs_q != '0 && !abort_write && !start_accept
       |=> jobs_q < $past(jobs_q))
   else $error("job ended by a dropped last stripe still counted in flight");
+
+  // a job whose last stripe is dropped ends at that drop, or later at a packet or a dropped
+  // stripe's coefficient end
+  assert_last_drop_end_clock :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    last_drop_ends != '0 |-> job_end_untagged || stripe_end.valid || dropped_free)
+  else $error("job ended by a dropped last stripe outside a drop, packet or coefficient end");
 
   // ingest names a tag only for a stripe that started with a grant and is not yet dropped
   assert_tagged_drop_live :

@@ -6,6 +6,8 @@ module lmj_ctrl_records #(
     input  logic                               clk_i,
     input  logic                               rst_ni,
     input  logic                               clear_i,
+    input  logic                               aborting_i,
+    input  logic                               job_start_i,
     input  logic                               grant_enable_i,
     output logic                               grant_valid_o,
     output lmj_pkg::tag_t                      grant_tag_o,
@@ -23,6 +25,7 @@ module lmj_ctrl_records #(
     input  lmj_pkg::tag_event_t                loader_error_i,
     input  lmj_pkg::tag_event_t    [lmj_pkg::EccUnits-1:0] ecc_error_i,
     input  lmj_pkg::tag_event_t                drop_i,
+    input  logic                               untagged_last_i,
     input  logic                               buffer_release_i,
     input  logic                   [      1:0] buffer_release_id_i,
     input  lmj_pkg::tag_event_t                stripe_end_i,
@@ -34,7 +37,7 @@ module lmj_ctrl_records #(
     output lmj_pkg::tag_t                      ready_tag_o,
     input  logic                               ready_pop_i,
     output logic                               dropped_free_o,
-    output logic                               dropped_last_o,
+    output logic                   [      1:0] last_drop_ends_o,
     output logic                               busy_o
 );
 
@@ -146,6 +149,81 @@ module lmj_ctrl_records #(
     end
   end
 
+  // job end after a dropped last stripe
+  logic [Slots-1:0] current_q;
+  logic [Slots-1:0] blocking_q;
+  logic [Slots-1:0] blocking_d;
+  logic [Slots-1:0] mark;
+  logic [Slots-1:0] job_end_slot;
+  logic [Slots-1:0][Slots-1:0] waiting_q;
+  logic [Slots-1:0][Slots-1:0] waiting_now;
+  logic [Slots-1:0][Slots-1:0] waiting_d;
+  logic last_drop_tagged;
+  logic last_drop_alone;
+  logic [2:0] last_drop_ends;
+  logic [Slots-1:0] written;
+
+  // A dropped last stripe keeps its job open until its coefficient end, because the record
+  // holds a tag until then. Other dropped stripes have no packet left and do not hold it.
+  always_comb begin
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      blocking_q[slot] = records_q[slot].valid
+                       && (!records_q[slot].flags.dropped || records_q[slot].last_stripe);
+      blocking_d[slot] = records_d[slot].valid
+                       && (!records_d[slot].flags.dropped || records_d[slot].last_stripe);
+    end
+  end
+
+  // Ingest drops only stripes of the job it works on, so the records written since the latest
+  // START are the job of every last drop. The job is never found by its JOB_ID, which two jobs
+  // in flight can share.
+  assign last_drop_tagged = drop_i.valid && records_q[drop_i.tag].last_stripe;
+
+  always_comb begin
+    mark = '0;
+    if (!aborting_i && (last_drop_tagged || untagged_last_i)) begin
+      mark = current_q & blocking_q;
+      if (last_drop_tagged) begin
+        mark[drop_i.tag] = blocking_q[drop_i.tag];
+      end
+    end
+  end
+
+  // Every record of a waiting job holds the set of its job's records still blocking, itself
+  // included. The job ends in the clock that set empties, counted once by its lowest record.
+  always_comb begin
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      waiting_now[slot] = mark[slot] ? mark : waiting_q[slot];
+      waiting_d[slot] = blocking_d[slot] ? (waiting_now[slot] & blocking_d) : '0;
+      job_end_slot[slot] = !aborting_i && waiting_now[slot][slot]
+                         && ((waiting_now[slot] & blocking_d) == '0)
+                         && ((waiting_now[slot] & ((Slots'(1) << slot) - 1'b1)) == '0);
+    end
+  end
+
+  always_comb begin
+    written = '0;
+    if (rec_write_i) begin
+      written[rec_tag_i] = 1'b1;
+    end
+  end
+
+  assign last_drop_alone = !aborting_i && untagged_last_i && (mark == '0);
+  assign last_drop_ends  = 3'($countones(job_end_slot)) + 3'(last_drop_alone);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      current_q <= '0;
+      waiting_q <= '0;
+    end else if (clear_i || aborting_i) begin
+      current_q <= '0;
+      waiting_q <= '0;
+    end else begin
+      current_q <= job_start_i ? '0 : ((current_q & ~tag_free) | written);
+      waiting_q <= waiting_d;
+    end
+  end
+
   // next grant, lowest free tag and buffer
   logic grant_valid_q;
   tag_t grant_tag_q;
@@ -221,7 +299,7 @@ module lmj_ctrl_records #(
   end
   assign area_busy_o = area_busy_q;
   assign dropped_free_o = drop_done;
-  assign dropped_last_o = drop_done && done_record.last_stripe;
+  assign last_drop_ends_o = last_drop_ends[1:0];
   assign busy_o = (tag_busy_q != '0) || (ready_count != '0);
 
   logic unused_record;
@@ -249,6 +327,58 @@ module lmj_ctrl_records #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     buffer_release_i |-> buffer_busy_q[buffer_release_id_i])
   else $error("release of a free coefficient buffer");
+
+  // a waiting job takes no further stripe, and its records share one set
+  logic [Slots-1:0] waiting_member;
+  logic waiting_sets_ok;
+
+  always_comb begin
+    waiting_sets_ok = 1'b1;
+    for (int unsigned slot = 0; slot < Slots; slot++) begin
+      waiting_member[slot] = waiting_q[slot] != '0;
+      if (waiting_member[slot] && !waiting_q[slot][slot]) waiting_sets_ok = 1'b0;
+      for (int unsigned other = 0; other < Slots; other++) begin
+        if (waiting_q[slot][other] && waiting_q[other] != waiting_q[slot]) waiting_sets_ok = 1'b0;
+      end
+    end
+  end
+
+  assert_waiting_sets :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) waiting_sets_ok)
+  else $error("records of a waiting job disagree on its set");
+
+  assert_waiting_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (waiting_member & ~blocking_q) == '0)
+  else $error("a waiting job holds a free or dropped record");
+
+  assert_no_stripe_after_last_drop :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    rec_write_i |-> (current_q & waiting_member) == '0)
+  else $error("stripe recorded for a job whose last stripe was dropped");
+
+  assert_mark_fresh :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) (mark & waiting_member) == '0)
+  else $error("last stripe of a waiting job dropped again");
+
+  assert_last_drop_current :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    last_drop_tagged && !aborting_i |-> current_q[drop_i.tag])
+  else $error("last stripe dropped outside the job ingest works on");
+
+  // a waiting job ends in the clock that frees the last of its records
+  assert_end_at_free :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) job_end_slot != '0 |-> tag_free != '0)
+  else $error("waiting job ended without a record freed");
+
+  assert_end_count :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) last_drop_ends <= 3'd3)
+  else $error("more job ends in one clock than the count holds");
+
+  assert_stripe_end_live :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    stripe_end_i.valid |-> records_q[stripe_end_i.tag].valid
+                           && !records_q[stripe_end_i.tag].flags.dropped)
+  else $error("stripe end published for a free or dropped record");
 
   assert_area_free_on_take :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
