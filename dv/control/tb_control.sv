@@ -368,6 +368,65 @@ module tb;
     coef_done <= '0;
   endtask
 
+  // Events driven between clock edges. The job done interrupt (IRQ_ENABLE bit 1 alone) must
+  // rise exactly two clocks after the event: IRQ_STATUS takes the cause at the first edge and
+  // irq_o follows it at the second.
+  task automatic expect_job_done(input bit done, input string what);
+    @(negedge clk_i);
+    publish = 1'b0;
+    publish_stripe_end = 1'b0;
+    publish_job_end = 1'b0;
+    drop_valid = 1'b0;
+    drop_tagged = 1'b0;
+    drop_last = 1'b0;
+    coef_done = '0;
+    check(!irq, $sformatf("%s: no job done ahead of the event", what));
+    @(negedge clk_i);
+    if (done) check(irq, $sformatf("%s: job done raised", what));
+    else check(!irq, $sformatf("%s: job done still clear", what));
+  endtask
+
+  task automatic publish_packet(input tag_t tag, input bit stripe_end, input bit job_end,
+                                input bit done, input string what);
+    @(negedge clk_i);
+    publish = 1'b1;
+    publish_tag = tag;
+    publish_stripe_end = stripe_end;
+    publish_job_end = job_end;
+    expect_job_done(done, what);
+  endtask
+
+  task automatic drop_last_stripe(input bit with_tag, input tag_t tag, input bit done,
+                                  input string what);
+    @(negedge clk_i);
+    drop_valid = 1'b1;
+    drop_tagged = with_tag;
+    drop_tag = tag;
+    drop_last = 1'b1;
+    expect_job_done(done, what);
+  endtask
+
+  task automatic end_dropped_coefficients(input tag_t tag, input bit done, input string what);
+    @(negedge clk_i);
+    coef_done = '{valid: 1'b1, tag: tag, lpddr_error: 1'b0, saturated: 1'b0};
+    expect_job_done(done, what);
+  endtask
+
+  // a loaded stripe gives its coefficient buffer back, and the grant settles after it
+  task automatic release_coefficients(input logic [1:0] buffer);
+    release_buffer <= 1'b1;
+    release_id <= buffer;
+    @(posedge clk_i);
+    release_buffer <= 1'b0;
+    repeat (2) @(posedge clk_i);
+  endtask
+
+  task automatic expect_active(input bit active, input string what);
+    logic [31:0] status;
+    read_reg(12'h00c, status);
+    check(status[0] == active, $sformatf("%s: STATUS bit 0 %0d", what, status[0]));
+  endtask
+
   // lane model: a cube lands in the idle buffer a few clocks after dispatch
   cube_job_t jobs_seen[$];
   int unsigned lane_busy[Lanes];
@@ -1121,6 +1180,131 @@ module tb;
       check(value[1] && value[3] && value[0], "job done, drop and published interrupts");
       write_reg(12'h050, 32'h3f);
       write_reg(12'h020, 32'h5a);
+      write_reg(12'h018, stripes_register);
+    end
+
+    // A job ends only after every packet of its stripes that were not dropped is published. Its
+    // last stripe is dropped here while earlier stripes of the same job still wait for their
+    // packets, with both drop kinds, and IRQ_STATUS bit 1 must come with the last of those
+    // packets, or with the drop when nothing is left. Every record carries JOB_ID 0x5a, so two
+    // jobs in flight share it.
+    begin
+      tag_t first_tag;
+      tag_t second_tag;
+      tag_t last_tag;
+      tag_t later_tag;
+      tag_t later_last_tag;
+      logic [1:0] first_buffer;
+      logic [1:0] second_buffer;
+      logic [1:0] last_buffer;
+      logic [1:0] later_buffer;
+      logic [1:0] later_last_buffer;
+      logic [31:0] stripes_register;
+      logic [31:0] enable_register;
+      logic [2:0] buffers_held;
+      buffers_held = dut.u_records.buffer_busy_q;
+      read_reg(12'h018, stripes_register);
+      read_reg(12'h054, enable_register);
+      write_reg(12'h054, 32'h02);
+
+      // tagged drop of the third stripe, two earlier stripes still to publish
+      write_reg(12'h018, 32'd3);
+      expect_start(1'b1, "job whose tagged last stripe is dropped behind two stripes");
+      start_stripe(0, 1'b0, ModeFixedQuality, 0, 16, 8'd4, first_tag, first_buffer);
+      release_coefficients(first_buffer);
+      start_stripe(1, 1'b0, ModeFixedQuality, 0, 16, 8'd4, second_tag, second_buffer);
+      release_coefficients(second_buffer);
+      start_stripe(2, 1'b1, ModeFixedQuality, 0, 16, 8'd4, last_tag, last_buffer);
+      write_reg(12'h050, 32'h3f);
+      drop_last_stripe(1'b1, last_tag, 1'b0, "tagged last drop, two stripes pending");
+      end_dropped_coefficients(last_tag, 1'b0, "dropped last stripe's coefficient end, pending");
+      check(!records[last_tag].valid, "dropped last stripe freed at its coefficient end");
+      expect_active(1'b1, "two stripes of the job still to publish");
+      publish_packet(first_tag, 1'b0, 1'b0, 1'b0, "first stripe's first packet");
+      publish_packet(first_tag, 1'b1, 1'b0, 1'b0, "first stripe's last packet");
+      publish_packet(second_tag, 1'b0, 1'b0, 1'b0, "second stripe's first packet");
+      expect_active(1'b1, "one stripe of the job still to publish");
+      publish_packet(second_tag, 1'b1, 1'b0, 1'b1, "last packet of the last published stripe");
+      expect_active(1'b0, "job ended at its last published packet");
+      read_reg(12'h050, value);
+      check(value[3:0] == 4'b1011, $sformatf("IRQ_STATUS %02x after the deferred end", value));
+
+      // untagged drop of the second stripe, the first still to publish
+      write_reg(12'h018, 32'd2);
+      expect_start(1'b1, "job whose untagged last stripe is dropped behind one stripe");
+      start_stripe(0, 1'b0, ModeFixedQuality, 0, 16, 8'd4, first_tag, first_buffer);
+      release_coefficients(first_buffer);
+      write_reg(12'h050, 32'h3f);
+      drop_last_stripe(1'b0, '0, 1'b0, "untagged last drop, one stripe pending");
+      expect_active(1'b1, "untagged last drop waits for the first stripe");
+      publish_packet(first_tag, 1'b1, 1'b0, 1'b1, "first stripe's last packet ends the job");
+      expect_active(1'b0, "job ended after its untagged last drop");
+
+      // nothing left to publish: untagged at the drop, tagged at the coefficient end
+      expect_start(1'b1, "job whose first stripe is published before the untagged drop");
+      start_stripe(0, 1'b0, ModeFixedQuality, 0, 16, 8'd4, first_tag, first_buffer);
+      release_coefficients(first_buffer);
+      write_reg(12'h050, 32'h3f);
+      publish_packet(first_tag, 1'b1, 1'b0, 1'b0, "first stripe published in full");
+      drop_last_stripe(1'b0, '0, 1'b1, "untagged last drop with nothing pending");
+      expect_active(1'b0, "job ended at its untagged last drop");
+      expect_start(1'b1, "job whose first stripe is published before the tagged drop");
+      start_stripe(0, 1'b0, ModeFixedQuality, 0, 16, 8'd4, first_tag, first_buffer);
+      release_coefficients(first_buffer);
+      start_stripe(1, 1'b1, ModeFixedQuality, 0, 16, 8'd4, last_tag, last_buffer);
+      write_reg(12'h050, 32'h3f);
+      drop_last_stripe(1'b1, last_tag, 1'b0, "tagged last drop, first stripe pending");
+      publish_packet(first_tag, 1'b1, 1'b0, 1'b0, "first stripe published before the end");
+      expect_active(1'b1, "tagged last stripe still in the transform");
+      end_dropped_coefficients(last_tag, 1'b1, "coefficient end with nothing pending");
+      expect_active(1'b0, "job ended at the coefficient end of its last stripe");
+
+      // Two overlapping jobs of one JOB_ID. The first job's last stripe is dropped with a tag
+      // while its first stripe waits, and the second job's packets are published ahead of it.
+      expect_start(1'b1, "first of two overlapping jobs");
+      start_stripe(0, 1'b0, ModeFixedQuality, 0, 16, 8'd4, first_tag, first_buffer);
+      release_coefficients(first_buffer);
+      start_stripe(1, 1'b1, ModeFixedQuality, 0, 16, 8'd4, last_tag, last_buffer);
+      write_reg(12'h050, 32'h3f);
+      drop_last_stripe(1'b1, last_tag, 1'b0, "first job's tagged last drop");
+      expect_start(1'b1, "second overlapping job with the same JOB_ID");
+      start_stripe(0, 1'b0, ModeFixedQuality, 0, 16, 8'd4, later_tag, later_buffer);
+      release_coefficients(later_buffer);
+      end_dropped_coefficients(last_tag, 1'b0, "first job's dropped stripe passes the transform");
+      start_stripe(1, 1'b1, ModeFixedQuality, 0, 16, 8'd4, later_last_tag, later_last_buffer);
+      release_coefficients(later_last_buffer);
+      write_reg(12'h050, 32'h3f);
+      publish_packet(later_tag, 1'b1, 1'b0, 1'b0, "second job's first stripe published");
+      publish_packet(later_last_tag, 1'b0, 1'b0, 1'b0, "second job's packet ahead of its last");
+      expect_active(1'b1, "both overlapping jobs in flight");
+      publish_packet(first_tag, 1'b1, 1'b0, 1'b1, "first job's only published stripe");
+      expect_active(1'b1, "second job still in flight after the first ends");
+      write_reg(12'h050, 32'h3f);
+      publish_packet(later_last_tag, 1'b1, 1'b1, 1'b1, "second job's last packet");
+      expect_active(1'b0, "both overlapping jobs ended");
+
+      // The same with an untagged drop, and the second job ends first. The count shows the
+      // first job in flight until its own packet.
+      expect_start(1'b1, "first of two overlapping jobs, untagged drop");
+      start_stripe(0, 1'b0, ModeFixedQuality, 0, 16, 8'd4, first_tag, first_buffer);
+      release_coefficients(first_buffer);
+      write_reg(12'h050, 32'h3f);
+      drop_last_stripe(1'b0, '0, 1'b0, "first job's untagged last drop");
+      write_reg(12'h018, 32'd1);
+      expect_start(1'b1, "second overlapping job of one stripe");
+      start_stripe(0, 1'b1, ModeFixedQuality, 0, 16, 8'd4, later_tag, later_buffer);
+      release_coefficients(later_buffer);
+      write_reg(12'h050, 32'h3f);
+      publish_packet(later_tag, 1'b1, 1'b1, 1'b1, "second job's last packet");
+      expect_active(1'b1, "first job still waits for its stripe");
+      write_reg(12'h050, 32'h3f);
+      publish_packet(first_tag, 1'b1, 1'b0, 1'b1, "first job's stripe ends it");
+      expect_active(1'b0, "no job left in flight");
+      check(dut.u_records.tag_busy_q == '0 && dut.u_records.buffer_busy_q == buffers_held,
+            "every tag and buffer of these jobs free");
+
+      write_reg(12'h050, 32'h3f);
+      write_reg(12'h054, enable_register);
       write_reg(12'h018, stripes_register);
     end
 
