@@ -74,14 +74,28 @@ job. A write that sets START and ABORT together is
 taken as an abort and a refused START.
 
 STATUS bit 0 is high while a job is in flight. A job ends when its last
-packet is published, when its last stripe is dropped, or with a descriptor
-error. The first two set IRQ_STATUS bit 1. A last stripe dropped without a
-tag ends its job at the drop, and one dropped with a tag at its
-``coef_done_i``. Ends that arrive in one clock are counted apart, so one
-job's last packet and the next job's untagged last drop in the same clock
-end both jobs. Bit 2 is high when ingest, the transform, the cube path (loader,
+packet is published, after its last stripe is dropped, or with a descriptor
+error. The first two set IRQ_STATUS bit 1. Ends that arrive in one clock are
+counted apart, so one job's last packet and the next job's untagged last drop
+in the same clock end both jobs. Bit 2 is high when ingest, the transform, the cube path (loader,
 lanes, cube writer) and the packetizer report idle, no record slot is in use, no
 cube is being dispatched and no abort is draining.
+
+A job whose last stripe is dropped ends once no stripe of it that was not
+dropped holds a record, that is in the clock its last such stripe publishes
+its last packet (``publish_i`` with ``publish_stripe_end_i``). A last stripe
+dropped with a tag also keeps its job open until its ``coef_done_i``. With
+nothing left, the job ends at an untagged drop and at the ``coef_done_i`` of
+a tagged one. Control knows which records belong to the job because ingest
+drops only stripes of the job it works on. The records written since the
+latest accepted START form that job. When its last stripe is dropped (a
+tagged drop of a record with ``last_stripe``, or ``drop_valid_i`` with
+``drop_last_i`` and without ``drop_tagged_i``), each of those records that
+still holds packets is given the set of them, and the job ends in the clock
+that set becomes empty. Two jobs in flight can have the same JOB_ID, so the
+records' ``job`` field is not used. Several jobs can wait this way at once,
+each with its own set. ABORT clears the sets, so a job whose last stripe was
+dropped before the ABORT sets IRQ_STATUS bit 1 only when the drain ends.
 
 ABORT raises ``abort_o`` for one clock. Control stops granting stripes and
 dispatching cubes, clears the job count and logs reason 7. At least four
@@ -460,7 +474,7 @@ dispatch order, lane choice, the area rule, counters, the log and the
 interrupt (job done for a last stripe dropped without a tag and for one
 dropped with a tag, for the only stripe of a job dropped for want of a
 buffer while an earlier job holds all three, and for two jobs ending in one
-clock), the layout of two stripes recorded before a START with another
+clock), the job end after a dropped last stripe, the layout of two stripes recorded before a START with another
 layout, which must keep their own cube and slot addresses, LPDDR errors
 logged with the job and stripe of the record named by each unit's event
 (and not logged for an untagged error response alone), and 3,000 cap
@@ -551,6 +565,20 @@ until a packet waits for data ring room, then sets the ECC flag in its
 stripe's record. That packet and every later one of the stripe must carry
 trailer bit 1, because the packet has not started (Packetizer failures,
 P-1, now fixed).
+
+For the job end after a dropped last stripe, the testbench enables only
+IRQ_STATUS bit 1 and requires ``irq_o`` two clocks after the event that
+ends the job and not before. A job of three stripes whose last is dropped
+with a tag must end at the last packet of its second stripe, and not at its
+drop, its ``coef_done_i`` or the packets before. A job whose last stripe is
+dropped without a tag must end at the last packet of its first stripe. With
+every other stripe already published, the job ends at an untagged drop, and
+at the ``coef_done_i`` of a tagged one. Two overlapping jobs with the same
+JOB_ID are run twice. In the first run, the first job's last stripe is
+dropped with a tag and the second job's packets are published ahead of the
+first job's, and each job must end at its own last packet. In the second
+run, the drop is untagged and the second job ends first, and STATUS bit 0
+must stay set until the first job's packet.
 
 The control testbench also checks the packetizer as the tenth memory error
 source (its tag flags the record, and a lane's error in the same clock is
