@@ -1,7 +1,9 @@
 module lmj_apb_regs #(
     parameter lmj_pkg::cfg_t Cfg = lmj_pkg::DefaultCfg,
     parameter type apb_req_t = lmj_pkg::apb_req_t,
-    parameter type apb_rsp_t = lmj_pkg::apb_rsp_t
+    parameter type apb_rsp_t = lmj_pkg::apb_rsp_t,
+    parameter type map_req_t = lmj_pkg::map_req_t,
+    parameter type map_rsp_t = lmj_pkg::map_rsp_t
 ) (
     input  logic                    clk_i,
     input  logic                    rst_ni,
@@ -12,14 +14,16 @@ module lmj_apb_regs #(
     output lmj_ctrl_pkg::regs_t     regs_o,
     output lmj_ctrl_pkg::irq_t      irq_status_o,
     output logic                    start_o,
-    output logic                    abort_o
+    output logic                    abort_o,
+    output map_req_t                map_req_o,
+    input  map_rsp_t                map_rsp_i
 );
 
   import lmj_pkg::*;
   import lmj_ctrl_pkg::*;
 
   localparam reg_data_t EngineId = Cfg.engine_id;
-  localparam int unsigned RegWords = 32'(AddrStatLast) / 4 + 1;
+  localparam int unsigned RegWords = 32'(AddrBadpixData) / 4 + 1;
 
   // read-write storage
   reg_data_t job_bands_q;
@@ -38,6 +42,7 @@ module lmj_apb_regs #(
   reg_data_t desc_cons_q;
   reg_data_t irq_enable_q;
   reg_data_t idle_timeout_q;
+  logic [MapAddrWidth-1:0] badpix_index_q;
   irq_t irq_status_q;
 
   // one wait state, the access is decoded in its first clock
@@ -47,8 +52,10 @@ module lmj_apb_regs #(
   reg_data_t rdata_q;
   reg_data_t byte_mask;
   reg_addr_t addr;
+  map_req_t map_req_q;
+  logic map_done;
 
-  assign access = apb_req_i.psel && apb_req_i.penable && !ready_q;
+  assign access = apb_req_i.psel && apb_req_i.penable && !ready_q && !map_req_q.valid;
   assign addr   = apb_req_i.paddr;
 
   always_comb begin
@@ -116,6 +123,8 @@ module lmj_apb_regs #(
         read_value = observed_i.error_log;
       end
       AddrIdleTimeout: read_value = idle_timeout_q;
+      AddrBadpixIndex: read_value = reg_data_t'(badpix_index_q);
+      AddrBadpixData: read_value = '0;
       default: begin
         known = 1'b0;
         writable = 1'b0;
@@ -129,11 +138,18 @@ module lmj_apb_regs #(
     endcase
   end
 
+  // the bad-pixel map is reached only while the engine is idle
+  logic map_refused;
+  logic map_start;
   logic write_ok;
   logic write_error;
 
-  assign write_ok = access && apb_req_i.pwrite && known && writable;
-  assign write_error = apb_req_i.pwrite ? !(known && writable) : !known;
+  assign map_refused = ((addr == AddrBadpixIndex) || (addr == AddrBadpixData))
+                     && !observed_i.status.engine_idle;
+  assign map_start = access && (addr == AddrBadpixData) && !map_refused;
+  assign map_done = map_req_q.valid && map_rsp_i.done;
+  assign write_ok = access && apb_req_i.pwrite && known && writable && !map_refused;
+  assign write_error = (apb_req_i.pwrite ? !(known && writable) : !known) || map_refused;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -141,16 +157,38 @@ module lmj_apb_regs #(
       error_q <= 1'b0;
       rdata_q <= '0;
     end else begin
-      ready_q <= access;
+      ready_q <= (access && !map_start) || map_done;
       if (access) begin
         error_q <= write_error;
-        rdata_q <= (apb_req_i.pwrite || !known) ? '0 : read_value;
+        rdata_q <= (apb_req_i.pwrite || write_error) ? '0 : read_value;
+      end else if (map_done) begin
+        rdata_q <= map_req_q.write ? '0 : map_rsp_i.data;
       end
+    end
+  end
+
+  // A data access holds the bus until the map answers. PSTRB is not looked at, because the
+  // map takes whole words.
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      map_req_q <= '0;
+    end else if (map_start) begin
+      map_req_q.valid <= 1'b1;
+      map_req_q.write <= apb_req_i.pwrite;
+      map_req_q.index <= badpix_index_q;
+      map_req_q.data  <= apb_req_i.pwdata;
+    end else if (map_done) begin
+      map_req_q.valid <= 1'b0;
     end
   end
 
   // writes
   logic write_hit[RegWords];
+  reg_data_t index_written;
+
+  assign index_written = merge(
+      reg_data_t'(badpix_index_q), apb_req_i.pwdata, byte_mask, MaskBadpixIndex
+  );
 
   always_comb begin
     for (int unsigned index = 0; index < RegWords; index++) begin
@@ -176,6 +214,7 @@ module lmj_apb_regs #(
       desc_cons_q <= '0;
       irq_enable_q <= '0;
       idle_timeout_q <= '0;
+      badpix_index_q <= '0;
     end else begin
       if (write_hit[AddrJobBands/4]) begin
         job_bands_q <= merge(job_bands_q, apb_req_i.pwdata, byte_mask, MaskJobBands);
@@ -226,6 +265,11 @@ module lmj_apb_regs #(
       if (write_hit[AddrIdleTimeout/4]) begin
         idle_timeout_q <= merge(idle_timeout_q, apb_req_i.pwdata, byte_mask, '1);
       end
+      if (write_hit[AddrBadpixIndex/4]) begin
+        badpix_index_q <= index_written[MapAddrWidth-1:0];
+      end else if (map_done) begin
+        badpix_index_q <= badpix_index_q + 1'b1;
+      end
     end
   end
 
@@ -247,9 +291,11 @@ module lmj_apb_regs #(
   assign abort_o = write_hit[AddrCtrl/4] && apb_req_i.pstrb[0] && apb_req_i.pwdata[1];
 
   assign apb_rsp_o = '{pready: ready_q, prdata: rdata_q, pslverr: error_q};
+  assign map_req_o = map_req_q;
 
   assign regs_o = '{
           bands: job_bands_q[BandCountWidth-1:0],
+          badpix: job_mode_q[24],
           cube_cap: job_mode_q[23:16],
           quality_plane: job_mode_q[12:8],
           filter: job_mode_q[4],
@@ -273,10 +319,11 @@ module lmj_apb_regs #(
   assign irq_status_o = irq_status_q;
 
   logic unused_bits;
-  assign unused_bits = ^{apb_req_i.pprot, job_bands_q[31:BandCountWidth], job_mode_q[31:24],
+  assign unused_bits = ^{apb_req_i.pprot, job_bands_q[31:BandCountWidth], job_mode_q[31:25],
                          job_mode_q[15:13], job_mode_q[7:5], job_mode_q[3:2],
                          job_stripes_q[31:StripeNumWidth], job_id_q[31:JobWidth],
-                         desc_cons_q[31:16], irq_enable_q[31:IrqCauses]};
+                         desc_cons_q[31:16], irq_enable_q[31:IrqCauses],
+                         index_written[31:MapAddrWidth]};
 
 `ifndef SYNTHESIS
   assert_ready_one_clock :
@@ -294,6 +341,33 @@ module lmj_apb_regs #(
       {apb_req_i.paddr, apb_req_i.pwrite, apb_req_i.pwdata}
   ))
   else $error("apb request changed before pready");
+
+  assert_map_when_idle :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    map_start |-> observed_i.status.engine_idle)
+  else $error("map request raised while the engine is busy");
+
+  assert_map_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    map_req_o.valid && !map_rsp_i.done |=> map_req_o.valid && $stable(
+      map_req_o
+  ))
+  else $error("map request changed before done");
+
+  assert_map_done_requested :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) map_rsp_i.done |-> map_req_o.valid)
+  else $error("map done without a request");
+
+  assert_map_ready_after_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) map_done |=> apb_rsp_o.pready)
+  else $error("map access not completed in the clock after done");
+
+  assert_map_ready_only_after_done :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    apb_rsp_o.pready && (addr == AddrBadpixData) && !apb_rsp_o.pslverr |-> $past(
+      map_done
+  ))
+  else $error("map data access completed without the map's answer");
 
   assert_one_action :
   assert property (@(posedge clk_i) disable iff (!rst_ni) start_o |-> write_ok)

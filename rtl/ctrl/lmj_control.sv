@@ -2,6 +2,8 @@ module lmj_control #(
     parameter lmj_pkg::cfg_t Cfg = lmj_pkg::DefaultCfg,
     parameter type apb_req_t = lmj_pkg::apb_req_t,
     parameter type apb_rsp_t = lmj_pkg::apb_rsp_t,
+    parameter type map_req_t = lmj_pkg::map_req_t,
+    parameter type map_rsp_t = lmj_pkg::map_rsp_t,
     localparam int unsigned Slots = Cfg.record_slots,
     localparam int unsigned Lanes = Cfg.num_lanes
 ) (
@@ -43,6 +45,7 @@ module lmj_control #(
     input  logic                   [                  Lanes-1:0] cube_coded_i,
     input  logic                                                 sample_discarded_i,
     input  logic                                                 sample_filled_i,
+    input  logic                                                 sample_replaced_i,
     input  lmj_pkg::coef_done_t                                  coef_done_i,
     input  lmj_pkg::saturated_count_t                            saturated_i,
     input  lmj_pkg::tag_event_t                                  loader_error_i,
@@ -79,7 +82,9 @@ module lmj_control #(
     input  lmj_pkg::tag_t                                        packet_error_tag_i,
     input  logic                                                 desc_error_i,
     input  lmj_pkg::tag_t                                        desc_error_tag_i,
-    input  logic                                                 packetizer_idle_i
+    input  logic                                                 packetizer_idle_i,
+    output map_req_t                                             map_req_o,
+    input  map_rsp_t                                             map_rsp_i
 );
 
   import lmj_pkg::*;
@@ -100,7 +105,9 @@ module lmj_control #(
   lmj_apb_regs #(
       .Cfg      (Cfg),
       .apb_req_t(apb_req_t),
-      .apb_rsp_t(apb_rsp_t)
+      .apb_rsp_t(apb_rsp_t),
+      .map_req_t(map_req_t),
+      .map_rsp_t(map_rsp_t)
   ) u_regs (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
@@ -111,7 +118,9 @@ module lmj_control #(
       .regs_o      (regs),
       .irq_status_o(irq_status),
       .start_o     (start_write),
-      .abort_o     (abort_write)
+      .abort_o     (abort_write),
+      .map_req_o   (map_req_o),
+      .map_rsp_i   (map_rsp_i)
   );
 
   // job registers checked ahead of start
@@ -208,6 +217,7 @@ module lmj_control #(
         context_q.budget <= regs.budget;
         context_q.quality_plane <= regs.quality_plane;
         context_q.cube_cap <= regs.cube_cap;
+        context_q.badpix <= regs.badpix;
         context_q.layout <= '{
             coef_base: regs.coef_base,
             stream_base: regs.stream_base,
@@ -502,6 +512,7 @@ module lmj_control #(
     stat_step[StatTruncated] = CounterWidth'(publish_i && publish_truncated_i);
     stat_step[StatOverlong] = CounterWidth'(publish_i && publish_overlong_i);
     stat_step[StatSaturated] = CounterWidth'(saturated_i);
+    stat_step[StatReplaced] = CounterWidth'(sample_replaced_i);
   end
 
   // The steps are registered before the adders, because some come straight from the mass

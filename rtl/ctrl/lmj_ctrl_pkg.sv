@@ -31,18 +31,21 @@ package lmj_ctrl_pkg;
   localparam reg_addr_t AddrErrorLog = 12'h058;
   localparam reg_addr_t AddrIdleTimeout = 12'h05c;
   localparam reg_addr_t AddrStatFirst = 12'h060;
-  localparam reg_addr_t AddrStatLast = 12'h0a0;
+  localparam reg_addr_t AddrStatLast = 12'h0a4;
+  localparam reg_addr_t AddrBadpixIndex = 12'h0a8;
+  localparam reg_addr_t AddrBadpixData = 12'h0ac;
 
   localparam reg_data_t Version = 32'h0001_0000;
 
   // stored bits of the read-write registers
   localparam reg_data_t MaskJobBands = 32'h0000_01ff;
-  localparam reg_data_t MaskJobMode = 32'h00ff_1f13;
+  localparam reg_data_t MaskJobMode = 32'h01ff_1f13;
   localparam reg_data_t MaskJobStripes = 32'h0000_ffff;
   localparam reg_data_t MaskJobId = 32'h0000_00ff;
   localparam reg_data_t MaskPage = 32'hffff_f000;
   localparam reg_data_t MaskWord = 32'hffff_fff0;
   localparam reg_data_t MaskDescIndex = 32'h0000_ffff;
+  localparam reg_data_t MaskBadpixIndex = 32'h0000_0fff;
 
   // reset values
   localparam reg_data_t ResetJobBands = 32'd16;
@@ -93,7 +96,7 @@ package lmj_ctrl_pkg;
   } error_log_t;
 
   // statistics counters in register order
-  localparam int unsigned Stats = 17;
+  localparam int unsigned Stats = 18;
   localparam int unsigned StatDiscarded = 0;
   localparam int unsigned StatFilled = 1;
   localparam int unsigned StatDropped = 2;
@@ -111,6 +114,7 @@ package lmj_ctrl_pkg;
   localparam int unsigned StatTruncated = 14;
   localparam int unsigned StatOverlong = 15;
   localparam int unsigned StatSaturated = 16;
+  localparam int unsigned StatReplaced = 17;
 
   typedef logic [Stats-1:0][ApbDataWidth-1:0] stats_t;
 
@@ -126,6 +130,7 @@ package lmj_ctrl_pkg;
   // programmed registers
   typedef struct packed {
     logic [BandCountWidth-1:0] bands;
+    logic badpix;
     logic [7:0] cube_cap;
     logic [PlaneWidth-1:0] quality_plane;
     logic filter;
