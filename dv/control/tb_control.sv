@@ -84,6 +84,9 @@ module tb;
   logic desc_error;
   tag_t desc_error_tag;
   logic packetizer_idle;
+  logic sample_replaced;
+  map_req_t map_req;
+  map_rsp_t map_rsp = '0;
 
   lmj_control #(
       .Cfg(Cfg)
@@ -126,6 +129,7 @@ module tb;
       .ingest_log_stripe_i  (log_stripe),
       .sample_discarded_i   (discarded),
       .sample_filled_i      (filled),
+      .sample_replaced_i    (sample_replaced),
       .coef_done_i          (coef_done),
       .saturated_i          (saturated),
       .loader_error_i       (loader_error),
@@ -162,7 +166,9 @@ module tb;
       .packet_error_tag_i   (packet_error_tag),
       .desc_error_i         (desc_error),
       .desc_error_tag_i     (desc_error_tag),
-      .packetizer_idle_i    (packetizer_idle)
+      .packetizer_idle_i    (packetizer_idle),
+      .map_req_o            (map_req),
+      .map_rsp_i            (map_rsp)
   );
 
   // share unit alone, against the reference
@@ -201,9 +207,9 @@ module tb;
   endfunction
 
   // apb master
-  task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
-                     input logic [3:0] strb, output logic [31:0] rdata, output logic error);
-    int unsigned waits;
+  task automatic apb_access(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                            input logic [3:0] strb, output logic [31:0] rdata,
+                            output logic error, output int unsigned waits);
     apb_req.paddr <= addr;
     apb_req.pwrite <= write;
     apb_req.pwdata <= wdata;
@@ -220,10 +226,16 @@ module tb;
     end
     rdata = apb_rsp.prdata;
     error = apb_rsp.pslverr;
-    check(waits == 1, $sformatf("one wait state at %03x", addr));
     apb_req.psel <= 1'b0;
     apb_req.penable <= 1'b0;
     @(posedge clk_i);
+  endtask
+
+  task automatic apb(input bit write, input logic [11:0] addr, input logic [31:0] wdata,
+                     input logic [3:0] strb, output logic [31:0] rdata, output logic error);
+    int unsigned waits;
+    apb_access(write, addr, wdata, strb, rdata, error, waits);
+    check(waits == 1, $sformatf("one wait state at %03x", addr));
   endtask
 
   task automatic write_reg(input logic [11:0] addr, input logic [31:0] value);
@@ -258,7 +270,7 @@ module tb;
       '{12'h004, 32'h0001_0000, 32'h0, 0},
       '{12'h00c, 32'h0000_0006, 32'h0, 0},
       '{12'h010, 32'd16, 32'h0000_01ff, 1},
-      '{12'h014, 32'h0008_0000, 32'h00ff_1f13, 1},
+      '{12'h014, 32'h0008_0000, 32'h01ff_1f13, 1},
       '{12'h018, 32'd1, 32'h0000_ffff, 1},
       '{12'h01c, 32'd0, 32'hffff_ffff, 1},
       '{12'h020, 32'd0, 32'h0000_00ff, 1},
@@ -293,7 +305,9 @@ module tb;
       '{12'h094, 32'd0, 32'h0, 0},
       '{12'h098, 32'd0, 32'h0, 0},
       '{12'h09c, 32'd0, 32'h0, 0},
-      '{12'h0a0, 32'd0, 32'h0, 0}
+      '{12'h0a0, 32'd0, 32'h0, 0},
+      '{12'h0a4, 32'd0, 32'h0, 0},
+      '{12'h0a8, 32'd0, 32'h0000_0fff, 1}
   };
 
   task automatic expect_start(input bit accepted, input string what, input logic [7:0] reason = 8'd6);
@@ -355,6 +369,7 @@ module tb;
     record.coef_buffer = buffer;
     record.stream_area = stripe[0];
     record.layout = job_rec.layout;
+    record.badpix = job_rec.badpix;
     rec_write <= 1'b1;
     rec_tag <= tag;
     rec <= record;
@@ -427,6 +442,62 @@ module tb;
     check(status[0] == active, $sformatf("%s: STATUS bit 0 %0d", what, status[0]));
   endtask
 
+  // Bad-pixel map model. It answers a request 1 to 4 clocks after the request rises, with a
+  // word of the map for a read and a random word for a write, whose data the DUT must not show.
+  generator map_rng;
+  logic [31:0] map_words[MapWords];
+  int unsigned map_requests = 0;
+  int unsigned map_wait = 0;
+  int unsigned map_timing_errors = 0;
+  logic map_done_seen = 1'b0;
+
+  always @(posedge clk_i) begin
+    if (!rst_ni) begin
+      map_rsp <= '0;
+      map_wait = 0;
+    end else if (map_rsp.done) begin
+      map_rsp <= '0;
+    end else if (map_req.valid) begin
+      if (map_wait == 0) begin
+        map_wait = 1 + map_rng.below(4);
+        map_requests++;
+      end
+      map_wait--;
+      if (map_wait == 0) begin
+        map_rsp.done <= 1'b1;
+        map_rsp.data <= map_req.write ? map_rng.next() : map_words[map_req.index];
+        if (map_req.write) map_words[map_req.index] = map_req.data;
+      end
+    end
+  end
+
+  // PREADY of a BADPIX_DATA access that is not refused comes exactly in the clock after done
+  always @(posedge clk_i) begin
+    if (rst_ni && map_done_seen != (apb_rsp.pready && apb_req.paddr == 12'h0ac
+                                    && !apb_rsp.pslverr)) begin
+      map_timing_errors++;
+    end
+    map_done_seen <= map_rsp.done;
+  end
+
+  task automatic map_access(input bit write, input logic [31:0] wdata, input logic [3:0] strb,
+                            output logic [31:0] rdata, input string what);
+    logic error;
+    int unsigned waits;
+    apb_access(write, 12'h0ac, wdata, strb, rdata, error, waits);
+    check(!error, $sformatf("%s: BADPIX_DATA access accepted", what));
+    check(waits >= 3 && waits <= 6, $sformatf("%s: %0d wait states", what, waits));
+    if (write) check(rdata == '0, $sformatf("%s: write reads 0", what));
+  endtask
+
+  task automatic expect_refused(input bit write, input logic [11:0] addr, input string what);
+    logic [31:0] rdata;
+    logic error;
+    apb(write, addr, 32'hffff_ffff, 4'hf, rdata, error);
+    if (write) check(error && rdata == '0, $sformatf("%s: write of %03x refused", what, addr));
+    else check(error && rdata == '0, $sformatf("%s: read of %03x refused", what, addr));
+  endtask
+
   // lane model: a cube lands in the idle buffer a few clocks after dispatch
   cube_job_t jobs_seen[$];
   int unsigned lane_busy[Lanes];
@@ -453,10 +524,12 @@ module tb;
     logic [1:0] buffers[$];
     tag_t tag;
     logic [1:0] buffer;
-    static logic [11:0] holes[6] = '{12'h0a4, 12'h0a8, 12'h100, 12'hffc, 12'h002, 12'h011};
+    static logic [11:0] holes[6] = '{12'h0b0, 12'h0b4, 12'h100, 12'hffc, 12'h002, 12'h011};
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng = new(seed);
+    map_rng = new(seed + 32'h0bad_0000);
+    foreach (map_words[index]) map_words[index] = map_rng.next();
     apb_req = '0;
     ingest_idle = 1'b1;
     dwt_idle = 1'b1;
@@ -506,6 +579,7 @@ module tb;
     desc_error = 1'b0;
     desc_error_tag = '0;
     packetizer_idle = 1'b1;
+    sample_replaced = 1'b0;
     share_start = 1'b0;
     share_budget = '0;
     share_bands = '0;
@@ -1513,6 +1587,157 @@ module tb;
       expect_reg(12'h098, 32'hffff_ffff, "truncated count saturates");
       expect_reg(12'h09c, 32'hffff_ffff, "overlong count saturates");
       expect_reg(12'h0a0, 32'hffff_ffff, "saturated count saturates");
+    end
+
+    // bad-pixel map through BADPIX_INDEX and BADPIX_DATA, on an idle engine
+    begin
+      logic [31:0] expected[MapWords];
+      logic [31:0] snapshot[MapWords];
+      logic [31:0] data;
+      logic [11:0] base;
+      int unsigned requests_before;
+      bit map_ok;
+      read_reg(12'h00c, value);
+      check(value[2], "engine idle before the map accesses");
+      foreach (map_words[index]) expected[index] = map_words[index];
+
+      // 40 words written from a random index, then read back from it
+      base = 12'(16 + rng.below(3000));
+      requests_before = map_requests;
+      write_reg(12'h0a8, 32'(base));
+      expect_reg(12'h0a8, 32'(base), "index written");
+      for (int unsigned word = 0; word < 40; word++) begin
+        data = rng.next();
+        // one write with a single byte strobe still replaces the whole word
+        map_access(1'b1, data, (word == 7) ? 4'h1 : 4'hf, value, $sformatf("map write %0d", word));
+        expected[base+12'(word)] = data;
+      end
+      expect_reg(12'h0a8, 32'(base) + 32'd40, "index stepped by every write");
+      map_ok = 1'b1;
+      foreach (map_words[index]) if (map_words[index] !== expected[index]) map_ok = 1'b0;
+      check(map_ok, "map words written at the index, one after another, and nowhere else");
+      write_reg(12'h0a8, 32'(base));
+      for (int unsigned word = 0; word < 40; word++) begin
+        map_access(1'b0, 32'hdead_beef, 4'h0, data, $sformatf("map read %0d", word));
+        check(data == expected[base+12'(word)], $sformatf(
+              "map word %0d reads %08x, written %08x", base + 12'(word), data,
+              expected[base+12'(word)]));
+      end
+      expect_reg(12'h0a8, 32'(base) + 32'd40, "index stepped by every read");
+      check(map_requests == requests_before + 80, $sformatf(
+            "one map request per data access, %0d", map_requests - requests_before));
+
+      // the index wraps from 4,095 to 0
+      write_reg(12'h0a8, 32'd4094);
+      for (int unsigned word = 0; word < 3; word++) begin
+        data = rng.next();
+        map_access(1'b1, data, 4'hf, value, $sformatf("map write %0d at the wrap", word));
+        expected[(4094+word)%4096] = data;
+      end
+      expect_reg(12'h0a8, 32'd1, "index wrapped past 4,095");
+      check(map_words[4094] == expected[4094] && map_words[4095] == expected[4095]
+            && map_words[0] == expected[0], "words 4,094, 4,095 and 0 written");
+      write_reg(12'h0a8, 32'd4095);
+      map_access(1'b0, '0, 4'h0, data, "map read of word 4,095");
+      check(data == expected[4095], "word 4,095 read back");
+      map_access(1'b0, '0, 4'h0, data, "map read of word 0 after the wrap");
+      check(data == expected[0], "word 0 read back after the wrap");
+      expect_reg(12'h0a8, 32'd1, "index wrapped on a read");
+
+      // byte strobes of BADPIX_INDEX
+      write_reg(12'h0a8, 32'h0000_0abc);
+      apb(1'b1, 12'h0a8, 32'hffff_ffff, 4'h2, value, error);
+      check(!error, "index written with byte strobe 1");
+      expect_reg(12'h0a8, 32'h0000_0fbc, "byte strobe 1 writes bits 11:8 alone");
+      apb(1'b1, 12'h0a8, 32'h5555_5512, 4'h1, value, error);
+      expect_reg(12'h0a8, 32'h0000_0f12, "byte strobe 0 writes bits 7:0 alone");
+      apb(1'b1, 12'h0a8, 32'h0000_0000, 4'hc, value, error);
+      expect_reg(12'h0a8, 32'h0000_0f12, "upper byte strobes leave the index");
+      apb(1'b1, 12'h0a8, 32'h0000_0000, 4'h0, value, error);
+      expect_reg(12'h0a8, 32'h0000_0f12, "no byte strobe leaves the index");
+      check(map_timing_errors == 0, $sformatf(
+            "%0d clocks with PREADY and the map's done out of step", map_timing_errors));
+
+      // refused while a job runs, with ingest busy, and while a record is held
+      foreach (map_words[index]) snapshot[index] = map_words[index];
+      requests_before = map_requests;
+      write_reg(12'h0a8, 32'h0000_0123);
+      expect_start(1'b1, "job during which the map is refused");
+      ingest_idle = 1'b0;
+      read_reg(12'h00c, value);
+      check(value[0] && !value[2], "job in flight, engine busy");
+      expect_refused(1'b0, 12'h0a8, "job running");
+      expect_refused(1'b1, 12'h0a8, "job running");
+      expect_refused(1'b0, 12'h0ac, "job running");
+      expect_refused(1'b1, 12'h0ac, "job running");
+      ingest_idle = 1'b1;
+      start_stripe(0, 1'b0, ModeLossless, 0, 16, 8'd4, tag, buffer);
+      read_reg(12'h00c, value);
+      check(!value[2], "engine busy while a record is held");
+      expect_refused(1'b0, 12'h0a8, "record held");
+      expect_refused(1'b1, 12'h0a8, "record held");
+      expect_refused(1'b0, 12'h0ac, "record held");
+      expect_refused(1'b1, 12'h0ac, "record held");
+      pulse_abort_and_drain();
+      read_reg(12'h00c, value);
+      check(value[2] && !value[0], "engine idle again after the abort");
+      expect_reg(12'h0a8, 32'h0000_0123, "refused accesses leave the index");
+      check(map_requests == requests_before, "refused accesses raise no map request");
+      map_ok = 1'b1;
+      foreach (map_words[index]) if (map_words[index] !== snapshot[index]) map_ok = 1'b0;
+      check(map_ok, "refused accesses leave the map");
+      map_access(1'b0, '0, 4'h0, data, "map read after the job");
+      check(data == expected[12'h123], "map word at the index read after the job");
+      expect_reg(12'h0a8, 32'h0000_0124, "index stepped after the job");
+      check(map_timing_errors == 0, "PREADY and the map's done in step after the refusals");
+    end
+
+    // STAT_REPLACED counts one sample a clock and saturates
+    sample_replaced <= 1'b1;
+    repeat (6) @(posedge clk_i);
+    sample_replaced <= 1'b0;
+    @(posedge clk_i);
+    sample_replaced <= 1'b1;
+    @(posedge clk_i);
+    sample_replaced <= 1'b0;
+    repeat (2) @(posedge clk_i);
+    expect_reg(12'h0a4, 32'd7, "replaced samples counted");
+    begin
+      lmj_ctrl_pkg::stats_t near_full;
+      near_full = dut.stats_q;
+      near_full[lmj_ctrl_pkg::StatReplaced] = 32'hffff_fffd;
+      @(negedge clk_i);
+      force dut.stats_q = near_full;
+      @(negedge clk_i);
+      release dut.stats_q;
+      sample_replaced <= 1'b1;
+      repeat (5) @(posedge clk_i);
+      sample_replaced <= 1'b0;
+      repeat (2) @(posedge clk_i);
+      expect_reg(12'h0a4, 32'hffff_ffff, "replaced count saturates");
+    end
+
+    // JOB_MODE bit 24 goes into the job context and every record of that job only
+    begin
+      tag_t badpix_tag;
+      tag_t later_tag;
+      logic [1:0] badpix_buffer;
+      logic [1:0] later_buffer;
+      write_reg(12'h014, 32'h0108_0000);
+      expect_reg(12'h014, 32'h0108_0000, "JOB_MODE bit 24 stored");
+      check(!job_rec.badpix, "bit 24 waits for START");
+      expect_start(1'b1, "job with bad-pixel replacement");
+      check(job_rec.badpix, "bit 24 copied into the job context at START");
+      start_stripe(0, 1'b0, ModeLossless, 0, 16, 8'd4, badpix_tag, badpix_buffer);
+      check(records[badpix_tag].badpix, "record of the job carries bit 24");
+      write_reg(12'h014, 32'h0008_0000);
+      check(job_rec.badpix, "a JOB_MODE write leaves the running job's context");
+      expect_start(1'b1, "later job without bad-pixel replacement");
+      check(!job_rec.badpix, "later START clears the context bit");
+      start_stripe(0, 1'b1, ModeLossless, 0, 16, 8'd4, later_tag, later_buffer);
+      check(!records[later_tag].badpix, "record of the later job without bit 24");
+      check(records[badpix_tag].badpix, "earlier record keeps bit 24");
+      pulse_abort_and_drain();
     end
 
     expect_reg(12'h084, stripes_published, "stripes counted at their last packet");
