@@ -14,6 +14,11 @@ module tb;
     input int unsigned plane,
     input int unsigned cap
   );
+  import "DPI-C" function int unsigned tb_regs_badpix(
+    input int unsigned band,
+    input int unsigned pixel,
+    input int which
+  );
   import "DPI-C" function int unsigned tb_regs_log_field(
     input int unsigned value,
     input int which
@@ -44,6 +49,8 @@ module tb;
   irq_t irq_status;
   logic start;
   logic abort;
+  map_req_t map_req;
+  map_rsp_t map_rsp = '0;
 
   lmj_apb_regs #(
       .Cfg(Cfg)
@@ -57,8 +64,25 @@ module tb;
       .regs_o      (regs),
       .irq_status_o(irq_status),
       .start_o     (start),
-      .abort_o     (abort)
+      .abort_o     (abort),
+      .map_req_o   (map_req),
+      .map_rsp_i   (map_rsp)
   );
+
+  // map words written through the bus, answered one clock after the request
+  logic [31:0] map_words[MapWords];
+  int unsigned map_requests = 0;
+
+  always @(posedge clk_i) begin
+    if (map_rsp.done) begin
+      map_rsp <= '0;
+    end else if (map_req.valid) begin
+      map_requests++;
+      map_rsp.done <= 1'b1;
+      map_rsp.data <= map_req.write ? '0 : map_words[map_req.index];
+      if (map_req.write) map_words[map_req.index] = map_req.data;
+    end
+  end
 
   int unsigned passed = 0;
   int unsigned failed = 0;
@@ -184,7 +208,9 @@ module tb;
     expect_macro("LMJ_IRQ_ENABLE", 32'(AddrIrqEnable));
     expect_macro("LMJ_ERROR_LOG", 32'(AddrErrorLog));
     expect_macro("LMJ_IDLE_TIMEOUT", 32'(AddrIdleTimeout));
-    expect_macro("LMJ_STAT_SATURATED", 32'(AddrStatLast));
+    expect_macro("LMJ_STAT_REPLACED", 32'(AddrStatLast));
+    expect_macro("LMJ_BADPIX_INDEX", 32'(AddrBadpixIndex));
+    expect_macro("LMJ_BADPIX_DATA", 32'(AddrBadpixData));
   endtask
 
   // statistics counters, each read at its own offset
@@ -208,7 +234,8 @@ module tb;
         "LMJ_STAT_MASS_ERRORS",
         "LMJ_STAT_TRUNCATED",
         "LMJ_STAT_OVERLONG",
-        "LMJ_STAT_SATURATED"
+        "LMJ_STAT_SATURATED",
+        "LMJ_STAT_REPLACED"
     };
     indices = '{
         StatDiscarded,
@@ -227,7 +254,8 @@ module tb;
         StatMassErrors,
         StatTruncated,
         StatOverlong,
-        StatSaturated
+        StatSaturated,
+        StatReplaced
     };
     for (int unsigned stat = 0; stat < Stats; stat++) begin
       observed.stats[stat] = 32'h5100_0000 + stat;
@@ -271,6 +299,9 @@ module tb;
     expect_read("LMJ_IRQ_STATUS", '0, "reset");
     expect_read("LMJ_IRQ_ENABLE", '0, "reset");
     expect_read("LMJ_IDLE_TIMEOUT", '0, "reset");
+    observed.status.engine_idle = 1'b1;
+    expect_read("LMJ_BADPIX_INDEX", '0, "reset");
+    observed.status.engine_idle = 1'b0;
 
     // the idle engine's STATUS comes from control, so only its bits are checked here
     check(macro("LMJ_STATUS_RESET") == (macro("LMJ_STATUS_INGEST_IDLE") | macro(
@@ -281,13 +312,14 @@ module tb;
   task automatic check_masks();
     logic [31:0] job_mode_mask;
     job_mode_mask = macro("LMJ_MODE_MASK") | macro("LMJ_FILTER_MASK") |
-        macro("LMJ_QUALITY_PLANE_MASK") | macro("LMJ_CUBE_CAP_MASK");
+        macro("LMJ_QUALITY_PLANE_MASK") | macro("LMJ_CUBE_CAP_MASK") | macro("LMJ_BADPIX_ENABLE");
     expect_macro("LMJ_JOB_BANDS_MASK", MaskJobBands);
     expect_macro("LMJ_JOB_STRIPES_MASK", MaskJobStripes);
     expect_macro("LMJ_JOB_ID_MASK", MaskJobId);
     expect_macro("LMJ_DESC_INDEX_MASK", MaskDescIndex);
     expect_macro("LMJ_LPDDR_ALIGN_MASK", MaskPage);
     expect_macro("LMJ_RING_ALIGN_MASK", MaskWord);
+    expect_macro("LMJ_BADPIX_INDEX_MASK", MaskBadpixIndex);
     check(job_mode_mask == MaskJobMode, $sformatf(
           "JOB_MODE field masks make %08x, the RTL stores %08x", job_mode_mask, MaskJobMode));
 
@@ -301,6 +333,10 @@ module tb;
     expect_read("LMJ_JOB_ID", macro("LMJ_JOB_ID_MASK"), "all ones written");
     reg_write("LMJ_DESC_CONS", '1);
     expect_read("LMJ_DESC_CONS", macro("LMJ_DESC_INDEX_MASK"), "all ones written");
+    observed.status.engine_idle = 1'b1;
+    reg_write("LMJ_BADPIX_INDEX", '1);
+    expect_read("LMJ_BADPIX_INDEX", macro("LMJ_BADPIX_INDEX_MASK"), "all ones written");
+    observed.status.engine_idle = 1'b0;
     reg_write("LMJ_IRQ_ENABLE", '1);
     expect_read("LMJ_IRQ_ENABLE", macro("LMJ_IRQ_ALL"), "all ones written");
     foreach (lpddr_names[index]) begin
@@ -359,6 +395,14 @@ module tb;
           regs.cube_cap
           ));
     end
+    check(macro("LMJ_BADPIX_ENABLE") == 32'h1 << macro("LMJ_BADPIX_ENABLE_SHIFT"),
+          "bad-pixel enable shift and mask");
+    reg_write("LMJ_JOB_MODE", tb_regs_job_mode(32'(ModeFixedRate), 32'(Filter53), 3, 8) | macro(
+              "LMJ_BADPIX_ENABLE"));
+    check(regs.badpix && regs.mode == ModeFixedRate && regs.cube_cap == 8,
+          "LMJ_BADPIX_ENABLE with the other fields");
+    reg_write("LMJ_JOB_MODE", tb_regs_job_mode(32'(ModeFixedRate), 32'(Filter53), 3, 8));
+    check(!regs.badpix, "JOB_MODE without LMJ_BADPIX_ENABLE");
     reg_write("LMJ_JOB_BANDS", 192);
     check(regs.bands == 192, "band count bits");
     reg_write("LMJ_JOB_STRIPES", 32'hBEEF);
@@ -382,6 +426,7 @@ module tb;
     expect_macro("LMJ_COEF_CUBE_BYTES", CubeBytes);
     expect_macro("LMJ_STREAM_SLOTS", 2 * Cfg.max_bands);
     expect_macro("LMJ_SLOT_HULL_BYTES", Cfg.hull_record_bytes);
+    expect_macro("LMJ_BADPIX_WORDS", MapWords);
     check(lmj_pkt_pkg::HullBytes == Cfg.hull_record_bytes, "packetizer's hull record size");
     check(~macro("LMJ_LPDDR_ALIGN_MASK") + 1 == lmj_pkt_pkg::PageBytes, "LPDDR alignment");
   endtask
@@ -540,6 +585,45 @@ module tb;
     failed += model_failed;
   endtask
 
+  // Element (b, p) of the bad-pixel map is bit p mod 32 of word 16b + p / 32, and the map is
+  // reached through the header's offsets on an idle engine.
+  task automatic check_badpix_map();
+    bit layout_ok;
+    logic [31:0] word;
+    logic [31:0] rdata;
+    logic [31:0] address;
+    logic error;
+    int unsigned requests_before;
+    layout_ok = 1'b1;
+    for (int unsigned band = 0; band < Cfg.max_bands; band++) begin
+      for (int unsigned pixel = 0; pixel < Cfg.strip_pixels; pixel++) begin
+        if (tb_regs_badpix(band, pixel, 0) != 16 * band + pixel / 32) layout_ok = 1'b0;
+        if (tb_regs_badpix(band, pixel, 1) != 32'h1 << (pixel % 32)) layout_ok = 1'b0;
+      end
+    end
+    check(layout_ok, "LMJ_BADPIX_WORD and LMJ_BADPIX_BIT place every element of the map");
+    word = tb_regs_badpix(Cfg.max_bands - 1, Cfg.strip_pixels - 1, 0);
+    check(word == macro("LMJ_BADPIX_WORDS") - 1, "the last element is in the last map word");
+
+    observed.status.engine_idle = 1'b1;
+    requests_before = map_requests;
+    word = tb_regs_badpix(37, 301, 0);
+    reg_write("LMJ_BADPIX_INDEX", word);
+    reg_write("LMJ_BADPIX_DATA", tb_regs_badpix(37, 301, 1));
+    check(map_words[word] == tb_regs_badpix(37, 301, 1), "element (37, 301) set through the bus");
+    expect_read("LMJ_BADPIX_INDEX", word + 1, "stepped by the data write");
+    reg_write("LMJ_BADPIX_INDEX", word);
+    expect_read("LMJ_BADPIX_DATA", tb_regs_badpix(37, 301, 1), "map word read back");
+    check(map_requests == requests_before + 2, "one map request per data access");
+    observed.status.engine_idle = 1'b0;
+    address = macro("LMJ_BADPIX_DATA");
+    apb(1'b0, address[11:0], '0, rdata, error);
+    check(error && map_requests == requests_before + 2, "map read refused on a busy engine");
+    observed.status.engine_idle = 1'b1;
+    expect_read("LMJ_BADPIX_INDEX", word + 1, "refused access leaves the index");
+    observed.status.engine_idle = 1'b0;
+  endtask
+
   initial begin
     apb_req  = '0;
     observed = '0;
@@ -556,6 +640,7 @@ module tb;
     check_limits();
     check_control_bits();
     check_error_log();
+    check_badpix_map();
     check_packets();
     check(tb_regs_unasked() == 0, "every header macro of the table checked");
 

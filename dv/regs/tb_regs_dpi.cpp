@@ -60,6 +60,9 @@ Macro macros[] = {
     LMJ_ENTRY(LMJ_STAT_TRUNCATED),
     LMJ_ENTRY(LMJ_STAT_OVERLONG),
     LMJ_ENTRY(LMJ_STAT_SATURATED),
+    LMJ_ENTRY(LMJ_STAT_REPLACED),
+    LMJ_ENTRY(LMJ_BADPIX_INDEX),
+    LMJ_ENTRY(LMJ_BADPIX_DATA),
     LMJ_ENTRY(LMJ_ID_VALUE),
     LMJ_ENTRY(LMJ_VERSION_VALUE),
     LMJ_ENTRY(LMJ_STATUS_RESET),
@@ -93,6 +96,10 @@ Macro macros[] = {
     LMJ_ENTRY(LMJ_QUALITY_PLANE_MASK),
     LMJ_ENTRY(LMJ_CUBE_CAP_SHIFT),
     LMJ_ENTRY(LMJ_CUBE_CAP_MASK),
+    LMJ_ENTRY(LMJ_BADPIX_ENABLE_SHIFT),
+    LMJ_ENTRY(LMJ_BADPIX_ENABLE),
+    LMJ_ENTRY(LMJ_BADPIX_WORDS),
+    LMJ_ENTRY(LMJ_BADPIX_INDEX_MASK),
     LMJ_ENTRY(LMJ_JOB_STRIPES_MASK),
     LMJ_ENTRY(LMJ_JOB_ID_MASK),
     LMJ_ENTRY(LMJ_DESC_INDEX_MASK),
@@ -205,6 +212,11 @@ int tb_regs_unasked() {
 
 uint32_t tb_regs_job_mode(uint32_t mode, uint32_t filter, uint32_t plane, uint32_t cap) {
   return LMJ_JOB_MODE_VALUE(mode, filter, plane, cap);
+}
+
+// 0 map word, 1 bit within the word
+uint32_t tb_regs_badpix(uint32_t band, uint32_t pixel, int which) {
+  return which == 0 ? LMJ_BADPIX_WORD(band, pixel) : LMJ_BADPIX_BIT(pixel);
 }
 
 // 0 reason, 1 stripe, 2 job
