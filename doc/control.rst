@@ -6,13 +6,15 @@ stripe record table and the bookkeeping of coefficient buffers, stream areas
 and lanes. The packetizer (``lmj_packetizer``) turns finished cubes into
 packets in the data ring and publishes their descriptors. Both take
 ``lmj_pkg::cfg_t`` as ``Cfg`` and run on the engine clock with the
-synchronized reset.
+synchronized reset. Control takes its APB and bad-pixel map request and
+response types as type parameters (``apb_req_t``, ``apb_rsp_t``,
+``map_req_t``, ``map_rsp_t``), by default those of ``lmj_pkg``.
 
 Register access
 ---------------
 
-The APB4 slave answers with one wait state. The access is decoded in the
-first clock of the access phase, and PREADY, PRDATA and PSLVERR come from
+The APB4 slave answers with one wait state, except for BADPIX_DATA. The
+access is decoded in the first clock of the access phase, and PREADY, PRDATA and PSLVERR come from
 registers in the second. PREADY is low while the block is in reset. PPROT is
 ignored. Write strobes select byte lanes of the read-write registers, of
 IRQ_STATUS (write one to clear) and of CTRL (bit 0 and bit 1 act only with
@@ -31,7 +33,7 @@ the interface requires to be zero, so a written value reads back aligned.
    * - JOB_BANDS
      - 8:0
    * - JOB_MODE
-     - 1:0, 4, 12:8, 23:16
+     - 1:0, 4, 12:8, 24:16
    * - JOB_STRIPES, DESC_CONS
      - 15:0
    * - JOB_ID
@@ -42,8 +44,29 @@ the interface requires to be zero, so a written value reads back aligned.
      - 31:4
    * - IRQ_ENABLE
      - 5:0
+   * - BADPIX_INDEX
+     - 11:0
    * - all other read-write registers
      - 31:0
+
+Bad-pixel map access
+--------------------
+
+The bad-pixel map is held by ingest. Control reaches it through
+``map_req_o`` and ``map_rsp_i`` and raises a request only while STATUS bit 2
+(engine idle) is set. Any access to BADPIX_INDEX or BADPIX_DATA while bit 2
+is clear completes with one wait state and PSLVERR, reads 0, raises no
+request and leaves the index and the map unchanged.
+
+A BADPIX_DATA access raises ``map_req_o.valid`` in the clock after its
+decode, with ``write`` from PWRITE, ``index`` from BADPIX_INDEX and
+``data`` from PWDATA, and holds the request unchanged until
+``map_rsp_i.done``. The request is dropped in the clock after done, and
+PREADY is high in that clock, with ``map_rsp_i.data`` on PRDATA for a read
+and 0 for a write. An access therefore takes two wait states more than the
+number of clocks from the request to done. BADPIX_INDEX steps by one,
+modulo 4,096, in the same clock. PSTRB is ignored, because the map takes
+whole words.
 
 Job control
 -----------
@@ -63,7 +86,8 @@ An accepted START copies the job registers into the job context, which is
 the record template handed to ingest (``job_rec_o``, ``job_stripes_o``) with
 a one-clock ``job_start_o``. COEF_BASE, STREAM_BASE and SLOT_BYTES are
 copied into the template's ``layout`` field, so every stripe record carries
-the layout of its own job. Dispatch, the cube writer and the packetizer read
+the layout of its own job. JOB_MODE bit 24 goes into the template's
+``badpix`` field in the same way. Dispatch, the cube writer and the packetizer read
 the layout from the record of the stripe they work on, never from the
 registers, because a later job can start with another layout while earlier
 stripes are still coded or cut. A refused START sets STATUS bit 3,
@@ -232,6 +256,10 @@ carries the SLOT_BYTES of its own record.
    * - cube_coded_i
      - in
      - one bit per lane, a coded cube handed to the packetizer
+   * - sample_replaced_i
+     - in
+     - one received sample replaced from its neighbours, added to
+       STAT_REPLACED
    * - saturated_i
      - in
      - coefficients clipped by the cube writer in the clock, 0 to 6, added
@@ -272,6 +300,9 @@ carries the SLOT_BYTES of its own record.
    * - lane_free_i, job_valid_o, job_ready_i, job_o
      - in, out
      - cube dispatch to the loader
+   * - map_req_o, map_rsp_i
+     - out, in
+     - bad-pixel map access for BADPIX_DATA (``map_req_t``, ``map_rsp_t``)
 
 Packetizer
 ----------
@@ -565,6 +596,20 @@ until a packet waits for data ring room, then sets the ECC flag in its
 stripe's record. That packet and every later one of the stripe must carry
 trailer bit 1, because the packet has not started (Packetizer failures,
 P-1, now fixed).
+
+A model of the bad-pixel map answers each request 1 to 4 clocks after it
+rises, with a random word for a write. A monitor requires PREADY of every
+BADPIX_DATA access without PSLVERR in the clock after done, and in no other
+clock. The testbench writes 40 words from a random index (one of them with a
+single byte strobe, which must still write the whole word), then reads them
+back, and requires the index to step by one per access and the model's map
+to hold exactly the words written. It writes and reads across the wrap
+from 4,095 to 0, writes BADPIX_INDEX with each byte strobe, and sets
+PSLVERR on reads and writes of both registers while a job runs with ingest
+busy and while a record is held, with no request raised and the index and
+map unchanged. STAT_REPLACED must count one sample a clock and saturate,
+and JOB_MODE bit 24 must reach the record of its job's stripe and not the
+record of a later START without it.
 
 For the job end after a dropped last stripe, the testbench enables only
 IRQ_STATUS bit 1 and requires ``irq_o`` two clocks after the event that
