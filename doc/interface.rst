@@ -124,8 +124,9 @@ bit p mod 32 of word 16b + p / 32. Software accesses it through
 BADPIX_INDEX and BADPIX_DATA. A read of BADPIX_DATA returns the word at the
 index, a write replaces it, and either steps the index, so the whole map is
 written or read by setting the index once and making 4,096 data accesses.
-BADPIX_DATA accesses take more wait states than other registers. The map is
-not reset, so software writes it whole before the first job that uses it.
+A write replaces the whole word whatever PSTRB selects. BADPIX_DATA accesses
+take more wait states than other registers. The map is not reset, so
+software writes it whole before the first job that uses it.
 
 A BADPIX_INDEX or BADPIX_DATA access while STATUS bit 2 (engine idle) is 0
 completes with PSLVERR = 1 and changes neither the map nor the index. The
@@ -413,7 +414,7 @@ are empty.
    * - 0x0AC
      - BADPIX_DATA
      - RW
-     - 0
+     - not reset
      - the map word at BADPIX_INDEX, read or written whole
 
 Every statistics register is a 32-bit counter. It saturates at 2^32 - 1,
