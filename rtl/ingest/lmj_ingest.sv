@@ -1,7 +1,9 @@
 module lmj_ingest #(
     parameter lmj_pkg::cfg_t Cfg = lmj_pkg::DefaultCfg,
     parameter type axis_req_t = lmj_pkg::axis_req_t,
-    parameter type axis_rsp_t = lmj_pkg::axis_rsp_t
+    parameter type axis_rsp_t = lmj_pkg::axis_rsp_t,
+    parameter type map_req_t = lmj_pkg::map_req_t,
+    parameter type map_rsp_t = lmj_pkg::map_rsp_t
 ) (
     input  logic                                                 clk_i,
     input  logic                                                 rst_ni,
@@ -23,6 +25,8 @@ module lmj_ingest #(
     output lmj_pkg::tag_t                                        flag_tag_o,
     output logic                   [                       15:0] fill_segments_o,
     output logic                   [                       15:0] fill_columns_o,
+    input  map_req_t                                             map_req_i,
+    output map_rsp_t                                             map_rsp_o,
     output logic                                                 out_valid_o,
     input  logic                                                 out_ready_i,
     output lmj_pkg::dwt_beat_t                                   out_o,
@@ -30,6 +34,7 @@ module lmj_ingest #(
     output logic                                                 ingest_idle_o,
     output logic                                                 stat_discard_o,
     output logic                                                 stat_fill_o,
+    output logic                                                 stat_replaced_o,
     output logic                                                 stat_drop_o,
     output logic                                                 log_valid_o,
     output lmj_pkg::ingest_log_e                                 log_reason_o,
@@ -172,9 +177,16 @@ module lmj_ingest #(
     end
   end
 
+  logic assembly_valid;
+  logic assembly_ready;
+  sample_beat_t assembly_beat;
+  stripe_flags_t assembly_flags;
+  tag_t assembly_flag_tag;
+
   lmj_ingest_assembly #(
       .Cfg    (Cfg),
-      .entry_t(entry_t)
+      .entry_t(entry_t),
+      .beat_t (sample_beat_t)
   ) u_assembly (
       .clk_i              (clk_i),
       .rst_ni             (rst_ni),
@@ -196,15 +208,12 @@ module lmj_ingest #(
       .rec_write_o        (rec_write_o),
       .rec_tag_o          (rec_tag_o),
       .rec_o              (rec_o),
-      .flag_set_o         (flag_set_o),
-      .flag_tag_o         (flag_tag_o),
-      .fill_segments_o    (fill_segments_o),
-      .fill_columns_o     (fill_columns_o),
-      .out_valid_o        (out_valid_o),
-      .out_ready_i        (out_ready_i),
-      .out_o              (out_o),
+      .flag_set_o         (assembly_flags),
+      .flag_tag_o         (assembly_flag_tag),
+      .out_valid_o        (assembly_valid),
+      .out_ready_i        (assembly_ready),
+      .out_o              (assembly_beat),
       .busy_o             (assembly_busy),
-      .stat_fill_o        (stat_fill_o),
       .stat_drop_o        (stat_drop_o),
       .log_valid_o        (log_valid_o),
       .log_reason_o       (log_reason_o),
@@ -213,6 +222,138 @@ module lmj_ingest #(
       .ecc_has_tag_o      (assembly_ecc_has_tag),
       .ecc_tag_o          (assembly_ecc_tag)
   );
+
+  // bad-pixel map and replacement
+  logic map_read;
+  logic [MapAddrWidth-1:0] map_read_index;
+  logic map_word_valid;
+  logic [MapWordWidth-1:0] map_word;
+  logic map_word_double;
+  logic map_ecc_single;
+  logic map_ecc_double;
+  logic replace_busy;
+  stripe_flags_t replace_flags;
+  tag_t replace_flag_tag;
+  logic [15:0] replace_segments;
+  logic [15:0] replace_columns;
+  logic replace_ecc_double;
+  logic replace_ecc_has_tag;
+  tag_t replace_ecc_tag;
+
+  lmj_ingest_map #(
+      .map_req_t(map_req_t),
+      .map_rsp_t(map_rsp_t)
+  ) u_map (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .map_req_i    (map_req_i),
+      .map_rsp_o    (map_rsp_o),
+      .read_i       (map_read),
+      .read_index_i (map_read_index),
+      .word_valid_o (map_word_valid),
+      .word_o       (map_word),
+      .word_double_o(map_word_double),
+      .ecc_single_o (map_ecc_single),
+      .ecc_double_o (map_ecc_double)
+  );
+
+  lmj_ingest_replace #(
+      .Cfg   (Cfg),
+      .beat_t(sample_beat_t)
+  ) u_replace (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .job_start_i    (job_start_i),
+      .job_bands_i    (job_rec_i.bands),
+      .job_badpix_i   (job_rec_i.badpix),
+      .abort_i        (abort_i),
+      .in_valid_i     (assembly_valid),
+      .in_ready_o     (assembly_ready),
+      .in_i           (assembly_beat),
+      .out_valid_o    (out_valid_o),
+      .out_ready_i    (out_ready_i),
+      .out_o          (out_o),
+      .read_o         (map_read),
+      .read_index_o   (map_read_index),
+      .word_valid_i   (map_word_valid),
+      .word_i         (map_word),
+      .word_double_i  (map_word_double),
+      .flag_set_o     (replace_flags),
+      .flag_tag_o     (replace_flag_tag),
+      .fill_segments_o(replace_segments),
+      .fill_columns_o (replace_columns),
+      .stat_fill_o    (stat_fill_o),
+      .stat_replaced_o(stat_replaced_o),
+      .ecc_double_o   (replace_ecc_double),
+      .ecc_has_tag_o  (replace_ecc_has_tag),
+      .ecc_tag_o      (replace_ecc_tag),
+      .busy_o         (replace_busy)
+  );
+
+  // Flags of the assembly and of the stage can name two stripes in one clock, so they are kept
+  // per stripe tag and sent one tag a clock.
+  localparam int unsigned Tags = 2 ** TagWidth;
+
+  typedef struct packed {
+    stripe_flags_t flags;
+    logic [15:0]   segments;
+    logic [15:0]   columns;
+  } flag_note_t;
+
+  flag_note_t owed_q[Tags];
+  flag_note_t owed[Tags];
+  logic [Tags-1:0] owed_any;
+  logic [Tags-1:0] flag_sent;
+  tag_t sent_tag;
+  flag_note_t note_q;
+  tag_t note_tag_q;
+
+  always_comb begin
+    for (int unsigned tag = 0; tag < Tags; tag++) begin
+      owed[tag] = owed_q[tag];
+      if (assembly_flag_tag == tag_t'(tag)) begin
+        owed[tag].flags = owed[tag].flags | assembly_flags;
+      end
+      if (replace_flag_tag == tag_t'(tag)) begin
+        owed[tag].flags = owed[tag].flags | replace_flags;
+        owed[tag].segments = owed[tag].segments | replace_segments;
+        owed[tag].columns = owed[tag].columns | replace_columns;
+      end
+      owed_any[tag] = (owed[tag] != '0);
+    end
+  end
+
+  lmj_rr_arbiter #(
+      .Count(Tags)
+  ) u_flag_arbiter (
+      .clk_i        (clk_i),
+      .rst_ni       (rst_ni),
+      .request_i    (owed_any),
+      .enable_i     (1'b1),
+      .grant_o      (flag_sent),
+      .grant_index_o(sent_tag)
+  );
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      for (int unsigned tag = 0; tag < Tags; tag++) begin
+        owed_q[tag] <= '0;
+      end
+      note_q <= '0;
+      note_tag_q <= '0;
+    end else begin
+      for (int unsigned tag = 0; tag < Tags; tag++) begin
+        owed_q[tag] <= flag_sent[tag] ? '0 : owed[tag];
+      end
+      note_q <= (owed_any != '0) ? owed[sent_tag] : '0;
+      note_tag_q <= sent_tag;
+    end
+  end
+
+  assign flag_set_o = note_q.flags;
+  assign flag_tag_o = note_tag_q;
+  assign fill_segments_o = note_q.segments;
+  assign fill_columns_o = note_q.columns;
 
   // Corrected words count at the ram read. An uncorrectable word counts when its older entry
   // leaves the fifo, or untagged when ABORT empties the fifo first. The event trails the record
@@ -235,9 +376,28 @@ module lmj_ingest #(
     end
   end
 
-  assign ecc_o = ecc_q;
+  // Map words count at the read, except that an uncorrectable word read for the stage counts when
+  // a beat leaves with it, tagged with that beat's stripe.
+  lmj_pkg::ecc_event_t [1:0] ecc_sources;
 
-  assign job_active_o = check_active || assembly_busy;
+  assign ecc_sources[0] = ecc_q;
+  assign ecc_sources[1] = '{
+          single: map_ecc_single,
+          double: map_ecc_double || replace_ecc_double,
+          has_tag: replace_ecc_has_tag,
+          tag: replace_ecc_tag
+      };
+
+  lmj_ecc_merge #(
+      .Count(2)
+  ) u_ecc_merge (
+      .clk_i   (clk_i),
+      .rst_ni  (rst_ni),
+      .events_i(ecc_sources),
+      .event_o (ecc_o)
+  );
+
+  assign job_active_o  = check_active || assembly_busy || replace_busy || (owed_any != '0);
   assign ingest_idle_o = !job_active_o && (fifo_count == '0) && !check_valid;
 
   // tdata bits above the sample are not used
@@ -270,8 +430,16 @@ module lmj_ingest #(
   else $error("abort entry read that was never counted");
 
   assert_ecc_tag_double :
-  assert property (@(posedge clk_i) disable iff (!rst_ni) ecc_o.has_tag |-> ecc_o.double)
+  assert property (@(posedge clk_i) disable iff (!rst_ni) ecc_q.has_tag |-> ecc_q.double)
   else $error("memory error tagged without an uncorrectable word");
+
+  assert_map_tag_double :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) replace_ecc_has_tag |-> replace_ecc_double)
+  else $error("map error tagged without an uncorrectable word");
+
+  assert_map_reads_apart :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) !(map_ecc_double && replace_ecc_double))
+  else $error("register read and stage word reported uncorrectable in one clock");
 `endif
 
 endmodule

@@ -1,6 +1,7 @@
 module lmj_ingest_assembly #(
     parameter lmj_pkg::cfg_t Cfg = lmj_pkg::DefaultCfg,
-    parameter type entry_t = lmj_ingest_pkg::entry_t
+    parameter type entry_t = lmj_ingest_pkg::entry_t,
+    parameter type beat_t = lmj_ingest_pkg::sample_beat_t
 ) (
     input  logic                                                 clk_i,
     input  logic                                                 rst_ni,
@@ -24,13 +25,10 @@ module lmj_ingest_assembly #(
     output lmj_pkg::stripe_rec_t                                 rec_o,
     output lmj_pkg::stripe_flags_t                               flag_set_o,
     output lmj_pkg::tag_t                                        flag_tag_o,
-    output logic                   [                       15:0] fill_segments_o,
-    output logic                   [                       15:0] fill_columns_o,
     output logic                                                 out_valid_o,
     input  logic                                                 out_ready_i,
-    output lmj_pkg::dwt_beat_t                                   out_o,
+    output beat_t                                                out_o,
     output logic                                                 busy_o,
-    output logic                                                 stat_fill_o,
     output logic                                                 stat_drop_o,
     output logic                                                 log_valid_o,
     output lmj_pkg::ingest_log_e                                 log_reason_o,
@@ -45,8 +43,6 @@ module lmj_ingest_assembly #(
 
   localparam logic [PixelWidth-1:0] LastPixel = PixelWidth'(Cfg.strip_pixels - 1);
   localparam logic [LineWidth-1:0] LastLine = LineWidth'(Cfg.stripe_lines - 1);
-  localparam int unsigned SegmentShift = $clog2(Cfg.segment_bands);
-  localparam int unsigned ColumnShift = $clog2(Cfg.strip_pixels / 16);
   localparam int unsigned OutDepth = 2;
   localparam logic [EntryStripeWidth-1:0] StepNext = EntryStripeWidth'(1);
   localparam logic [EntryStripeWidth-1:0] StepAfterNext = EntryStripeWidth'(2);
@@ -113,7 +109,7 @@ module lmj_ingest_assembly #(
   logic resync_drop;
   logic [$clog2(OutDepth + 1)-1:0] out_count;
 
-  dwt_beat_t beat;
+  beat_t beat;
 
   assign last_band = (BandCountWidth'(band_q) == template_q.bands - 1'b1);
   assign last_pixel = (pixel_q == LastPixel);
@@ -247,19 +243,17 @@ module lmj_ingest_assembly #(
     beat.tag = starting ? grant_tag_i : tag_q;
     beat.first = at_stripe_start;
     beat.last = at_stripe_end;
-    if (!emit_fill) begin
-      beat.data = coef_t'({{(CoefWidth - SampleWidth) {1'b0}}, entry_i.payload[SampleWidth-1:0]})
-                - coef_t'(SampleOffset);
-    end
+    beat.fill = emit_fill;
+    beat.sample = emit_fill ? FillSample : entry_i.payload[SampleWidth-1:0];
     if (marker_pending_q || abort_marker) begin
       beat = '0;
       beat.tag = marker_pending_q ? marker_tag_q : tag_q;
-      beat.abort = 1'b1;
+      beat.marker = 1'b1;
     end
   end
 
   lmj_fifo #(
-      .T    (dwt_beat_t),
+      .T    (beat_t),
       .Depth(OutDepth)
   ) u_out (
       .clk_i      (clk_i),
@@ -397,9 +391,6 @@ module lmj_ingest_assembly #(
   stripe_rec_t rec_q;
   stripe_flags_t flag_set_q;
   tag_t flag_tag_q;
-  logic [15:0] fill_segments_q;
-  logic [15:0] fill_columns_q;
-  logic stat_fill_q;
   logic stat_drop_q;
   logic log_valid_q;
   lmj_pkg::ingest_log_e log_reason_q;
@@ -412,19 +403,13 @@ module lmj_ingest_assembly #(
       rec_q <= '0;
       flag_set_q <= '0;
       flag_tag_q <= '0;
-      fill_segments_q <= '0;
-      fill_columns_q <= '0;
-      stat_fill_q <= 1'b0;
       stat_drop_q <= 1'b0;
       log_valid_q <= 1'b0;
       log_reason_q <= lmj_pkg::IngestLogNone;
       log_stripe_q <= '0;
     end else begin
       rec_write_q <= 1'b0;
-      flag_set_q <= '0;
-      fill_segments_q <= '0;
-      fill_columns_q <= '0;
-      stat_fill_q <= 1'b0;
+      flag_set_q  <= '0;
       stat_drop_q <= 1'b0;
       log_valid_q <= 1'b0;
 
@@ -449,15 +434,6 @@ module lmj_ingest_assembly #(
             log_reason_q <= LogNoBuffer;
             log_stripe_q <= stripe_q;
           end
-        end
-
-        // filled samples of a live stripe
-        if (advance && emit_fill && granted) begin
-          stat_fill_q <= 1'b1;
-          flag_set_q.fill <= 1'b1;
-          flag_tag_q <= starting ? grant_tag_i : tag_q;
-          fill_segments_q[band_q[BandWidth-1:SegmentShift]] <= 1'b1;
-          fill_columns_q[pixel_q[PixelWidth-1:ColumnShift]] <= 1'b1;
         end
 
         // faults found before the fifo
@@ -519,9 +495,6 @@ module lmj_ingest_assembly #(
   assign rec_o = rec_q;
   assign flag_set_o = flag_set_q;
   assign flag_tag_o = flag_tag_q;
-  assign fill_segments_o = fill_segments_q;
-  assign fill_columns_o = fill_columns_q;
-  assign stat_fill_o = stat_fill_q;
   assign stat_drop_o = stat_drop_q;
   assign log_valid_o = log_valid_q;
   assign log_reason_o = log_reason_q;

@@ -16,6 +16,21 @@ package lmj_ingest_pkg;
     logic [lmj_pkg::StreamDataWidth-1:0] payload;
   } entry_t;
 
+  // assembled beat ahead of the bad-pixel stage, sample not yet level shifted
+  typedef struct packed {
+    logic [lmj_pkg::SampleWidth-1:0] sample;
+    logic fill;
+    logic [lmj_pkg::BandWidth-1:0] band;
+    logic [lmj_pkg::PixelWidth-1:0] pixel;
+    logic [lmj_pkg::LineWidth-1:0] line;
+    lmj_pkg::tag_t tag;
+    logic first;
+    logic last;
+    logic marker;
+  } sample_beat_t;
+
+  localparam logic [lmj_pkg::SampleWidth-1:0] FillSample = lmj_pkg::SampleWidth'(lmj_pkg::SampleOffset);
+
   // flag entry payload bits
   localparam int unsigned FlagOverlongBit = 0;
   localparam int unsigned FlagExtraBit = 1;
