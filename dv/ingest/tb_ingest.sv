@@ -45,6 +45,9 @@ module tb;
   logic [StripeNumWidth-1:0] log_stripe;
 
   lmj_pkg::ecc_event_t ecc_event;
+  map_req_t map_req;
+  map_rsp_t map_rsp;
+  logic stat_replaced;
 
   lmj_ingest #(
       .Cfg       (Cfg),
@@ -71,6 +74,8 @@ module tb;
       .flag_tag_o     (flag_tag),
       .fill_segments_o(fill_segments),
       .fill_columns_o (fill_columns),
+      .map_req_i      (map_req),
+      .map_rsp_o      (map_rsp),
       .out_valid_o    (out_valid),
       .out_ready_i    (out_ready),
       .out_o          (out_beat),
@@ -78,6 +83,7 @@ module tb;
       .ingest_idle_o  (ingest_idle),
       .stat_discard_o (stat_discard),
       .stat_fill_o    (stat_fill),
+      .stat_replaced_o(stat_replaced),
       .stat_drop_o    (stat_drop),
       .log_valid_o    (log_valid),
       .log_reason_o   (log_reason),
@@ -85,9 +91,11 @@ module tb;
       .ecc_o          (ecc_event)
   );
 
-  // only double flips are injected, so no corrected error may be reported
+  // corrected errors come only from single flips of the map, where a case allows them
+  bit single_allowed;
+
   assert_no_single_event :
-  assert property (@(posedge clk) disable iff (!rst_n) ecc_event.single === 1'b0)
+  assert property (@(posedge clk) disable iff (!rst_n) single_allowed || ecc_event.single === 1'b0)
   else $error("corrected memory error reported");
 
   initial begin
@@ -99,6 +107,7 @@ module tb;
     input rst_n, sensor_req, sensor_rsp, stripe_take, rec_write, rec_tag, rec, flag_set, flag_tag;
     input fill_segments, fill_columns, out_valid, out_ready, out_beat, job_active, ingest_idle;
     input stat_discard, stat_fill, stat_drop, log_valid, log_reason, log_stripe, ecc_event;
+    input map_rsp, stat_replaced;
   endclocking
 
   int unsigned passed;
@@ -125,6 +134,7 @@ module tb;
   } op_t;
 
   op_t ops[$];
+  bit stop_ops;
 
   // model of the job under test, from the interface chapter
   int bands;
@@ -178,6 +188,21 @@ module tb;
   bit stripe_had_fill[int];
   logic [15:0] stripe_segments[int];
   logic [15:0] stripe_columns[int];
+
+  // bad-pixel map of the model, written through the map port before the jobs that use it
+  localparam int MapMacroWords = 2048;
+  logic [31:0] model_map[MapWords];
+  // words whose every read is uncorrectable, so their elements are taken as good
+  bit map_broken[int];
+  bit job_badpix;
+  int expected_replaced;
+  int seen_replaced;
+  int seen_single_events;
+  int stage_reads;
+  int map_done_pulses;
+  // beats sent after ABORT may lack neighbours that the model has
+  bit abort_loose;
+  int loose_stripe;
 
   function automatic logic [15:0] random_sample();
     // upper bits are noise the engine must ignore
@@ -319,6 +344,9 @@ module tb;
       seen_discards += int'(cb.stat_discard);
       seen_overlong_flags += int'(cb.flag_set.overlong);
       seen_fills += int'(cb.stat_fill);
+      seen_replaced += int'(cb.stat_replaced);
+      seen_single_events += int'(cb.ecc_event.single);
+      map_done_pulses += int'(cb.map_rsp.done);
       seen_drops += int'(cb.stat_drop);
       if (!cb.sensor_rsp.tready && cb.sensor_req.tvalid) ready_errors++;
     end
@@ -356,7 +384,8 @@ module tb;
             && beat.last == (cur_position == stripe_positions - 1);
         data_ok = int'(beat.data)
             == expected_value[cur_stripe*StripeLines+line][band*Pixels+pixel] - FillValue;
-        loose_data = loose.exists(cur_stripe) || loose_if_flagged.exists(cur_stripe);
+        loose_data = loose.exists(cur_stripe) || loose_if_flagged.exists(cur_stripe)
+            || (abort_loose && cur_stripe == loose_stripe);
         if (!placed) beat_errors++;
         if (!data_ok) data_errors[cur_stripe]++;
         if (!placed || (!data_ok && !loose_data)) begin
@@ -490,7 +519,7 @@ module tb;
     axis_req_t idle_req;
     axis_req_t beat_req;
     idle_req = '0;
-    while (ops.size() != 0) begin
+    while (ops.size() != 0 && !stop_ops) begin
       op = ops.pop_front();
       if (op.idle) begin
         sensor_req <= idle_req;
@@ -565,6 +594,14 @@ module tb;
     beat_errors = 0;
     shown_errors = 0;
     for (int slot = 0; slot < 8; slot++) rec_seen[slot] = 1'b0;
+    job_badpix = 1'b0;
+    map_broken.delete();
+    expected_replaced = 0;
+    seen_replaced = 0;
+    seen_single_events = 0;
+    stage_reads = 0;
+    abort_loose = 1'b0;
+    loose_stripe = -1;
   endtask
 
   task automatic start_job();
@@ -577,6 +614,7 @@ module tb;
     template.mode = ModeLossless;
     template.budget = 32'h1234;
     template.cube_cap = 8'd8;
+    template.badpix = job_badpix;
     job_rec <= template;
     job_stripes <= StripeNumWidth'(stripes);
     idle_timeout <= IdleTimeout;
@@ -698,8 +736,8 @@ module tb;
         ));
     // the fill of a loose stripe is not predicted, so its stripes are held to at least the rest
     check(
-        seen_fills == emitted_fills || ((loose.size() != 0 || loose_if_flagged.size() != 0)
-                                          && seen_fills >= emitted_fills),
+        seen_fills == emitted_fills || ((loose.size() != 0 || loose_if_flagged.size() != 0
+                                           || abort_loose) && seen_fills >= emitted_fills),
         $sformatf("%s: %0d samples counted filled, %0d emitted", name, seen_fills, emitted_fills));
     check(seen_ecc_events == expected_ecc_events, $sformatf(
           "%s: %0d uncorrectable errors reported, expected %0d",
@@ -709,6 +747,11 @@ module tb;
           ));
     check(seen_logs == expected_logs, $sformatf(
           "%s: error log %p, expected %p", name, seen_logs, expected_logs));
+    check(seen_replaced == expected_replaced || (abort_loose && seen_replaced <= expected_replaced),
+          $sformatf("%s: %0d samples counted replaced, expected %0d", name, seen_replaced,
+                    expected_replaced));
+    check(job_badpix || stage_reads == 0, $sformatf(
+          "%s: %0d map reads in a job without replacement", name, stage_reads));
     in_check = 1'b0;
   endtask
 
@@ -859,6 +902,212 @@ module tb;
     finish_job(name);
   endtask
 
+  // map reads on the ram port that the map port did not ask for
+  always @(posedge clk) begin
+    if (rst_n && dut.u_map.u_ram.req_i && !dut.u_map.u_ram.we_i && !map_req.valid) stage_reads++;
+  end
+
+  // One register access on the map port. The request is held until done and dropped in the
+  // clock after it, and done must not pulse again.
+  int map_port_errors;
+  int map_accesses;
+
+  task automatic map_access(input bit write, input int index, input logic [31:0] data,
+                            output logic [31:0] read_data);
+    map_req_t request;
+    int clocks;
+    request = '0;
+    request.valid = 1'b1;
+    request.write = write;
+    request.index = MapAddrWidth'(index);
+    request.data = data;
+    map_req <= request;
+    clocks = 0;
+    do begin
+      @(cb);
+      clocks++;
+    end while (!cb.map_rsp.done && clocks < 20);
+    if (!cb.map_rsp.done) map_port_errors++;
+    read_data = cb.map_rsp.data;
+    map_req <= '0;
+    map_accesses++;
+    @(cb);
+    if (cb.map_rsp.done) map_port_errors++;
+  endtask
+
+  task automatic write_map();
+    logic [31:0] unused;
+    map_port_errors = 0;
+    for (int word = 0; word < MapWords; word++) map_access(1'b1, word, model_map[word], unused);
+    check(map_port_errors == 0, $sformatf(
+          "map written, %0d accesses without one done pulse", map_port_errors));
+  endtask
+
+  task automatic check_map_words(input string name, input int words[$]);
+    logic [31:0] data;
+    int wrong;
+    wrong = 0;
+    map_port_errors = 0;
+    foreach (words[index]) begin
+      map_access(1'b0, words[index], '0, data);
+      if (data !== model_map[words[index]]) begin
+        wrong++;
+        $display("%s: map word %0d read %h, written %h", name, words[index], data,
+                 model_map[words[index]]);
+      end
+    end
+    check(wrong == 0 && map_port_errors == 0, $sformatf(
+          "%s: %0d of %0d map words read back wrong, %0d accesses without one done pulse", name,
+          wrong, words.size(), map_port_errors));
+  endtask
+
+  function automatic void clear_map();
+    foreach (model_map[word]) model_map[word] = '0;
+  endfunction
+
+  function automatic void set_bad(input int band, input int first_pixel, input int count = 1);
+    for (int pixel = first_pixel; pixel < first_pixel + count; pixel++) begin
+      model_map[16*band+pixel/32][pixel%32] = 1'b1;
+    end
+  endfunction
+
+  // Clusters of one to four pixels across one or two bands, about one element in a hundred.
+  function automatic void random_map(input int band_count);
+    clear_map();
+    for (int band = 0; band < band_count; band++) begin
+      for (int pixel = 0; pixel < Pixels; pixel++) begin
+        if (rng.below(1000) < 4) begin
+          int width;
+          width = 1 + rng.below(4);
+          set_bad(band, pixel, (pixel + width > Pixels) ? Pixels - pixel : width);
+          if (band + 1 < band_count && rng.chance(30)) begin
+            set_bad(band + 1, pixel, (pixel + width > Pixels) ? Pixels - pixel : width);
+          end
+        end
+      end
+    end
+  endfunction
+
+  function automatic int map_bad_count(input int band_count);
+    int count;
+    count = 0;
+    for (int word = 0; word < 16 * band_count; word++) count += $countones(model_map[word]);
+    return count;
+  endfunction
+
+  function automatic bit element_bad(input int band, input int pixel);
+    int word;
+    word = 16 * band + pixel / 32;
+    return model_map[word][pixel%32] && !map_broken.exists(word);
+  endfunction
+
+  // The rule of the interface chapter on every line of the model. A received sample of a bad
+  // element takes the mean of the nearest good received sample within four pixels on each side,
+  // one side's sample, or else the fill value, and then counts as filled.
+  function automatic void replace_lines();
+    int received_value[];
+    bit received_fill[];
+    if (!job_badpix) return;
+    for (int line = 0; line < job_lines; line++) begin
+      if (expected_value[line].size() == 0) continue;
+      received_value = expected_value[line];
+      received_fill  = expected_fill[line];
+      for (int band = 0; band < bands; band++) begin
+        for (int pixel = 0; pixel < Pixels; pixel++) begin
+          int left;
+          int right;
+          int index;
+          index = band * Pixels + pixel;
+          if (received_fill[index] || !element_bad(band, pixel)) continue;
+          left  = -1;
+          right = -1;
+          for (int distance = 1; distance <= 4 && pixel - distance >= 0; distance++) begin
+            if (!received_fill[index-distance] && !element_bad(band, pixel - distance)) begin
+              left = received_value[index-distance];
+              break;
+            end
+          end
+          for (int distance = 1; distance <= 4 && pixel + distance < Pixels; distance++) begin
+            if (!received_fill[index+distance] && !element_bad(band, pixel + distance)) begin
+              right = received_value[index+distance];
+              break;
+            end
+          end
+          if (left >= 0 && right >= 0) begin
+            expected_value[line][index] = (left + right) / 2;
+          end else if (left >= 0) begin
+            expected_value[line][index] = left;
+          end else if (right >= 0) begin
+            expected_value[line][index] = right;
+          end else begin
+            expected_value[line][index] = FillValue;
+            expected_fill[line][index]  = 1'b1;
+          end
+          if ((left >= 0 || right >= 0) && !no_grant.exists(line / StripeLines)) begin
+            expected_replaced++;
+          end
+        end
+      end
+    end
+  endfunction
+
+  // flips one stored bit of a map word; data bits are stored bits 0 to 31
+  task automatic flip_map_bit(input int word, input int bit_index);
+    if (word / MapMacroWords == 0) begin
+      dut.u_map.u_ram.gen_macros.gen_row[0].gen_column[0].u_macro.gen_macro.u_macro.flip_bit(
+          11'(word % MapMacroWords), 6'(bit_index));
+    end else begin
+      dut.u_map.u_ram.gen_macros.gen_row[1].gen_column[0].u_macro.gen_macro.u_macro.flip_bit(
+          11'(word % MapMacroWords), 6'(bit_index));
+    end
+    @(cb);
+  endtask
+
+  // output timing: clocks of the first and last beat of the job, gaps between them, and the
+  // delay of each beat through the bad-pixel stage
+  longint unsigned out_clock;
+  longint unsigned first_out_clock;
+  longint unsigned last_out_clock;
+  int out_beats;
+  longint unsigned stage_in_clocks[$];
+  int stage_delay_min;
+  int stage_delay_max;
+
+  always @(posedge clk) begin
+    out_clock <= out_clock + 1;
+    if (rst_n && dut.assembly_valid && dut.assembly_ready) stage_in_clocks.push_back(out_clock);
+    if (rst_n && out_valid && out_ready) begin
+      int delay;
+      if (out_beats == 0) first_out_clock = out_clock;
+      last_out_clock = out_clock;
+      out_beats++;
+      if (stage_in_clocks.size() != 0) begin
+        delay = int'(out_clock - stage_in_clocks.pop_front());
+        if (delay < stage_delay_min) stage_delay_min = delay;
+        if (delay > stage_delay_max) stage_delay_max = delay;
+      end
+    end
+    if (!rst_n) stage_in_clocks.delete();
+  end
+
+  task automatic clear_timing();
+    out_beats = 0;
+    stage_delay_min = 1 << 30;
+    stage_delay_max = 0;
+  endtask
+
+  // a clean job of the given map, lines at the given rate
+  task automatic badpix_job(input string name, input int band_count, input int stripe_count,
+                            input bit enable, input int rate = FullRate);
+    new_job(band_count, stripe_count);
+    job_badpix = enable;
+    lines_clean(rate);
+    replace_lines();
+    start_job();
+    drive_ops();
+    finish_job(name);
+  endtask
+
   task automatic reset_pulse();
     rst_n <= 1'b0;
     repeat (3) @(cb);
@@ -883,6 +1132,7 @@ module tb;
     sensor_req = '0;
     job_start = 1'b0;
     job_rec = '0;
+    map_req = '0;
     job_stripes = '0;
     abort = 1'b0;
     idle_timeout = '0;
@@ -894,6 +1144,10 @@ module tb;
     flip_bits = '{4, 9};
     counting_samples = 1'b0;
     entries_taken = 0;
+    stop_ops = 1'b0;
+    single_allowed = 1'b0;
+    map_done_pulses = 0;
+    map_accesses = 0;
     rst_n = 1'b0;
     repeat (3) @(cb);
     check(!cb.sensor_rsp.tready, "tready low in reset");
@@ -1074,7 +1328,291 @@ module tb;
                 18, 40, 4, 7);
     end
 
+    if (run == 0 || run == 6) begin
+      logic [31:0] data;
+      int stripe_positions;
+      int broken;
+      int events;
+      int words[$];
+
+      // a map write and read in the first clock after reset
+      in_check = 1'b0;
+      rst_n <= 1'b0;
+      repeat (3) @(cb);
+      clear_map();
+      model_map[0] = 32'h8000_0001;
+      rst_n <= 1'b1;
+      map_access(1'b1, 0, model_map[0], data);
+      check_map_words("first access after reset", '{0});
+
+      // every word through the port, index 0 and 4,095 read back among others
+      foreach (model_map[word]) model_map[word] = rng.next();
+      write_map();
+      words = '{0, 4095, 1, 2047, 2048, 4094};
+      repeat (20) words.push_back(rng.below(MapWords));
+      check_map_words("map port", words);
+
+      // Directed map: pixels 0, 1, 510 and 511, runs of 1 to 9 bad pixels, a whole bad
+      // band-line, a run across a word edge, and elements inside and next to the fill of a
+      // short band-line (band 3 from pixel 200), missing band-lines (bands 10 to 15) and an
+      // idle timeout (band 12 from pixel 77).
+      clear_map();
+      set_bad(0, 0);
+      set_bad(0, 1);
+      set_bad(0, 510);
+      set_bad(0, 511);
+      begin
+        int pixel;
+        pixel = 6;
+        for (int length = 1; length <= 9; length++) begin
+          set_bad(1, pixel, length);
+          pixel += length + 2 + length % 3 * 2;
+        end
+        pixel = 200;
+        for (int length = 9; length >= 1; length--) begin
+          set_bad(4, pixel, length);
+          pixel += length + 4;
+        end
+      end
+      set_bad(2, 0, Pixels);
+      set_bad(3, 30, 5);
+      set_bad(3, 195, 5);
+      set_bad(3, 250);
+      set_bad(3, 201, 2);
+      set_bad(9, 505, 7);
+      set_bad(11, 100);
+      set_bad(12, 74, 3);
+      set_bad(12, 78);
+      set_bad(12, 300);
+      set_bad(15, 0, 4);
+      set_bad(15, 6, 2);
+      write_map();
+      check_map_words("directed map", '{0, 16, 17, 32, 48, 54, 64, 71, 159, 195, 201});
+
+      new_job(16, 2);
+      job_badpix = 1'b1;
+      start_job();
+      for (int line = 0; line < job_lines; line++) begin
+        case (line)
+          1: push_line(line, 16, .short_band(3), .short_length(200));
+          3: push_line(line, 10);
+          5: push_line(line, 16, .cut_band(12), .cut_pixel(77));
+          6: push_line(line, 16, .short_band(0), .short_length(1));
+          7: push_line(line, 16, .short_band(15), .short_length(5));
+          34: push_line(line, 12, .rate(FlightRate));
+          default: push_line(line, 16);
+        endcase
+      end
+      replace_lines();
+      $display("directed map: %0d bad elements, %0d replacements expected", map_bad_count(16),
+               expected_replaced);
+      drive_ops();
+      finish_job("directed map with line faults");
+
+      // the same map with the bit clear: no map read, samples unchanged
+      badpix_job("replacement off", 16, 1, 1'b0);
+
+      // back-to-back jobs with the bit set, every clock a beat: no bubble at band-line, line or
+      // stripe ends, a fixed delay through the stage, and each map word read once a line
+      for (int job = 0; job < 2; job++) begin
+        clear_timing();
+        badpix_job($sformatf("replacement on, job %0d", job), 16, 2 - job, 1'b1);
+        check(out_beats == job_lines * bands * Pixels
+              && int'(last_out_clock - first_out_clock) + 1 == out_beats, $sformatf(
+              "job %0d: %0d beats sent in %0d clocks", job, out_beats,
+              int'(last_out_clock - first_out_clock) + 1));
+        check(stage_delay_min == stage_delay_max, $sformatf(
+              "job %0d: delay through the stage from %0d to %0d clocks", job, stage_delay_min,
+              stage_delay_max));
+        $display("stage delay %0d clocks", stage_delay_max);
+        check(stage_reads == 16 * bands * job_lines + 2, $sformatf(
+              "job %0d: %0d map reads, expected %0d", job, stage_reads,
+              16 * bands * job_lines + 2));
+      end
+
+      // a stripe without a grant between two with replacement
+      new_job(16, 3);
+      job_badpix = 1'b1;
+      no_grant[1] = 1'b1;
+      expected_logs.push_back("reason 1 stripe 1");
+      lines_clean(FullRate);
+      replace_lines();
+      start_job();
+      drive_ops();
+      finish_job("replacement around a stripe without a grant");
+
+      // An overflow late in stripe 1 drops it with a marker, and stripe 2 starts on the first
+      // map word again. Samples of stripe 1 near the cut lack neighbours that the model has.
+      stripe_positions = StripeLines * 16 * Pixels;
+      new_job(16, 3);
+      job_badpix = 1'b1;
+      may_drop[1] = 1'b1;
+      abort_loose = 1'b1;
+      loose_stripe = 1;
+      expected_logs.push_back("reason 2 stripe 1");
+      for (int line = 0; line < job_lines; line++) begin
+        push_line(line, 16, .rate(line >= 2 * StripeLines ? FlightRate : FullRate));
+      end
+      replace_lines();
+      start_job();
+      fork
+        drive_ops();
+        begin
+          while (cur_stripe * stripe_positions + cur_position
+                 < 2 * stripe_positions - Cfg.ingest_fifo_depth - 6000) begin
+            @(cb);
+          end
+          out_hold = 1'b1;
+          repeat (Cfg.ingest_fifo_depth + 2000) @(cb);
+          out_hold = 1'b0;
+        end
+      join
+      finish_job("replacement with a stripe dropped by overflow");
+
+      // An uncorrectable word: its 32 elements stay unreplaced on every read, and each read
+      // flags its stripe and is reported with the stripe's tag.
+      broken = 16 * 1;
+      flip_map_bit(broken, 3);
+      flip_map_bit(broken, 20);
+      new_job(16, 2);
+      job_badpix = 1'b1;
+      map_broken[broken] = 1'b1;
+      lines_clean(FullRate);
+      replace_lines();
+      expected_ecc_events = job_lines;
+      for (int line = 0; line < job_lines; line++) begin
+        stripe_ecc[line/StripeLines] = 1'b1;
+        expected_logs.push_back($sformatf("reason 8 stripe %0d job %0d", line / StripeLines, 16));
+      end
+      start_job();
+      drive_ops();
+      finish_job("uncorrectable map word");
+
+      // the register read returns the word as read, counted without a stripe
+      events = seen_ecc_events;
+      seen_logs.delete();
+      map_access(1'b0, broken, '0, data);
+      repeat (8) @(cb);
+      check(data === (model_map[broken] ^ 32'h0010_0008), $sformatf(
+            "uncorrectable word read as %h, stored %h", data, model_map[broken]));
+      check(seen_ecc_events == events + 1 && seen_logs.size() == 1
+            && seen_logs[0] == "reason 8 untagged", $sformatf(
+            "register read of the uncorrectable word: %0d events, log %p",
+            seen_ecc_events - events, seen_logs));
+      map_access(1'b1, broken, model_map[broken], data);
+      check_map_words("uncorrectable word rewritten", '{broken});
+
+      // a corrected word replaces as written and counts once a read
+      single_allowed = 1'b1;
+      flip_map_bit(16 * 12 + 2, 9);
+      new_job(16, 1);
+      job_badpix = 1'b1;
+      lines_clean(FullRate);
+      replace_lines();
+      start_job();
+      drive_ops();
+      finish_job("corrected map word");
+      repeat (4) @(cb);
+      check(seen_single_events == job_lines, $sformatf(
+            "%0d corrected errors counted, expected %0d", seen_single_events, job_lines));
+      map_access(1'b1, 16 * 12 + 2, model_map[16*12+2], data);
+      repeat (4) @(cb);
+      single_allowed = 1'b0;
+
+      // ABORT while the stage holds beats: the output is held so that the input is complete,
+      // and the abort comes with the output in the middle of band 3 of line 39
+      new_job(16, 2);
+      job_badpix = 1'b1;
+      may_drop[1] = 1'b1;
+      aborted_job = 1'b1;
+      for (int line = 0; line < 40; line++) push_line(line, 16);
+      replace_lines();
+      start_job();
+      fork
+        drive_ops();
+        begin
+          while (cur_stripe < 1 || cur_position < 6 * bands * Pixels + 8 * Pixels) @(cb);
+          out_hold = 1'b1;
+          repeat (10000) @(cb);
+          out_hold = 1'b0;
+        end
+      join
+      while (cur_stripe < 1 || cur_position < 7 * bands * Pixels + 3 * Pixels + 200) @(cb);
+      check(dut.u_replace.held_count_q > 2, "stage holds beats at ABORT");
+      abort_loose = 1'b1;
+      loose_stripe = 1;
+      abort <= 1'b1;
+      @(cb);
+      abort <= 1'b0;
+      push_junk(200, 1'b1);
+      drive_ops();
+      finish_job("abort in mid-traffic");
+      badpix_job("replacement after abort", 16, 1, 1'b1);
+
+      // reset while beats are in the stage, a map read in the first clock after it, then a job
+      new_job(16, 1);
+      job_badpix = 1'b1;
+      lines_clean(FullRate);
+      replace_lines();
+      start_job();
+      fork
+        drive_ops();
+        begin
+          while (cur_position < 5 * bands * Pixels + 9 * Pixels + 77) @(cb);
+          check(dut.u_replace.held_count_q > 2, "stage holds beats at reset");
+          stop_ops = 1'b1;
+        end
+      join
+      ops.delete();
+      stop_ops = 1'b0;
+      in_check = 1'b0;
+      rst_n <= 1'b0;
+      repeat (3) @(cb);
+      rst_n <= 1'b1;
+      check_map_words("first access after reset in mid-traffic", '{16 * 3 + 1});
+      check(cb.ingest_idle && !cb.job_active, "idle after reset");
+      badpix_job("replacement after reset", 16, 1, 1'b1);
+    end
+
+    if (run == 0 || run == 7) begin
+      // random clustered maps, about one element in a hundred, at 16 and 64 bands
+      random_map(16);
+      write_map();
+      new_job(16, 3);
+      job_badpix = 1'b1;
+      start_job();
+      for (int line = 0; line < job_lines; line++) begin
+        case (line)
+          4: push_line(line, 16, .short_band(6), .short_length(300), .rate(FlightRate));
+          40: push_line(line, 9, .rate(FlightRate));
+          70: push_line(line, 16, .cut_band(2), .cut_pixel(400), .rate(FlightRate));
+          default: push_line(line, 16, .rate(FlightRate));
+        endcase
+      end
+      replace_lines();
+      $display("random map at 16 bands: %0d bad elements, %0d replacements expected",
+               map_bad_count(16), expected_replaced);
+      out_stall = 1'b1;
+      drive_ops();
+      finish_job("random map, 16 bands");
+      out_stall = 1'b0;
+
+      random_map(64);
+      write_map();
+      new_job(64, 2);
+      job_badpix = 1'b1;
+      lines_clean(FullRate);
+      replace_lines();
+      $display("random map at 64 bands: %0d bad elements, %0d replacements expected",
+               map_bad_count(64), expected_replaced);
+      start_job();
+      drive_ops();
+      finish_job("random map, 64 bands");
+    end
+
     check(ready_errors == 0, $sformatf("tready low %0d times outside reset", ready_errors));
+    check(map_done_pulses == map_accesses, $sformatf(
+          "%0d map done pulses for %0d accesses", map_done_pulses, map_accesses));
     $display("%0d passed, %0d failed", passed, failed);
     $finish;
   end
@@ -1090,7 +1628,7 @@ module tb;
   always @(posedge clk) begin
     clocks <= clocks + 1;
     if (sensor_req.tvalid || (out_valid && out_ready) || rec_write || log_valid || stripe_take
-        || job_start) begin
+        || job_start || map_req.valid) begin
       last_progress <= clocks;
     end
     if (clocks - last_progress >= StallClocks) begin

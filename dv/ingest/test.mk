@@ -8,8 +8,11 @@ INGEST_FILES = dv/ingest/files.f
 # run 3: uncorrectable fifo word read ahead, in a granted and in a dropped stripe
 # run 4: uncorrectable fifo word read as another kind, one case for each kind
 # run 5: abort entry of three and of four stripes dropped in a row read as another kind
-INGEST_RUNS = 1 2 3 4 5
-INGEST_SIM_RUNS = 1 3 4 5
+# run 6: bad-pixel map port, directed map with line faults, replacement off and on, drops,
+#        uncorrectable and corrected map words, abort and reset in mid-traffic
+# run 7: random clustered bad-pixel maps at 16 and 64 bands
+INGEST_RUNS = 1 2 3 4 5 6 7
+INGEST_SIM_RUNS = 1 3 4 5 6 7
 
 UNIT_TESTS += test-ingest test-ingest-sim
 COVERAGE_DATA += $(foreach run,$(INGEST_RUNS),$(INGEST_BUILD)/coverage_$(run).dat)
