@@ -2,18 +2,23 @@ Ingest
 ======
 
 Ingest (``lmj_ingest``) takes the sensor stream, checks every line against
-the job's band count, repairs line faults by fill or by discarding, subtracts
-8192 from every sample and hands complete stripes to the level-1 spectral
-stage. It also starts each stripe: it takes a record slot and a coefficient
-stripe buffer from control and writes the stripe's record.
+the job's band count, repairs line faults by fill or by discarding, replaces
+the samples of bad detector elements, subtracts 8192 from every sample and
+hands complete stripes to the level-1 spectral stage. It also starts each
+stripe: it takes a record slot and a coefficient stripe buffer from control
+and writes the stripe's record.
 
-The unit has three parts. The line check (``lmj_ingest_check``) follows the
+The unit has four parts. The line check (``lmj_ingest_check``) follows the
 sensor beat by beat and writes entries into a 16,384-entry input FIFO
 (``lmj_fifo_sram``). The line assembly (``lmj_ingest_assembly``) reads the
 FIFO, expands fill, emits one beat per clock and handles stripe starts, drops
 and events. Because fill is expanded behind the FIFO, new input queues while
-a line is being completed. ``lmj_ingest_pkg`` holds the entry type shared by
-the two parts.
+a line is being completed. The bad-pixel stage (``lmj_ingest_replace``)
+takes the assembly's 14-bit samples, replaces those of bad elements from
+their neighbours and applies the level shift. It reads the bad-pixel map
+from a RAM of its own (``lmj_ingest_map``), which the registers also reach.
+``lmj_ingest_pkg`` holds the entry type and the assembled beat type shared by
+the parts.
 
 Ports
 -----
@@ -24,9 +29,9 @@ Ports
    * - Port
      - Direction
      - Description
-   * - Cfg, axis_req_t, axis_rsp_t
+   * - Cfg, axis_req_t, axis_rsp_t, map_req_t, map_rsp_t
      - parameter
-     - configuration and the sensor stream types
+     - configuration, the sensor stream types and the map access types
    * - clk_i, rst_ni
      - in
      - clock, active-low asynchronous reset
@@ -39,7 +44,8 @@ Ports
    * - job_rec_i
      - in
      - record template of the job (job, bands, filter, mode, budget,
-       quality plane, cube cap and the LPDDR layout), read at job_start_i
+       quality plane, cube cap, the LPDDR layout and ``badpix``), read at
+       job_start_i
    * - job_stripes_i
      - in
      - stripes in the job, read at job_start_i
@@ -61,6 +67,10 @@ Ports
    * - flag_set_o, flag_tag_o, fill_segments_o, fill_columns_o
      - out
      - flags and fill masks OR-ed into the record of flag_tag_o
+   * - map_req_i, map_rsp_o
+     - in, out
+     - bad-pixel map access from the registers (``map_req_t``,
+       ``map_rsp_t``), see Bad-pixel map
    * - out_valid_o, out_ready_i, out_o
      - out
      - ``dwt_beat_t`` stream to the level-1 spectral stage
@@ -74,20 +84,32 @@ Ports
      - out
      - one-clock pulses, one per discarded sample, filled sample and
        dropped stripe
+   * - stat_replaced_o
+     - out
+     - one-clock pulse per sample that took a neighbour's value
    * - log_valid_o, log_reason_o, log_stripe_o
      - out
      - error log event with its reason (``lmj_pkg::ingest_log_e``) and
        stripe number
    * - ecc_o
      - out
-     - memory errors of the input FIFO, an uncorrectable word tagged with
-       the stripe its older entry acts on
+     - memory errors of the input FIFO and the bad-pixel map, an
+       uncorrectable word tagged with the stripe that uses it
 
 The sensor beat is registered once before the line check. Every event
 output except stripe_take_o is registered, so it follows the beat it
 describes by a few clocks. stripe_take_o is raised in the clock in which the
 assembly takes the grant, and rec_write_o follows one clock later, in the
-clock the stripe's first beat can leave the output at the earliest.
+clock the stripe's first beat can leave the assembly at the earliest. The
+beat leaves ingest six clocks after it leaves the assembly.
+
+The assembly and the bad-pixel stage both set record flags, and in one clock
+they can name two stripes. Their flags and fill masks are therefore OR-ed
+into one pending entry per record tag, and one tag a clock is sent on
+flag_set_o, in turn over the tags. A flag reaches control one to eight
+clocks after the event. The fill of a sample is counted and flagged when the
+beat leaves the bad-pixel stage, so stat_fill_o pulses at most once a clock
+whether the fill was made by the assembly or by the stage.
 
 Normal operation
 ----------------
@@ -100,8 +122,10 @@ the FIFO with its position implied by order. The assembly counts line (0 to
     data = sample - 8192
 
 with the beat's position, the stripe's tag, ``first`` on line 0, band 0,
-pixel 0 and ``last`` on line 31, band B-1, pixel 511. A stripe therefore
-always leaves whole and in order, 32 x B x 512 beats.
+pixel 0 and ``last`` on line 31, band B-1, pixel 511. The assembly emits the
+14-bit sample with a fill mark, and the bad-pixel stage applies the level
+shift after any replacement. A stripe therefore always leaves whole and in
+order, 32 x B x 512 beats.
 
 When the assembly reaches the first position of a stripe with data to emit,
 it looks at stripe_grant_i in that clock. With a grant, it takes the slot
@@ -114,7 +138,8 @@ and buffer and writes the record.
      - Value
    * - valid
      - 1
-   * - job, bands, filter, mode, budget, quality_plane, cube_cap, layout
+   * - job, bands, filter, mode, budget, quality_plane, cube_cap, layout,
+       badpix
      - from job_rec_i
    * - stripe
      - stripe number in the job
@@ -210,6 +235,93 @@ bit (pixel / 32) in fill_columns_o, and pulses stat_fill_o.
 A beat that arrives after an idle-timeout fill and before the next tuser is
 treated as an extra band-line.
 
+Bad-pixel replacement
+---------------------
+
+The bad-pixel stage sits between the line assembly and the level shift and
+works on the 14-bit samples. The assembly marks every position it fills, so
+the stage tells received samples from fill. In a job whose record has
+``badpix`` set, a received sample whose element is bad in the map is
+replaced from the nearest good sample on each side within the same
+band-line and at most four pixels away. A good sample is one received from
+the sensor whose element is not bad. It keeps the value it was received
+with, so a replaced value is never used as a neighbour. Filled positions
+pass unchanged and are not counted, whatever their element. In a job
+without the bit every sample passes unchanged and the map is not read.
+
+.. list-table:: Bad received sample
+   :header-rows: 1
+
+   * - Good samples within four pixels
+     - Value
+     - Counted
+   * - on both sides
+     - mean of the nearest on each side, rounded down
+     - stat_replaced_o
+   * - on one side
+     - the nearest on that side
+     - stat_replaced_o
+   * - none
+     - 8192
+     - stat_fill_o, with the fill flag and the segment and column bits of
+       the position, as for any fill
+
+The stage holds each beat until its four right-hand neighbours are held or
+its band-line has ended, at pixel 511 or at a marker. It holds up to six
+beats, and the last four samples it sent in the band-line with their good
+marks. The oldest beat leaves once five are held, so at one beat a clock a
+beat leaves ingest six clocks after it leaves the assembly, without a bubble
+at band-line, line or stripe ends. The beats of a band-line that has ended
+leave at one a clock without further input, so a job's last samples leave
+on their own. The stage's input waits only while six beats are held, which
+happens when the level-1 stage holds off the output, and while the map word
+of the next beat has not arrived.
+
+Map words are read ahead. Band b uses words 16b to 16b + 15 in pixel order,
+so every line reads words 0 to 16B - 1 in order. The stage keeps two words,
+that of the next input beat and the one after it, and reads a new word when
+the beat at pixel 32k + 31 has used up the first. A read takes two clocks
+and a word lasts at least 32, so a stripe never waits for the map. At job
+start and after every marker the stage starts again at word 0, and the first
+beat after a marker can wait up to three clocks for it. A job of L lines
+without drops reads the map 16 x B x L + 2 times, because the two words after
+the job's last band-line are read ahead as well.
+
+Stripe starts, drops and markers pass through the stage in order. A marker
+ends the band-line it cuts, so the beats held ahead of it are replaced from
+the neighbours received before the cut.
+
+Bad-pixel map
+-------------
+
+The map is 4,096 words of 32 bits in a single-port RAM behind
+``lmj_ram_sp``, with SECDED check bits, 39 bits a word, which the wrapper
+places in two 2,048 x 39 macros. Element (b, p) is bit p mod 32 of word
+16b + p / 32. The stage reads it, and control writes and reads it for
+BADPIX_DATA through map_req_i and map_rsp_o. The request is held until done,
+and done pulses once, two clocks after the access is made. The stage's reads
+take the RAM first, and a register access waits for a clock without one.
+Control raises requests only while the engine is idle, so the two never
+meet, and an assertion checks this. The map is not reset.
+
+.. list-table:: Map access
+   :header-rows: 1
+
+   * - Field
+     - Meaning
+   * - map_req_i.valid
+     - access requested, held with the other fields until done
+   * - map_req_i.write
+     - 1 writes data at index, 0 reads the word at index
+   * - map_req_i.index
+     - word index, 0 to 4,095
+   * - map_req_i.data
+     - word to write
+   * - map_rsp_o.done
+     - one-clock pulse, the access is complete
+   * - map_rsp_o.data
+     - the word read, with done of a read
+
 Drops
 -----
 
@@ -224,7 +336,8 @@ abort entry as soon as the FIFO has room. When the assembly reads it, it
 emits a marker beat (``abort``, tag only) if the stripe had started with a
 grant, sets the ``dropped`` flag in its record, pulses stat_drop_o and logs
 reason 2. It then moves to the next stripe, which starts clean. Dropped
-samples are not counted as discarded.
+samples are not counted as discarded. The marker leaves the bad-pixel stage
+behind the beats held there.
 
 At the flight rate of 0.295 samples per clock, a line of 192 bands that
 misses 96 band-lines needs 49,152 fill clocks, during which about 14,500
@@ -245,6 +358,12 @@ abort_i empties the FIFO, returns the line check to no job and ends the
 assembly's job. A stripe that had started with a grant gets a marker beat
 behind the beats already in the output queue. tready stays high and later
 beats are discarded. The error log reason 7 is written by control.
+
+abort_i also clears the bad-pixel stage's map words and turns replacement
+off until the next job start. Beats that reach the stage after it are not
+replaced. The beats already held keep their marks and are replaced from the
+neighbours held, and all leave in order ahead of the marker, so the level-1
+stage sees the aborted stripe without a gap.
 
 Memory errors
 -------------
@@ -323,7 +442,7 @@ hit kind moves the stripe's later samples up to the stripe's end.
      - none
 
 Corrected words are reported on ecc_o at the RAM read. An uncorrectable word
-is reported two clocks after its older entry leaves the FIFO, with the tag
+is reported three clocks after its older entry leaves the FIFO, with the tag
 given in the table. The event therefore follows the record write of a
 stripe that starts with that entry, so control finds the stripe's job and
 stripe number when it logs the error. The event also has no tag when
@@ -342,6 +461,34 @@ an abort entry, and every stripe of the job that starts after it is flagged
 its own. The rule also flags stripes that are exact, for example when the
 abort entry was queued behind the marked entry and is read clean later.
 
+The bad-pixel map reports on ecc_o as well, and its events are merged with
+those of the input FIFO (``lmj_ecc_merge``), which keeps the tags of both in
+one clock. A corrected word is counted at the read, whether the stage or the
+registers read it.
+
+.. list-table:: Uncorrectable map word
+   :header-rows: 1
+
+   * - Read by
+     - Effect
+     - Event
+   * - the stage, word used
+     - none of its 32 elements is replaced in the band-line that uses it;
+       ``ecc_error`` set in the stripe's record through flag_set_o
+     - when the first beat that used the word leaves the stage, with that
+       beat's tag
+   * - the stage, word read ahead and not used (dropped at a marker, at
+       abort_i or at the next job start)
+     - none
+     - when the word is dropped, without a tag
+   * - the registers
+     - the word is returned as read
+     - with done, without a tag
+
+Each read counts once, so a word that stays broken counts once in every line
+of a job that uses it. Events of the FIFO and of the map in one clock count
+once, as the events of one source do.
+
 Verification
 ------------
 
@@ -349,7 +496,9 @@ The testbench in ``dv/ingest`` builds the sensor stream from a list of line
 descriptions and, from the same descriptions, a model of the job written
 from the interface chapter: the expected sample or fill at every position of
 every line, the flags and fill masks of every stripe, the discard count, the
-dropped stripes and the error log. It acts as control, offering grants with
+dropped stripes and the error log. For a job with ``badpix`` the bench
+applies the replacement rule to that model, from a map that it writes
+through map_req_i, and also predicts the replaced and filled counts. It acts as control, offering grants with
 rotating tags and buffers and collecting records and flags. Every output
 beat is checked against the model in order (position, data, tag, first,
 last), and each job ends with checks of the records, flags, fill masks,
@@ -403,7 +552,28 @@ counters, the error log and the return to idle.
        marker, with every stripe emitted whole and in place, stripe 1
        flagged, every later stripe exact or flagged, and one uncorrectable
        event logged with stripe 1
+   * - 6
+     - a map write and read in the first clock after reset; the whole map
+       written and words 0, 4,095 and others read back, done once each; a
+       directed map at 16 bands (bad pixels 0, 1, 510 and 511, runs of 1 to
+       9, a whole bad band-line, a run across a word edge, elements inside
+       and next to the fill of a short band-line, missing band-lines, an
+       early tlast and an idle timeout) in a job of two stripes; the same
+       map with the bit clear, no map read on the RAM port; two jobs back to
+       back with the bit set and a beat every clock, with no gap between the
+       first and last output beat, a fixed delay through the stage and
+       16 x B x L + 2 map reads; a stripe without a grant; a stripe dropped
+       by overflow; a word with two flipped bits, unreplaced and one tagged
+       event and log entry per line, then read through the port as read and
+       logged without a tag; a word with one flipped bit, replaced as
+       written and counted once a line; ABORT and reset while the stage
+       holds beats, each followed by a job with the bit set
+   * - 7
+     - random maps with about one element in a hundred bad, in clusters of
+       one to four pixels over one or two bands: three stripes of 16 bands
+       at the flight rate with line faults and a stalling output, and two
+       stripes of 64 bands
 
-``make test-ingest`` runs all five in Verilator with line coverage, and
+``make test-ingest`` runs all seven in Verilator with line coverage, and
 ``make test-ingest-sim`` runs all but the second in the four-state
 simulator.

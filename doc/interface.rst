@@ -149,9 +149,13 @@ Replaced values are never used as neighbours. STAT_REPLACED counts the
 samples that took a neighbour's value, not those that took 8192.
 
 A map word read with an uncorrectable memory error leaves its 32 elements
-unreplaced for that read. The stripe is flagged and the error logged with
-reason 8, as for any other memory. A lossless job rebuilds exactly the
-samples after replacement.
+unreplaced for that read. The stripe whose samples use the word is flagged
+and the error logged with reason 8, as for any other memory. Map words are
+read ahead of their samples, and a word read ahead that no sample uses,
+because its stripe was cut or its job ended, is counted and logged without a
+stripe. A BADPIX_DATA read of a word with an uncorrectable error returns the
+word as read and is also counted and logged without a stripe. A lossless job
+rebuilds exactly the samples after replacement.
 
 Registers
 ---------
@@ -844,6 +848,10 @@ and the cases logged without a tag.
      - ingest
      - the stripe that each entry of the word acts on, and the next stripe
        when it starts before an unmarked sample follows the word
+   * - bad-pixel map
+     - ingest
+     - the stripe whose samples use the word; none for a word read ahead
+       and not used, or read through BADPIX_DATA
    * - column and tail stores
      - spectral DWT, each level
      - the stripe whose word was read (the stripe of the band-lines for a
