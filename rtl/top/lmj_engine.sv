@@ -62,6 +62,9 @@ module lmj_engine #(
   logic stat_discard;
   logic stat_fill;
   logic stat_drop;
+  logic stat_replaced;
+  map_req_t map_req;
+  map_rsp_t map_rsp;
   logic log_valid;
   ingest_log_e log_reason;
   logic [StripeNumWidth-1:0] log_stripe;
@@ -188,6 +191,7 @@ module lmj_engine #(
       .cube_coded_i         (done_valid & done_ready),
       .sample_discarded_i   (stat_discard),
       .sample_filled_i      (stat_fill),
+      .sample_replaced_i    (stat_replaced),
       .coef_done_i          (coef_event),
       .saturated_i          (coef_saturated),
       .loader_error_i       (loader_error),
@@ -224,7 +228,9 @@ module lmj_engine #(
       .packet_error_tag_i   (packet_error_tag),
       .desc_error_i         (desc_error),
       .desc_error_tag_i     (desc_error_tag),
-      .packetizer_idle_i    (packetizer_idle)
+      .packetizer_idle_i    (packetizer_idle),
+      .map_req_o            (map_req),
+      .map_rsp_i            (map_rsp)
   );
 
   // ingest
@@ -266,6 +272,9 @@ module lmj_engine #(
       .stat_discard_o (stat_discard),
       .stat_fill_o    (stat_fill),
       .stat_drop_o    (stat_drop),
+      .stat_replaced_o(stat_replaced),
+      .map_req_i      (map_req),
+      .map_rsp_o      (map_rsp),
       .log_valid_o    (log_valid),
       .log_reason_o   (log_reason),
       .log_stripe_o   (log_stripe),
