@@ -53,6 +53,10 @@ module tb_axi_mem
   int unsigned slow_lo = 0;
   int unsigned slow_hi = 0;
   int unsigned slow_delay = 0;
+  // Address ready is held low while these are set. The hold is applied after the random draw,
+  // so the draws of tests that never hold are unchanged.
+  bit ar_hold = 1'b0;
+  bit aw_hold = 1'b0;
 
   // counters read by the testbench
   int unsigned reads_accepted = 0;
@@ -277,9 +281,9 @@ module tb_axi_mem
       end
 
       // ready signals
-      next.aw_ready = writes.size() < MaxWrites && chance(ready_percent);
+      next.aw_ready = writes.size() < MaxWrites && chance(ready_percent) && !aw_hold;
       next.w_ready  = data_burst() < writes.size() && chance(ready_percent);
-      next.ar_ready = reads.size() < MaxReads && chance(ar_ready_percent);
+      next.ar_ready = reads.size() < MaxReads && chance(ar_ready_percent) && !ar_hold;
       rsp_o <= next;
     end
   end
