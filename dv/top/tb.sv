@@ -1431,6 +1431,7 @@ module tb;
   `include "dv/top/tb_tests_flush.svh"
   `include "dv/top/tb_tests_random.svh"
   `include "dv/top/tb_tests_header.svh"
+  `include "dv/top/tb_tests_abort.svh"
 
   initial begin
     rst_n = 1'b1;
@@ -1525,6 +1526,9 @@ module tb;
         else test_abort(phase);
       end
       "abort_loading_rate": test_abort(PhaseLoading, JobFixedRate);
+      "abort_lanes_busy", "abort_read_backpressure", "abort_write_backpressure",
+      "abort_write_backpressure_lpddr":
+      test_abort_bound(abort_point(test_name));
       "overlap_layout": test_overlap_layout();
       "rate_fixed_half", "rate_fixed_one", "rate_fixed_two", "rate_lossless",
       "rate192_fixed_half", "rate192_fixed_one", "rate192_fixed_two", "rate192_lossless": begin
