@@ -40,6 +40,7 @@ TOP_CI_TESTS := registers main16_lossless main16_rate main64_lossless zero_regio
   ring_drop short_line long_line missing_bands quality_top quality_middle quality_zero \
   reset_ingest reset_transform reset_coding reset_packetizing reset_descriptor \
   abort_ingest abort_transform abort_coding abort_packetizing abort_loading_rate overlap_layout \
+  abort_lanes_busy abort_read_backpressure abort_write_backpressure abort_write_backpressure_lpddr \
   ecc_single ecc_double_line_store ecc_double_cube_store ecc_double_pixel_list \
   lpddr_error_cube_writer lpddr_error_stream_writer lpddr_error_cube_loader lpddr_error_packetizer \
   ecc_ingest_fifo ecc_column_store ecc_tail_store ecc_line_store_level2 ecc_line_store_level3 \
@@ -80,14 +81,15 @@ TOP_LONGEST_FIRST := filter_switch back_to_back reset_packetizing abort_packetiz
   reset_descriptor main64_lossless reset_coding reset_transform abort_coding abort_ingest \
   ring_drop abort_transform reset_ingest main16_lossless quality_zero ecc_packet_buffer \
   quality_top quality_middle main16_97_quality lpddr_error_later_stripes ecc_point_data \
-  long_line missing_bands short_line \
+  abort_lanes_busy long_line missing_bands short_line \
   ecc_read_buffer overflow_last_stripe ecc_set_queue ecc_column_store ecc_double_cube_store \
   ecc_double_pixel_list lpddr_error_packetizer ecc_line_store_level3 ecc_double_line_store \
   ecc_line_store_level2 ecc_staging_buffer ecc_octree_store lpddr_error_cube_writer_decerr \
   lpddr_error_cube_writer lpddr_error_stream_writer lpddr_error_cube_loader \
   lpddr_error_stream_writer_decerr ecc_ingest_fifo ecc_row_buffer lpddr_error_packetizer_decerr \
   ecc_single ecc_tail_store lpddr_error_cube_loader_decerr zero_region slow_response \
-  ecc_report_store ecc_point_ram main16_97_rate main16_rate ring_full random_start \
+  ecc_report_store ecc_point_ram abort_write_backpressure main16_97_rate \
+  abort_read_backpressure abort_write_backpressure_lpddr main16_rate ring_full random_start \
   descriptor_error payload_error descriptor_error_decerr payload_error_decerr flush_cut \
   tiny_budget hot_pixel registers
 top_longest_first = $(filter-out $(TOP_LONGEST_FIRST),$(1)) $(filter $(1),$(TOP_LONGEST_FIRST))
