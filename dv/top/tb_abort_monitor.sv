@@ -2,9 +2,9 @@ module tb_abort_monitor
   import lmj_pkg::*;
   import tb_top_pkg::*;
 #(
-    parameter int unsigned LpddrReadBound = 4,
+    parameter int unsigned LpddrReadBound  = 4,
     parameter int unsigned LpddrWriteBound = 4,
-    parameter int unsigned MassWriteBound = 1
+    parameter int unsigned MassWriteBound  = 1
 ) (
     input logic clk_i,
     input logic rst_ni,
@@ -60,7 +60,6 @@ module tb_abort_monitor
   // counters read by the tests
   int unsigned windows = 0;
   int unsigned drains = 0;
-  int unsigned failures = 0;
 
   bit armed = 0;
   always @(posedge clk_i) if (!rst_ni) armed <= 1'b1;
@@ -82,7 +81,6 @@ module tb_abort_monitor
   endfunction
 
   function automatic void fail(input string what);
-    failures++;
     $error("abort monitor: %s", what);
     tb_check(1'b0, {"abort monitor: ", what});
   endfunction
@@ -99,14 +97,18 @@ module tb_abort_monitor
 
   function automatic void burst_started(input int channel, input logic [31:0] address,
                                         input logic [AxiIdWidth-1:0] id);
+    string name;
+    int unsigned limit;
     if (!window_open) return;
+    name  = channel_name(channel);
+    limit = bound(channel);
     starts.push_back('{channel, cycle_i, address, id});
     started[channel]++;
     if (drained) begin
       if (messages++ < MessageLimit) begin
         fail($sformatf(
              "%s: burst at clock %0d (address %08x, ID %0x) after STATUS bit 2 was read as 1 at clock %0d, ABORT at clock %0d",
-             channel_name(channel),
+             name,
              cycle_i,
              address,
              id,
@@ -114,26 +116,25 @@ module tb_abort_monitor
              abort_clock
              ));
       end
-    end else if (started[channel] > bound(channel)) begin
+    end else if (started[channel] > limit) begin
       if (!exceeded[channel]) begin
         exceeded[channel] = 1'b1;
         fail($sformatf(
              "%s: %0d bursts started after the ABORT write completed at clock %0d, bound %0d",
-             channel_name(channel),
+             name,
              started[channel],
              abort_clock,
-             bound(channel)
+             limit
              ));
         list_starts(channel);
       end else if (messages++ < MessageLimit) begin
         $display("abort monitor: %s: burst %0d at clock %0d, address %08x, ID %0x, bound %0d",
-                 channel_name(channel), started[channel], cycle_i, address, id, bound(channel));
+                 name, started[channel], cycle_i, address, id, limit);
       end
     end
   endfunction
 
-  function automatic void count_traffic(input int master, input axi_req_t req,
-                                        input axi_rsp_t rsp);
+  function automatic void count_traffic(input int master, input axi_req_t req, input axi_rsp_t rsp);
     if (req.aw_valid && rsp.aw_ready) begin
       traffic[master].write_bursts++;
       traffic[master].write_beats_due += int'(req.aw.len) + 1;
@@ -210,8 +211,8 @@ module tb_abort_monitor
 
   always @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      if (window_open) $display("abort monitor: reset ends the window of the ABORT at clock %0d",
-                                abort_clock);
+      if (window_open)
+        $display("abort monitor: reset ends the window of the ABORT at clock %0d", abort_clock);
       window_open = 1'b0;
       drained = 1'b0;
       traffic[Lpddr] = '{default: 0};
@@ -236,12 +237,15 @@ module tb_abort_monitor
 
       // ABORT, START and STATUS at the APB port
       apb_done = apb_req_i.psel && apb_req_i.penable && apb_rsp_i.pready && !apb_rsp_i.pslverr;
-      ctrl_write = apb_done && apb_req_i.pwrite && apb_req_i.paddr == RegCtrl &&
-          apb_req_i.pstrb[0];
+      ctrl_write = apb_done && apb_req_i.pwrite && apb_req_i.paddr == RegCtrl && apb_req_i.pstrb[0];
       if (ctrl_write && apb_req_i.pwdata[1]) begin
         if (!window_open) open_window();
-        else $display("abort monitor: ABORT at clock %0d inside the window of the ABORT at clock %0d",
-                      cycle_i, abort_clock);
+        else
+          $display(
+              "abort monitor: ABORT at clock %0d inside the window of the ABORT at clock %0d",
+              cycle_i,
+              abort_clock
+          );
       end else if (ctrl_write && apb_req_i.pwdata[0] && window_open) begin
         // START is refused while the abort drains, so only a START after the drain ends the window
         if (drained) begin
