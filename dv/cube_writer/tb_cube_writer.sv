@@ -14,7 +14,7 @@ module tb
 
   localparam cfg_t Cfg = writer_cfg();
   localparam int unsigned Ids = 4;
-  localparam int unsigned Stripes = 8;
+  localparam int unsigned Stripes = 12;
   localparam int unsigned Bands = 16;
   localparam int unsigned Cubes = Bands;
   localparam int unsigned StripeBytes = Cubes * CubeBytes;
@@ -37,6 +37,8 @@ module tb
   coef_done_t done;
   tag_event_t aborted;
   logic idle;
+  logic abort = 1'b0;
+  logic draining = 1'b0;
 
   lmj_pkg::ecc_event_t ecc_event;
   lmj_pkg::saturated_count_t saturated;
@@ -50,6 +52,8 @@ module tb
   ) dut (
       .clk_i       (clk),
       .rst_ni      (rst_n),
+      .abort_i     (abort),
+      .draining_i  (draining),
       .records_i   (records),
       .pair_valid_i(pair_valid),
       .pair_ready_o(pair_ready),
@@ -729,6 +733,137 @@ module tb
     check(done_count[tag] == count, $sformatf("%s: done reported for tag %0d", name, tag));
   endtask
 
+
+  // job abort as control gives it: a one-clock pulse, and draining from then until the
+  // writer and the transform are idle
+  bit was_draining = 1'b0;
+  logic writer_aw_held = 1'b0;
+  axi_ax_t held_aw;
+  bit held_at_abort;
+  int unsigned in_flight_at_abort;
+  int unsigned writer_aw_after_abort = 0;
+  int unsigned memory_aw_after_abort = 0;
+  int unsigned new_aw_after_abort = 0;
+  int unsigned held_aw_changed = 0;
+  int unsigned drain_stalls = 0;
+  int unsigned drain_events = 0;
+  int unsigned drivers_left = 0;
+
+  always @(posedge clk) begin
+    if (rst_n) begin
+      if (abort) begin
+        held_at_abort = writer_aw_held;
+        in_flight_at_abort = in_flight;
+        writer_aw_after_abort = 0;
+        memory_aw_after_abort = 0;
+      end
+      if (writer_aw_held && (!writer_req.aw_valid || writer_req.aw != held_aw)) held_aw_changed++;
+      if (abort || draining) begin
+        if (writer_req.aw_valid && !writer_aw_held) new_aw_after_abort++;
+        if (writer_req.aw_valid && writer_rsp.aw_ready) writer_aw_after_abort++;
+        if (axi_req.aw_valid && axi_rsp.aw_ready) memory_aw_after_abort++;
+        for (int unsigned level = 0; level < 3; level++) begin
+          if (pair_valid[level] && !pair_ready[level]) drain_stalls++;
+        end
+      end
+      if (was_draining && (done.valid || aborted.valid)) drain_events++;
+      was_draining = abort || draining;
+      writer_aw_held = writer_req.aw_valid && !writer_rsp.aw_ready;
+      held_aw = writer_req.aw;
+    end
+  end
+
+  task automatic job_abort();
+    abort <= 1'b1;
+    draining <= 1'b1;
+    @(posedge clk);
+    abort <= 1'b0;
+  endtask
+
+  // the drain ends once the pairs have stopped and the writer has been idle four clocks,
+  // and control then clears every stripe record
+  task automatic end_drain(input string name);
+    int unsigned waited, quiet;
+    waited = 0;
+    quiet  = 0;
+    while (quiet < 4 && waited < 400000) begin
+      @(posedge clk);
+      waited++;
+      quiet = (idle && drivers_left == 0 && in_flight == 0) ? quiet + 1 : 0;
+    end
+    check(quiet == 4, $sformatf("%s: writer idle at the end of the drain", name));
+    draining <= 1'b0;
+    records  <= '0;
+    @(posedge clk);
+  endtask
+
+  // checks common to every abort
+  task automatic check_abort(input string name);
+    check(new_aw_after_abort == 0, $sformatf(
+          "%s: %0d write addresses raised after the abort", name, new_aw_after_abort));
+    check(writer_aw_after_abort <= int'(held_at_abort), $sformatf(
+          "%s: %0d writer bursts started after the abort, %0d held",
+          name,
+          writer_aw_after_abort,
+          held_at_abort
+          ));
+    check(memory_aw_after_abort <= writer_aw_after_abort + (through_port ? 2 : 0), $sformatf(
+          "%s: %0d bursts started on the memory side after the abort", name, memory_aw_after_abort
+          ));
+    check(held_aw_changed == 0, $sformatf(
+          "%s: a held write address changed or dropped %0d times", name, held_aw_changed));
+    check(drain_stalls == 0, $sformatf(
+          "%s: %0d clocks with a pair left waiting during the drain", name, drain_stalls));
+    check(drain_events == 0, $sformatf(
+          "%s: %0d done or abort events after the abort", name, drain_events));
+  endtask
+
+  // pairs first to first + count - 1 of a level in line, band and pixel order, then the
+  // stripe's abort marker if asked
+  task automatic drive_span(input int unsigned stripe, input int unsigned level,
+                            input int unsigned first, input int unsigned count, input bit marker);
+    int unsigned nb, w, total;
+    nb = level_nb(level);
+    w = level_w(level);
+    total = (level_y(level) / 2) * nb * w;
+    for (int unsigned index = first; index < first + count && index < total; index++) begin
+      dwt_pair_t beat;
+      beat = make_pair(stripe, level, (index / w) % nb, index % w, index / (nb * w));
+      beat.first = (index == 0);
+      beat.last = (index + 1 == total);
+      pair[level-1] <= beat;
+      pair_valid[level-1] <= 1'b1;
+      @(posedge clk);
+      while (!pair_ready[level-1]) @(posedge clk);
+      pair_valid[level-1] <= 1'b0;
+    end
+    if (marker) begin
+      dwt_pair_t beat;
+      beat = '0;
+      beat.tag = stripe_tag[stripe];
+      beat.abort = 1'b1;
+      pair[level-1] <= beat;
+      pair_valid[level-1] <= 1'b1;
+      @(posedge clk);
+      while (!pair_ready[level-1]) @(posedge clk);
+      pair_valid[level-1] <= 1'b0;
+    end
+    drivers_left--;
+  endtask
+
+  // wait until level 1 has been stalled for a number of clocks in a row
+  task automatic wait_stalled(input int unsigned clocks, output bit stalled);
+    int unsigned run, waited;
+    run = 0;
+    waited = 0;
+    while (run < clocks && waited < 200000) begin
+      @(posedge clk);
+      waited++;
+      run = (pair_valid[0] && !pair_ready[0]) ? run + 1 : 0;
+    end
+    stalled = (run == clocks);
+  endtask
+
   task automatic run_stripe(input int unsigned stripe, input bit abort_stripe);
     fork
       drive_level(stripe, 1, abort_stripe);
@@ -743,6 +878,7 @@ module tb
     int unsigned crossings;
     int unsigned alone_rate, mixed_rate, sample_rate;
     bit case97;
+    bit stalled;
 
     // +case97 runs the 9/7 stripe alone
     case97 = $test$plusargs("case97");
@@ -878,6 +1014,75 @@ module tb
       check(!last_done[6].lpddr_error && !last_done[7].lpddr_error, "overlapped stripes: no flags");
       check_image(5, "first overlapped stripe");
       check_image(6, "second overlapped stripe");
+
+      // stripe 8 dropped while its first write address is held by the slave
+      make_stripe(8, 2, 3'd5, 0);
+      aw_ready_percent = 0;
+      drivers_left = 1;
+      fork
+        drive_span(8, 1, 0, 8192, 1'b1);
+      join_none
+      wait_stalled(50, stalled);
+      check(stalled && writer_aw_held,
+            "abort under address backpressure: address held at the abort");
+      job_abort();
+      repeat (300) @(posedge clk);
+      check(writer_aw_after_abort == 0 && writer_req.aw_valid,
+            "abort under address backpressure: held address still raised");
+      aw_ready_percent = 75;
+      end_drain("abort under address backpressure");
+      check_abort("abort under address backpressure");
+      check(held_at_abort && writer_aw_after_abort == 1,
+            "abort under address backpressure: the held address alone started");
+      check(done_count[5] == 1 && abort_count[5] == 0,
+            "abort under address backpressure: no event for the dropped stripe");
+
+      // stripes 9 and 10 dropped by a job abort. Stripe 10 has ended level 3 with its own
+      // abort marker, stripe 9 fills the write limit behind held responses until level 1
+      // stalls, and the rest of both arrives in the drain.
+      make_stripe(9, 0, 3'd2, 0);
+      make_stripe(10, 1, 3'd4, 0);
+      // an error response of stripe 10 returns in the drain and must not flag stripe 11
+      hold_b = 1'b1;
+      error_serial = burst_serial + 2;
+      drivers_left = 5;
+      drive_span(10, 3, 0, 24, 1'b1);
+      repeat (100) @(posedge clk);
+      fork
+        begin
+          drive_span(9, 1, 0, 8192, 1'b0);
+          drive_span(10, 1, 0, 3000, 1'b1);
+        end
+        drive_span(9, 2, 0, 1024, 1'b0);
+        drive_span(9, 3, 0, 256, 1'b0);
+      join_none
+      wait_stalled(50, stalled);
+      check(stalled, "abort with runs queued: level 1 stalled by the write limit");
+      job_abort();
+      repeat (200) @(posedge clk);
+      check(in_flight_at_abort == MaxWrites, $sformatf(
+            "abort with runs queued: %0d writes in flight at the abort", in_flight_at_abort));
+      hold_b = 1'b0;
+      end_drain("abort with runs queued");
+      check_abort("abort with runs queued");
+      check(done_count[2] == 1 && done_count[4] == 1 && abort_count[2] == 0 && abort_count[4] == 0,
+            "abort with runs queued: no event for the dropped stripes");
+
+      // stripe 11 on the tag and buffer of stripe 10, whole and exact, with level 3 last
+      make_stripe(11, 1, 3'd4, 0);
+      fork
+        drive_level(11, 1, 1'b0);
+        drive_level(11, 2, 1'b0);
+      join
+      repeat (2000) @(posedge clk);
+      check(done_count[4] == 1, "stripe after job abort: no done before level 3");
+      drive_level(11, 3, 1'b0);
+      wait_done(3'd4, 2, "stripe after job abort");
+      check(abort_count[4] == 0, "stripe after job abort: not reported aborted");
+      check(!last_done[4].lpddr_error && !last_done[4].saturated,
+            "stripe after job abort: no flags");
+      check(done_outstanding[4] == 0, "stripe after job abort: done after its last write response");
+      check_image(11, "stripe after job abort");
     end else begin
       // stripe 7: 9/7 emission at one sample a clock with the top-level memory model's
       // response delay, each level held by a full next port of 12 LLL samples

@@ -8,6 +8,8 @@ module lmj_cube_writer
 ) (
     input  logic                                  clk_i,
     input  logic                                  rst_ni,
+    input  logic                                  abort_i,
+    input  logic                                  draining_i,
     input  stripe_rec_t [   Cfg.record_slots-1:0] records_i,
     input  logic                                  pair_valid_i[3],
     output logic                                  pair_ready_o[3],
@@ -55,7 +57,9 @@ module lmj_cube_writer
   issue_t issue_head;
   logic issue_pop;
   logic [IssueCountWidth-1:0] issue_count;
+  logic discard;
   logic aw_second_q;
+  logic aw_held_q;
   logic head_dropped;
   logic head_writes;
   logic aw_allowed;
@@ -71,10 +75,10 @@ module lmj_cube_writer
   logic [DataCountWidth-1:0] data_count;
   logic [BeatSlots*AxiDataWidth-1:0] w_window_data;
   logic [BeatSlots*AxiStrbWidth-1:0] w_window_strb;
-  logic [BeatCountWidth-1:0] w_beat_q;
+  logic [BeatCountWidth-1:0] w_offset_q;
+  logic [BeatCountWidth-1:0] w_beat;
   logic w_fire;
-  logic w_last_of_run;
-  logic w_wait_second;
+  logic w_last;
 
   // ids and responses
   logic [LocalIdWidth-1:0] aw_id_q;
@@ -109,6 +113,8 @@ module lmj_cube_writer
     ) u_gather (
         .clk_i            (clk_i),
         .rst_ni           (rst_ni),
+        .abort_i          (abort_i),
+        .draining_i       (draining_i),
         .records_i        (records_i),
         .pair_valid_i     (pair_valid_i[level]),
         .pair_ready_o     (pair_ready_o[level]),
@@ -151,7 +157,7 @@ module lmj_cube_writer
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
       .request_i    (source_valid),
-      .enable_i     (issue_in_ready),
+      .enable_i     (issue_in_ready && !discard),
       .grant_o      (grant),
       .grant_index_o(grant_index)
   );
@@ -177,12 +183,13 @@ module lmj_cube_writer
   );
 
   // address channel, a second burst where the run crosses a page
-  // Once the first burst of a split run is out, the second must follow even if the
-  // stripe aborts, because the run's data is already queued for both.
-  assign head_dropped = aborted_q[issue_head.run.tag];
-  assign head_writes = issue_head.run.write && (aw_second_q || !head_dropped);
-  assign aw_allowed = (writes_in_flight < WriteCountWidth'(MaxWrites))
-                   && (aw_second_q || data_in_ready);
+  // Runs of an aborted stripe, and every run once the job aborts, are dropped
+  // unread. An address raised in the clock before stays up until taken, because
+  // AXI does not allow a valid address to be withdrawn.
+  assign discard = abort_i || draining_i;
+  assign head_dropped = aborted_q[issue_head.run.tag] || discard;
+  assign head_writes = issue_head.run.write && (aw_held_q || !head_dropped);
+  assign aw_allowed = (writes_in_flight < WriteCountWidth'(MaxWrites)) && data_in_ready;
   assign aw_fire = axi_req_o.aw_valid && axi_rsp_i.aw_ready;
   assign aw_final = aw_second_q || (issue_head.run.first_beats == issue_head.run.beats);
   assign issue_pop = issue_valid && (!head_writes || (aw_fire && aw_final));
@@ -191,8 +198,14 @@ module lmj_cube_writer
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       aw_second_q <= 1'b0;
-    end else if (aw_fire) begin
-      aw_second_q <= !aw_final;
+      aw_held_q   <= 1'b0;
+    end else begin
+      if (issue_pop) begin
+        aw_second_q <= 1'b0;
+      end else if (aw_fire) begin
+        aw_second_q <= 1'b1;
+      end
+      aw_held_q <= axi_req_o.aw_valid && !axi_rsp_i.aw_ready;
     end
   end
 
@@ -210,22 +223,21 @@ module lmj_cube_writer
     axi_req_o.aw.size = AxiSize16;
     axi_req_o.aw.burst = AxiBurstIncr;
     axi_req_o.aw_valid = issue_valid && head_writes && aw_allowed;
-    axi_req_o.w.data = w_window_data[w_beat_q*AxiDataWidth+:AxiDataWidth];
-    axi_req_o.w.strb = w_window_strb[w_beat_q*AxiStrbWidth+:AxiStrbWidth];
-    axi_req_o.w.last = w_last_of_run || ((w_beat_q + 1'b1) == data_head.first_beats);
-    axi_req_o.w_valid = data_valid && !w_wait_second;
+    axi_req_o.w.data = w_window_data[w_beat*AxiDataWidth+:AxiDataWidth];
+    axi_req_o.w.strb = w_window_strb[w_beat*AxiStrbWidth+:AxiStrbWidth];
+    axi_req_o.w.last = w_last;
+    axi_req_o.w_valid = data_valid;
     axi_req_o.b_ready = 1'b1;
     axi_req_o.ar_valid = 1'b0;
     axi_req_o.r_ready = 1'b1;
   end
 
   // The port takes write data without waiting for w_valid once it has granted the
-  // address, so a run's data is queued with its first burst. Only the beats of a
-  // second burst wait, until that burst's address has been accepted.
+  // address, so each burst's beats are queued in the clock its address is accepted.
   assign data_in.data = issue_head.run.data;
   assign data_in.strb = issue_head.run.strb;
-  assign data_in.beats = issue_head.run.beats;
-  assign data_in.first_beats = issue_head.run.first_beats;
+  assign data_in.first_beat = aw_second_q ? issue_head.run.first_beats : '0;
+  assign data_in.last_beat = (aw_final ? issue_head.run.beats : issue_head.run.first_beats) - 1'b1;
 
   lmj_fifo #(
       .T    (write_data_t),
@@ -234,25 +246,24 @@ module lmj_cube_writer
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .flush_i    (1'b0),
-      .in_valid_i (aw_fire && !aw_second_q),
+      .in_valid_i (aw_fire),
       .in_ready_o (data_in_ready),
       .in_data_i  (data_in),
       .out_valid_o(data_valid),
-      .out_ready_i(w_fire && w_last_of_run),
+      .out_ready_i(w_fire && w_last),
       .out_data_o (data_head),
       .count_o    (data_count)
   );
 
   assign w_fire = axi_req_o.w_valid && axi_rsp_i.w_ready;
-  assign w_last_of_run = (w_beat_q + 1'b1) == data_head.beats;
-  assign w_wait_second = aw_second_q && (data_count == DataCountWidth'(1))
-                      && (w_beat_q == data_head.first_beats);
+  assign w_beat = data_head.first_beat + w_offset_q;
+  assign w_last = w_beat == data_head.last_beat;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      w_beat_q <= '0;
+      w_offset_q <= '0;
     end else if (w_fire) begin
-      w_beat_q <= w_last_of_run ? '0 : w_beat_q + 1'b1;
+      w_offset_q <= w_last ? '0 : w_offset_q + 1'b1;
     end
   end
 
@@ -334,7 +345,7 @@ module lmj_cube_writer
         outstanding_q[tag] <= outstanding_q[tag]
             + WriteCountWidth'(aw_fire && (issue_head.run.tag == tag_t'(tag)))
             - WriteCountWidth'(b_fire && (b_tag == tag_t'(tag)));
-        if (b_fire && (b_tag == tag_t'(tag)) && (axi_rsp_i.b.resp != AxiRespOkay)) begin
+        if (b_fire && (b_tag == tag_t'(tag)) && (axi_rsp_i.b.resp != AxiRespOkay) && !discard) begin
           error_q[tag] <= 1'b1;
         end
         for (int unsigned level = 0; level < Levels; level++) begin
@@ -346,7 +357,7 @@ module lmj_cube_writer
           end
         end
       end
-      if (issue_pop && issue_head.run.finish) begin
+      if (issue_pop && issue_head.run.finish && !discard) begin
         finished_q[issue_head.run.tag][issue_head.source] <= 1'b1;
       end
       if (complete_any) begin
@@ -354,6 +365,16 @@ module lmj_cube_writer
         error_q[complete_tag] <= 1'b0;
         saturated_q[complete_tag] <= 1'b0;
         aborted_q[complete_tag] <= 1'b0;
+      end
+
+      // a job abort forgets every stripe, and only the write counts run down
+      if (abort_i) begin
+        for (int unsigned tag = 0; tag < Tags; tag++) begin
+          finished_q[tag] <= '0;
+        end
+        error_q <= '0;
+        saturated_q <= '0;
+        aborted_q <= '0;
       end
     end
   end
@@ -363,11 +384,11 @@ module lmj_cube_writer
       done_o <= '0;
       aborted_o <= '0;
     end else begin
-      done_o.valid <= complete_any && !aborted_q[complete_tag];
+      done_o.valid <= complete_any && !aborted_q[complete_tag] && !discard;
       done_o.tag <= complete_tag;
       done_o.lpddr_error <= error_q[complete_tag];
       done_o.saturated <= saturated_q[complete_tag];
-      aborted_o.valid <= complete_any && aborted_q[complete_tag];
+      aborted_o.valid <= complete_any && aborted_q[complete_tag] && !discard;
       aborted_o.tag <= complete_tag;
     end
   end
@@ -494,6 +515,18 @@ module lmj_cube_writer
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     writes_in_flight <= WriteCountWidth'(MaxWrites))
   else $error("more than %0d writes outstanding", MaxWrites);
+
+  assert_no_address_after_abort :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) discard && axi_req_o.aw_valid |-> $past(
+      axi_req_o.aw_valid && !axi_rsp_i.aw_ready
+  ))
+  else $error("write address raised after an abort");
+
+  assert_no_event_after_abort :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) $past(
+      discard
+  ) |-> !done_o.valid && !aborted_o.valid)
+  else $error("stripe event for a stripe dropped by an abort");
 
   assert_done_pulse :
   assert property (@(posedge clk_i) disable iff (!rst_ni) done_o.valid |=> !done_o.valid

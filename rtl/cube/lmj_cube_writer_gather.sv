@@ -7,6 +7,8 @@ module lmj_cube_writer_gather
 ) (
     input  logic                               clk_i,
     input  logic                               rst_ni,
+    input  logic                               abort_i,
+    input  logic                               draining_i,
     input  stripe_rec_t [Cfg.record_slots-1:0] records_i,
     input  logic                               pair_valid_i,
     output logic                               pair_ready_o,
@@ -37,6 +39,8 @@ module lmj_cube_writer_gather
   logic [1:0] row_ready;
   logic [1:0] row_idle;
   logic stage_accept;
+  logic discard;
+  logic pair_kept;
 
   // sign-magnitude before the stage register
   assign low_store = sign_magnitude(pair_i.lo);
@@ -60,13 +64,19 @@ module lmj_cube_writer_gather
     stage_in[RowHigh].line = pair_i.hi_line;
   end
 
+  // pairs that reach an abort or its drain are taken and dropped
+  assign discard = abort_i || draining_i;
+
   // both rows take the pair in the same clock
-  assign stage_accept = stage_full_q && (&row_ready);
-  assign pair_ready_o = !stage_full_q || stage_accept;
+  assign stage_accept = stage_full_q && (&row_ready) && !discard;
+  assign pair_ready_o = !stage_full_q || stage_accept || discard;
   assign pair_take = pair_valid_i && pair_ready_o;
+  assign pair_kept = pair_take && !discard;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      stage_full_q <= 1'b0;
+    end else if (discard) begin
       stage_full_q <= 1'b0;
     end else if (pair_ready_o) begin
       stage_full_q <= pair_valid_i;
@@ -74,20 +84,20 @@ module lmj_cube_writer_gather
   end
 
   always_ff @(posedge clk_i) begin
-    if (pair_take) begin
+    if (pair_kept) begin
       stage_q <= stage_in;
     end
   end
 
   // flag events leave at the input
-  assign saturated_valid_o = pair_take && !pair_i.abort
+  assign saturated_valid_o = pair_kept && !pair_i.abort
                           && ((pair_i.lo_valid && low_saturated)
                            || (pair_i.hi_valid && high_saturated));
   assign saturated_tag_o = pair_i.tag;
-  assign saturated_count_o = (pair_take && !pair_i.abort)
+  assign saturated_count_o = (pair_kept && !pair_i.abort)
                            ? 2'(pair_i.lo_valid && low_saturated) + 2'(pair_i.hi_valid && high_saturated)
                            : 2'd0;
-  assign abort_valid_o = pair_take && pair_i.abort;
+  assign abort_valid_o = pair_kept && pair_i.abort;
   assign abort_tag_o = pair_i.tag;
 
   for (genvar row = 0; row < 2; row++) begin : gen_row
@@ -97,6 +107,7 @@ module lmj_cube_writer_gather
     ) u_row (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
+        .flush_i       (abort_i),
         .records_i     (records_i),
         .item_present_i(stage_full_q),
         .item_i        (stage_q[row]),
@@ -120,24 +131,28 @@ module lmj_cube_writer_gather
   ))
   else $error("level %0d pair changed while stalled", Level);
 
+  assert_drain_takes_pairs :
+  assert property (@(posedge clk_i) disable iff (!rst_ni) draining_i |-> pair_ready_o)
+  else $error("level %0d pair stalled during an abort drain", Level);
+
   assert_pair_known :
   assert property (@(posedge clk_i) disable iff (!rst_ni) !$isunknown(pair_valid_i))
   else $error("level %0d pair valid unknown", Level);
 
   assert_low_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pair_take && pair_i.lo_valid && !pair_i.abort |-> !pair_i.lo_line[5-Level])
+    pair_kept && pair_i.lo_valid && !pair_i.abort |-> !pair_i.lo_line[5-Level])
   else $error("level %0d low row carries a high line", Level);
 
   assert_high_line :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pair_take && pair_i.hi_valid && !pair_i.abort |-> pair_i.hi_line[5-Level])
+    pair_kept && pair_i.hi_valid && !pair_i.abort |-> pair_i.hi_line[5-Level])
   else $error("level %0d high row carries a low line", Level);
 
   if (Level < 3) begin : gen_lll_check
     assert_no_lll :
     assert property (@(posedge clk_i) disable iff (!rst_ni)
-      pair_take && pair_i.lo_valid && !pair_i.abort |->
+      pair_kept && pair_i.lo_valid && !pair_i.abort |->
         pair_i.band[4-Level] || pair_i.pixel[9-Level])
     else $error("level %0d LLL coefficient reached the cube writer", Level);
   end

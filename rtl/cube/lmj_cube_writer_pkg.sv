@@ -32,11 +32,12 @@ package lmj_cube_writer_pkg;
     logic [SourceWidth-1:0] source;
   } issue_t;
 
+  // beats of one burst, as window beat indices
   typedef struct packed {
     logic [WindowBits-1:0] data;
     logic [WindowBytes-1:0] strb;
-    logic [BeatCountWidth-1:0] beats;
-    logic [BeatCountWidth-1:0] first_beats;
+    logic [BeatCountWidth-1:0] first_beat;
+    logic [BeatCountWidth-1:0] last_beat;
   } write_data_t;
 
   // one coefficient handed to a row collector

@@ -7,6 +7,7 @@ module lmj_cube_writer_row
 ) (
     input  logic                               clk_i,
     input  logic                               rst_ni,
+    input  logic                               flush_i,
     input  stripe_rec_t [Cfg.record_slots-1:0] records_i,
     input  logic                               item_present_i,
     input  row_item_t                          item_i,
@@ -163,6 +164,8 @@ module lmj_cube_writer_row
       current_band_q  <= '0;
       current_line_q  <= '0;
       current_tag_q   <= '0;
+    end else if (flush_i) begin
+      current_valid_q <= 1'b0;
     end else if (item_accept_i) begin
       if (switch_row) begin
         current_valid_q <= 1'b1;
@@ -185,6 +188,12 @@ module lmj_cube_writer_row
           count_q[half][run] <= '0;
         end
       end
+    end else if (flush_i) begin
+      for (int unsigned half = 0; half < 2; half++) begin
+        for (int unsigned run = 0; run < Runs; run++) begin
+          count_q[half][run] <= '0;
+        end
+      end
     end else if (item_accept_i) begin
       if (item_i.drop) begin
         for (int unsigned half = 0; half < 2; half++) begin
@@ -202,6 +211,9 @@ module lmj_cube_writer_row
     if (!rst_ni) begin
       pending_q[0] <= '0;
       pending_q[1] <= '0;
+    end else if (flush_i) begin
+      pending_q[0] <= '0;
+      pending_q[1] <= '0;
     end else begin
       for (int unsigned half = 0; half < 2; half++) begin
         pending_q[half] <= pending_q[half]
@@ -217,7 +229,7 @@ module lmj_cube_writer_row
   ) u_complete_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
+      .flush_i    (flush_i),
       .in_valid_i (item_accept_i && push_complete),
       .in_ready_o (complete_in_ready),
       .in_data_i  (complete_in),
@@ -270,11 +282,13 @@ module lmj_cube_writer_row
   // drain reads, one coefficient a clock
   assign read_last  = !head.has_run || (read_index_q == LastIndex);
   assign read_room  = (32'(out_count) + 32'(collect_valid_q && collect_last_q)) < OutDepth;
-  assign read_issue = head_valid && (!read_last || read_room);
+  assign read_issue = head_valid && (!read_last || read_room) && !flush_i;
   assign head_pop   = read_issue && read_last;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      read_index_q <= '0;
+    end else if (flush_i) begin
       read_index_q <= '0;
     end else if (read_issue) begin
       read_index_q <= read_last ? '0 : read_index_q + 1'b1;
@@ -385,7 +399,7 @@ module lmj_cube_writer_row
   ) u_out_fifo (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
-      .flush_i    (1'b0),
+      .flush_i    (flush_i),
       .in_valid_i (out_push),
       .in_ready_o (out_in_ready),
       .in_data_i  (out_in),

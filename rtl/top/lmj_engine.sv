@@ -381,6 +381,8 @@ module lmj_engine #(
   ) u_cube_writer (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
+      .abort_i     (abort),
+      .draining_i  (draining),
       .records_i   (records),
       .pair_valid_i(pair_valid),
       .pair_ready_o(pair_ready),
