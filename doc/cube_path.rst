@@ -28,13 +28,11 @@ queued with their address.
 
 A round-robin arbiter takes one run a clock from the six collectors. The
 address stage raises AW only for a run whose data is held whole, and issues
-a second burst where the run crosses a 4 KB page. The run's data enters a
-two-entry queue for the W channel with its first burst, because the LPDDR
-port takes a granted burst's beats without waiting. The beats of a second
-burst wait until that burst's address has been accepted, and once the first
-burst of a split run is out the second is always issued, even if the stripe
-aborts. At most ``Cfg.lpddr_max_writes`` bursts
-are outstanding. Bursts take IDs 0 to 3 in turn. The stripe tag of each
+a second burst where the run crosses a 4 KB page. Each burst's beats enter a
+two-entry queue for the W channel in the clock its address is accepted,
+because the LPDDR port takes a granted burst's beats without waiting. An
+address once raised stays valid and unchanged until it is accepted. At most
+``Cfg.lpddr_max_writes`` bursts are outstanding. Bursts take IDs 0 to 3 in turn. The stripe tag of each
 burst is kept in a queue of its ID, and a B response takes the tag from the
 queue of its own ID, because responses keep their order within an ID only.
 Each tag counts its bursts from AW to B.
@@ -45,6 +43,12 @@ Each tag counts its bursts from AW to B.
    * - Port
      - Direction
      - Description
+   * - abort_i
+     - in
+     - one-clock abort from control
+   * - draining_i
+     - in
+     - high from the abort until control ends the drain
    * - records_i
      - in
      - stripe record table, ``coef_buffer`` and ``layout.coef_base`` place
@@ -98,8 +102,43 @@ six collectors have passed the address stage and every write response of the
 tag has returned. ``lpddr_error`` is set when any of those responses was not
 OKAY, and ``saturated`` when a magnitude above 524,287 was clipped. An abort
 marker clears the partial runs of the level, runs of the aborted tag that
-reach the address stage afterwards are dropped, and the stripe completes on
-``aborted_o`` instead of ``done_o``.
+reach the address stage afterwards are dropped (the second burst of a split
+run included), and the stripe completes on ``aborted_o`` instead of
+``done_o``.
+
+Job abort
+~~~~~~~~~
+
+``abort_i`` drops every stripe the writer holds. The stage registers and the
+row collectors are emptied, and from that clock on the runs queued for the
+address stage are dropped unwritten. An address raised in the clock before
+the abort and not yet accepted stays valid and unchanged until it is, as AXI
+requires, so the writer starts at most one burst after the abort. When that
+burst is the first of a run that crosses a page, the second is not issued.
+Every burst that starts gets all its beats, and BREADY stays high, so every
+response returns. The completion state of every tag is cleared, and no
+``done_o`` or ``aborted_o`` follows the abort, also for a stripe whose last
+response returned in the abort clock. Control frees every record slot and
+coefficient buffer when the drain ends, so the dropped stripes need no
+event.
+
+While ``draining_i`` is high, ``pair_ready_o`` is high at all three levels
+and every pair is discarded, marker pairs included, so the transform can
+empty. A write response that returns during the drain sets no flag.
+``idle_o`` rises once the last response is back, and control ends the drain
+only after that.
+
+The testbench aborts twice. The first abort comes while the write limit is
+filled behind held responses and level 1 is stalled with runs queued, after
+another stripe has ended level 3 with its own abort marker, and one of the
+responses that return in the drain is an error. The second comes while the
+slave holds AWREADY low under a raised address, which must stay raised for
+300 clocks and then be the only burst the writer starts. In both, the
+remaining pairs of the dropped stripes arrive during the drain and must be
+taken in the clock they are offered, and the drain ends when the writer has
+been idle for four clocks. A whole stripe then follows on the tag and buffer
+of a dropped stripe, with level 3 driven last, and must be done only after
+its last response, unflagged and exact in every byte.
 
 Measured rate
 ~~~~~~~~~~~~~
@@ -140,7 +179,7 @@ clocks on which a level-1 pair was offered. The testbench parameter
      - 1,000
    * - 40 to 300
      - 16
-     - 693
+     - 692
      - 542
      - 703
    * - 40 to 300
