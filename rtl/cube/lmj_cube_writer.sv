@@ -45,10 +45,12 @@ module lmj_cube_writer
   logic [Levels-1:0] level_idle;
   logic [Sources-1:0] source_valid;
   logic [Sources-1:0] source_ready;
+  logic [Sources-1:0] source_urgent;
   ecc_event_t [Sources-1:0] row_ecc;
   run_t source_run[SourceSlots];
 
   // issue queue and address channel
+  logic [Sources-1:0] ranked_request;
   logic [Sources-1:0] grant;
   logic [SourceWidth-1:0] grant_index;
   logic issue_in_ready;
@@ -127,6 +129,7 @@ module lmj_cube_writer
         .out_valid_o      (source_valid[2*level+1:2*level]),
         .out_ready_i      (source_ready[2*level+1:2*level]),
         .out_o            (level_run),
+        .urgent_o         (source_urgent[2*level+1:2*level]),
         .idle_o           (level_idle[level]),
         .ecc_o            (row_ecc[2*level+1:2*level])
     );
@@ -150,13 +153,28 @@ module lmj_cube_writer
       .event_o (ecc_o)
   );
 
+  // A collector about to stall its level goes first, then levels 1, 2 and 3 in that
+  // order. Level 1 stalls the transform input at once, the deeper levels only once
+  // their queue of LLL samples in the transform is full.
+  always_comb begin
+    ranked_request = source_valid;
+    for (int level = Levels - 1; level >= 0; level--) begin
+      if (source_valid[2*level+:2] != '0) begin
+        ranked_request = source_valid & (Sources'(2'b11) << (2 * level));
+      end
+    end
+    if ((source_valid & source_urgent) != '0) begin
+      ranked_request = source_valid & source_urgent;
+    end
+  end
+
   // one run a clock from the six row collectors
   lmj_rr_arbiter #(
       .Count(Sources)
   ) u_arbiter (
       .clk_i        (clk_i),
       .rst_ni       (rst_ni),
-      .request_i    (source_valid),
+      .request_i    (ranked_request),
       .enable_i     (issue_in_ready && !discard),
       .grant_o      (grant),
       .grant_index_o(grant_index)

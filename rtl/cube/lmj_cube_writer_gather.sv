@@ -21,6 +21,7 @@ module lmj_cube_writer_gather
     output logic        [                 1:0] out_valid_o,
     input  logic        [                 1:0] out_ready_i,
     output run_t        [                 1:0] out_o,
+    output logic        [                 1:0] urgent_o,
     output logic                               idle_o,
     output ecc_event_t  [                 1:0] ecc_o
 );
@@ -102,8 +103,9 @@ module lmj_cube_writer_gather
 
   for (genvar row = 0; row < 2; row++) begin : gen_row
     lmj_cube_writer_row #(
-        .Cfg  (Cfg),
-        .Level(Level)
+        .Cfg   (Cfg),
+        .Level (Level),
+        .Halves(row_halves(Level))
     ) u_row (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),
@@ -116,6 +118,7 @@ module lmj_cube_writer_gather
         .out_valid_o   (out_valid_o[row]),
         .out_ready_i   (out_ready_i[row]),
         .out_o         (out_o[row]),
+        .urgent_o      (urgent_o[row]),
         .idle_o        (row_idle[row]),
         .ecc_o         (ecc_o[row])
     );

@@ -14,6 +14,12 @@ package lmj_cube_writer_pkg;
   localparam logic [AxiAddrWidth-1:0] BufferStride = 32'h00A0_0000;
   localparam int unsigned PageBytes = 4096;
 
+  // Level 3 keeps four band-lines in its row stores. Its runs are the shortest and it is
+  // served last on the bus, and with two band-lines it stalls the 9/7 transform.
+  function automatic int unsigned row_halves(input int unsigned level);
+    return (level == 3) ? 4 : 2;
+  endfunction
+
   // one subband row run, placed in its beats
   typedef struct packed {
     logic write;

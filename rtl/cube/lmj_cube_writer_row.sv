@@ -3,7 +3,8 @@ module lmj_cube_writer_row
   import lmj_cube_writer_pkg::*;
 #(
     parameter cfg_t Cfg = DefaultCfg,
-    parameter int unsigned Level = 1
+    parameter int unsigned Level = 1,
+    parameter int unsigned Halves = 2
 ) (
     input  logic                               clk_i,
     input  logic                               rst_ni,
@@ -16,6 +17,7 @@ module lmj_cube_writer_row
     output logic                               out_valid_o,
     input  logic                               out_ready_i,
     output run_t                               out_o,
+    output logic                               urgent_o,
     output logic                               idle_o,
     output ecc_event_t                         ecc_o
 );
@@ -31,13 +33,14 @@ module lmj_cube_writer_row
   localparam int unsigned Runs = 1 << RunIndexWidth;
   localparam int unsigned CountWidth = Shift + 1;
   localparam int unsigned PendingWidth = RunIndexWidth + 1;
-  localparam int unsigned RamDepth = RowPixels;
+  localparam int unsigned HalfWidth = $clog2(Halves);
+  localparam int unsigned RamDepth = Halves * RowPixels / 2;
   localparam int unsigned ReadBits = Shift - 1;
   localparam int unsigned PairBits = 2 * StoreWidth;
   localparam int unsigned StartWidth = 3 * Shift + 2;
   localparam int unsigned OffsetAlign = (Level == 1) ? 3 : (Level == 2) ? 2 : 1;
   localparam int unsigned OutDepth = 2;
-  localparam int unsigned CompleteDepth = Runs;
+  localparam int unsigned CompleteDepth = (Halves - 1) * Runs;
   localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
   localparam int unsigned CompleteCountWidth = $clog2(CompleteDepth + 1);
   localparam logic [CountWidth-1:0] FullCount = CountWidth'(RunCoefs);
@@ -45,7 +48,7 @@ module lmj_cube_writer_row
 
   typedef struct packed {
     logic has_run;
-    logic half;
+    logic [HalfWidth-1:0] half;
     logic [RunIndexWidth-1:0] run;
     logic [BandWidth-1:0] band;
     logic [LineBits-1:0] line;
@@ -55,18 +58,19 @@ module lmj_cube_writer_row
 
   // row state
   logic current_valid_q;
-  logic current_half_q;
+  logic [HalfWidth-1:0] current_half_q;
   logic [BandWidth-1:0] current_band_q;
   logic [LineBits-1:0] current_line_q;
   tag_t current_tag_q;
-  logic [CountWidth-1:0] count_q[2][Runs];
-  logic [PendingWidth-1:0] pending_q[2];
+  logic [CountWidth-1:0] count_q[Halves][Runs];
+  logic [PendingWidth-1:0] pending_q[Halves];
 
   // fill side
   logic [PixelBits-1:0] pixel;
   logic [RunIndexWidth-1:0] run_index;
   logic switch_row;
-  logic target_half;
+  logic [HalfWidth-1:0] next_half;
+  logic [HalfWidth-1:0] target_half;
   logic [CountWidth-1:0] count_next;
   logic run_complete;
   logic push_complete;
@@ -137,14 +141,15 @@ module lmj_cube_writer_row
                     || (item_i.band != current_band_q)
                     || (item_i.line[LineBits-1:0] != current_line_q)
                     || (item_i.tag != current_tag_q));
-  assign target_half = switch_row ? !current_half_q : current_half_q;
+  assign next_half = current_half_q + 1'b1;
+  assign target_half = switch_row ? next_half : current_half_q;
   assign count_next = count_q[target_half][run_index] + 1'b1;
   assign run_complete = item_i.coef_valid && (count_next == FullCount);
   assign push_complete = run_complete || item_i.finish;
   assign fill_write = item_accept_i && item_i.coef_valid;
 
-  // a new band-line takes the other half once its runs have drained
-  assign item_ready_o = complete_in_ready && (!switch_row || (pending_q[!current_half_q] == '0));
+  // a new band-line takes the next half once its runs have drained
+  assign item_ready_o = complete_in_ready && (!switch_row || (pending_q[next_half] == '0));
 
   always_comb begin
     complete_in = '0;
@@ -160,7 +165,7 @@ module lmj_cube_writer_row
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       current_valid_q <= 1'b0;
-      current_half_q  <= 1'b0;
+      current_half_q  <= '0;
       current_band_q  <= '0;
       current_line_q  <= '0;
       current_tag_q   <= '0;
@@ -183,20 +188,20 @@ module lmj_cube_writer_row
   // run counters
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int unsigned half = 0; half < 2; half++) begin
+      for (int unsigned half = 0; half < Halves; half++) begin
         for (int unsigned run = 0; run < Runs; run++) begin
           count_q[half][run] <= '0;
         end
       end
     end else if (flush_i) begin
-      for (int unsigned half = 0; half < 2; half++) begin
+      for (int unsigned half = 0; half < Halves; half++) begin
         for (int unsigned run = 0; run < Runs; run++) begin
           count_q[half][run] <= '0;
         end
       end
     end else if (item_accept_i) begin
       if (item_i.drop) begin
-        for (int unsigned half = 0; half < 2; half++) begin
+        for (int unsigned half = 0; half < Halves; half++) begin
           for (int unsigned run = 0; run < Runs; run++) begin
             count_q[half][run] <= '0;
           end
@@ -209,16 +214,18 @@ module lmj_cube_writer_row
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pending_q[0] <= '0;
-      pending_q[1] <= '0;
+      for (int unsigned half = 0; half < Halves; half++) begin
+        pending_q[half] <= '0;
+      end
     end else if (flush_i) begin
-      pending_q[0] <= '0;
-      pending_q[1] <= '0;
+      for (int unsigned half = 0; half < Halves; half++) begin
+        pending_q[half] <= '0;
+      end
     end else begin
-      for (int unsigned half = 0; half < 2; half++) begin
+      for (int unsigned half = 0; half < Halves; half++) begin
         pending_q[half] <= pending_q[half]
-            + PendingWidth'(item_accept_i && run_complete && (target_half == 1'(half)))
-            - PendingWidth'(read_issue && read_last && head.has_run && (head.half == 1'(half)));
+            + PendingWidth'(item_accept_i && run_complete && (target_half == HalfWidth'(half)))
+            - PendingWidth'(read_issue && read_last && head.has_run && (head.half == HalfWidth'(half)));
       end
     end
   end
@@ -409,18 +416,26 @@ module lmj_cube_writer_row
       .count_o    (out_count)
   );
 
-  assign idle_o = !current_valid_q && !head_valid && !collect_valid_q && (out_count == '0);
+  // the next band-line would stall while the oldest half still has runs to send
+  assign urgent_o = current_valid_q && (pending_q[next_half] != '0);
+
+  assign idle_o   = !current_valid_q && !head_valid && !collect_valid_q && (out_count == '0);
 
 `ifndef SYNTHESIS
   logic old_half_clear;
   logic target_half_clear;
+  logic pending_in_range;
 
   always_comb begin
     old_half_clear = 1'b1;
     target_half_clear = 1'b1;
     for (int unsigned run = 0; run < Runs; run++) begin
       if (count_q[current_half_q][run] != '0) old_half_clear = 1'b0;
-      if (count_q[!current_half_q][run] != '0) target_half_clear = 1'b0;
+      if (count_q[next_half][run] != '0) target_half_clear = 1'b0;
+    end
+    pending_in_range = 1'b1;
+    for (int unsigned half = 0; half < Halves; half++) begin
+      if (pending_q[half] > PendingWidth'(Runs)) pending_in_range = 1'b0;
     end
   end
 
@@ -455,8 +470,7 @@ module lmj_cube_writer_row
   else $error("abort item carries a coefficient");
 
   assert_pending_bound :
-  assert property (@(posedge clk_i) disable iff (!rst_ni)
-    pending_q[0] <= PendingWidth'(Runs) && pending_q[1] <= PendingWidth'(Runs))
+  assert property (@(posedge clk_i) disable iff (!rst_ni) pending_in_range)
   else $error("pending run count out of range");
 
   assert_complete_count :
