@@ -249,15 +249,15 @@
                  u_dut.g_level[2].u_along.gen_store[AlongStores-1].u_store.gen_macros, 1, 2048, 11, 6,
                  1, 29, 1, 30, req_i, we_i, addr_i)
 
-  // cube writer row buffers of 20 bits, regfiles on levels 1 and 2, flops on level 3
+  // cube writer row buffers of 20 bits, regfiles on every level
   for (genvar line = 0; line < 2; line++) begin : g_flip_writer
     for (genvar bank = 0; bank < 2; bank++) begin : g_bank
       `TB_FLIP_TILES(g_level1, FlipRowBuffer,
                      u_dut.u_cube_writer.gen_level[0].u_gather.gen_row[line].u_row.gen_bank[bank].u_row_ram.gen_regfiles, 4, 128, 7, 6, 0, 20, 0, 21, wr_req_i, wr_req_i, wr_addr_i)
       `TB_FLIP_TILES(g_level2, FlipRowBuffer,
                      u_dut.u_cube_writer.gen_level[1].u_gather.gen_row[line].u_row.gen_bank[bank].u_row_ram.gen_regfiles, 2, 128, 7, 6, 0, 20, 0, 21, wr_req_i, wr_req_i, wr_addr_i)
-      `TB_FLIP_FLOPS(g_level3, FlipRowBuffer,
-                     u_dut.u_cube_writer.gen_level[2].u_gather.gen_row[line].u_row.gen_bank[bank].u_row_ram, 128, 26, 20, wr_req_i, wr_req_i, wr_addr_i)
+      `TB_FLIP_TILES(g_level3, FlipRowBuffer,
+                     u_dut.u_cube_writer.gen_level[2].u_gather.gen_row[line].u_row.gen_bank[bank].u_row_ram.gen_regfiles, 2, 128, 7, 6, 0, 20, 0, 21, wr_req_i, wr_req_i, wr_addr_i)
     end
   end
 
