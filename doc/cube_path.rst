@@ -15,18 +15,24 @@ Each of the three along-track pair streams enters a stage register that
 converts both coefficients to 20-bit sign-magnitude words. The low and the
 high row of the pair then go to two row collectors of their own, so a level
 takes one pair (two coefficients) per clock. A collector gathers the
-subband row runs of one band-line (one band, one Mallat line) in a
-double-buffered row store and counts the coefficients of each of its 32
-runs (cross-track half and cube column j). A run is complete when its count
-reaches 16, 8 or 4 (levels 1, 2 and 3), whatever order its pixels arrived
-in. The run's number then waits in a 32-entry queue, deep enough for every run of
-the previous band-line, so the bus stays busy while the runs of a band-line
-whose pixels arrive out of order are still incomplete. Complete runs are read
+subband row runs of one band-line (one band, one Mallat line) in a row
+store of two band-lines (four at level 3) and counts the coefficients of
+each of its 32 runs (cross-track half and cube column j). A run is complete
+when its count reaches 16, 8 or 4 (levels 1, 2 and 3), whatever order its
+pixels arrived in. The run's number then waits in a queue deep enough for
+every run of the other band-lines of the store (32 entries, 96 at level 3),
+so the bus stays busy while the runs of a band-line whose pixels arrive out
+of order are still incomplete. Complete runs are read
 back two coefficients a clock (even and odd pixels are in separate banks),
 placed in a three-beat window at their byte offset with byte strobes, and
 queued with their address.
 
-A round-robin arbiter takes one run a clock from the six collectors. The
+An arbiter takes one run a clock from the six collectors. A collector whose
+next band-line would find the oldest band-line of its store still unsent
+goes first. Otherwise level 1 goes before level 2 and level 2 before level
+3, and the two collectors of a level take turns. A stalled level-1 pair
+stalls the transform input at once, while a deeper level stalls it only
+after its queue of LLL samples in the transform has filled. The
 address stage raises AW only for a run whose data is held whole, and issues
 a second burst where the run crosses a 4 KB page. Each burst's beats enter a
 two-entry queue for the W channel in the clock its address is accepted,
@@ -88,9 +94,10 @@ Input order
 
 Within a level, the low-row coefficients of one band-line must all arrive
 before any low-row coefficient of another band-line, and likewise for the
-high rows. Pixel order within a band-line is free. A new band-line is taken
-into the other half of the row store only when the runs of the band-line
-before the previous one have been read out, otherwise the level is stalled.
+high rows. Pixel order within a band-line is free. The band-lines take the
+parts of the row store in turn, and a new band-line is taken only when the
+runs of the band-line that last used its part have been read out, otherwise
+the level is stalled.
 A band-line left with a partial run is an assertion failure.
 
 Completion
@@ -148,8 +155,8 @@ latencies of 40 to 300 clocks. Every stage must take one sample per clock,
 so the along-track stage of level 1 emits one pair (two coefficients) per
 clock for the duration of every other line, and a stalled pair stalls the
 transform input. The writer takes about 690 such pairs per 1,000 clocks
-alone and 542 with levels 2 and 3 mixed in, which holds the transform input
-to 703 samples per 1,000 clocks. The specification gives the LPDDR read
+alone and 722 with levels 2 and 3 mixed in, which holds the transform input
+to 838 samples per 1,000 clocks. The specification gives the LPDDR read
 latency and the write back-pressure but no write response latency, and the
 testbench takes the read latency range for it.
 
@@ -177,16 +184,21 @@ clocks on which a level-1 pair was offered. The testbench parameter
      - 1,000
      - 1,000
      - 1,000
+   * - 2 to 81
+     - 16
+     - 1,000
+     - 1,000
+     - 1,000
    * - 40 to 300
      - 16
-     - 692
-     - 542
-     - 703
+     - 693
+     - 722
+     - 838
    * - 40 to 300
      - 32
      - 1,000
-     - 867
-     - 928
+     - 988
+     - 993
 
 The limit is the number of writes in flight. A level-1 run is one burst of
 three beats, so one pair per clock needs 0.125 bursts per clock from level 1
@@ -208,11 +220,18 @@ A 9/7 level emits pair m with line 2m + 4 and its last pair from the tail
 after line Y - 1, so its levels overlap differently. The testbench also
 drives a 9/7 stripe at one sample per clock with write responses 2 to 81
 clocks after the last beat, as in the top-level LPDDR model, and lets each
-level queue at most 12 LLL samples for the next. The input is then held
-for 1,437 clocks in 262,144 samples with seed 1 (994 samples per 1,000
-clocks), and that case fails. Because every held clock stays in the ingest
-FIFO at one sample per clock, a 9/7 job of two 192-band stripes overflows
-the FIFO in its second stripe and loses the rest of that stripe.
+level queue at most 12 LLL samples for the next, and the case fails if the
+input is ever held. For stretches of a band-line all three levels emit at
+once, and level 3, with a burst for every four coefficients, then asks for
+up to 0.5 bursts per clock, while sixteen writes at the mean occupancy of
+about 52 clocks carry about 0.31. With a round-robin arbiter and two
+band-lines at every level the input was held for 1,437 clocks in 262,144
+samples with seed 1 (994 samples per 1,000 clocks), and level 3's backlog
+held level 2 and through it level 1. With the order above and four
+band-lines at level 3 the input is never held, with seeds 1 to 5, alone and
+through the LPDDR port. In a copy of the testbench with the latency range
+widened, seed 1 still ran without a held clock at 2 to 100 clocks, and the
+input was held for 269 clocks at 2 to 110.
 
 Cube loader
 -----------
