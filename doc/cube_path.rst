@@ -15,26 +15,30 @@ Each of the three along-track pair streams enters a stage register that
 converts both coefficients to 20-bit sign-magnitude words. The low and the
 high row of the pair then go to two row collectors of their own, so a level
 takes one pair (two coefficients) per clock. A collector gathers the
-subband row runs of one band-line (one band, one Mallat line) in a
-double-buffered row store and counts the coefficients of each of its 32
-runs (cross-track half and cube column j). A run is complete when its count
-reaches 16, 8 or 4 (levels 1, 2 and 3), whatever order its pixels arrived
-in. The run's number then waits in a 32-entry queue, deep enough for every run of
-the previous band-line, so the bus stays busy while the runs of a band-line
-whose pixels arrive out of order are still incomplete. Complete runs are read
+subband row runs of one band-line (one band, one Mallat line) in a row
+store of two band-lines (four at level 3) and counts the coefficients of
+each of its 32 runs (cross-track half and cube column j). A run is complete
+when its count reaches 16, 8 or 4 (levels 1, 2 and 3), whatever order its
+pixels arrived in. The run's number then waits in a queue deep enough for
+every run of the other band-lines of the store (32 entries, 96 at level 3),
+so the bus stays busy while the runs of a band-line whose pixels arrive out
+of order are still incomplete. Complete runs are read
 back two coefficients a clock (even and odd pixels are in separate banks),
 placed in a three-beat window at their byte offset with byte strobes, and
 queued with their address.
 
-A round-robin arbiter takes one run a clock from the six collectors. The
+An arbiter takes one run a clock from the six collectors. A collector whose
+next band-line would find the oldest band-line of its store still unsent
+goes first. Otherwise level 1 goes before level 2 and level 2 before level
+3, and the two collectors of a level take turns. A stalled level-1 pair
+stalls the transform input at once, while a deeper level stalls it only
+after its queue of LLL samples in the transform has filled. The
 address stage raises AW only for a run whose data is held whole, and issues
-a second burst where the run crosses a 4 KB page. The run's data enters a
-two-entry queue for the W channel with its first burst, because the LPDDR
-port takes a granted burst's beats without waiting. The beats of a second
-burst wait until that burst's address has been accepted, and once the first
-burst of a split run is out the second is always issued, even if the stripe
-aborts. At most ``Cfg.lpddr_max_writes`` bursts
-are outstanding. Bursts take IDs 0 to 3 in turn. The stripe tag of each
+a second burst where the run crosses a 4 KB page. Each burst's beats enter a
+two-entry queue for the W channel in the clock its address is accepted,
+because the LPDDR port takes a granted burst's beats without waiting. An
+address once raised stays valid and unchanged until it is accepted. At most
+``Cfg.lpddr_max_writes`` bursts are outstanding. Bursts take IDs 0 to 3 in turn. The stripe tag of each
 burst is kept in a queue of its ID, and a B response takes the tag from the
 queue of its own ID, because responses keep their order within an ID only.
 Each tag counts its bursts from AW to B.
@@ -45,6 +49,12 @@ Each tag counts its bursts from AW to B.
    * - Port
      - Direction
      - Description
+   * - abort_i
+     - in
+     - one-clock abort from control
+   * - draining_i
+     - in
+     - high from the abort until control ends the drain
    * - records_i
      - in
      - stripe record table, ``coef_buffer`` and ``layout.coef_base`` place
@@ -84,9 +94,10 @@ Input order
 
 Within a level, the low-row coefficients of one band-line must all arrive
 before any low-row coefficient of another band-line, and likewise for the
-high rows. Pixel order within a band-line is free. A new band-line is taken
-into the other half of the row store only when the runs of the band-line
-before the previous one have been read out, otherwise the level is stalled.
+high rows. Pixel order within a band-line is free. The band-lines take the
+parts of the row store in turn, and a new band-line is taken only when the
+runs of the band-line that last used its part have been read out, otherwise
+the level is stalled.
 A band-line left with a partial run is an assertion failure.
 
 Completion
@@ -98,8 +109,43 @@ six collectors have passed the address stage and every write response of the
 tag has returned. ``lpddr_error`` is set when any of those responses was not
 OKAY, and ``saturated`` when a magnitude above 524,287 was clipped. An abort
 marker clears the partial runs of the level, runs of the aborted tag that
-reach the address stage afterwards are dropped, and the stripe completes on
-``aborted_o`` instead of ``done_o``.
+reach the address stage afterwards are dropped (the second burst of a split
+run included), and the stripe completes on ``aborted_o`` instead of
+``done_o``.
+
+Job abort
+~~~~~~~~~
+
+``abort_i`` drops every stripe the writer holds. The stage registers and the
+row collectors are emptied, and from that clock on the runs queued for the
+address stage are dropped unwritten. An address raised in the clock before
+the abort and not yet accepted stays valid and unchanged until it is, as AXI
+requires, so the writer starts at most one burst after the abort. When that
+burst is the first of a run that crosses a page, the second is not issued.
+Every burst that starts gets all its beats, and BREADY stays high, so every
+response returns. The completion state of every tag is cleared, and no
+``done_o`` or ``aborted_o`` follows the abort, also for a stripe whose last
+response returned in the abort clock. Control frees every record slot and
+coefficient buffer when the drain ends, so the dropped stripes need no
+event.
+
+While ``draining_i`` is high, ``pair_ready_o`` is high at all three levels
+and every pair is discarded, marker pairs included, so the transform can
+empty. A write response that returns during the drain sets no flag.
+``idle_o`` rises once the last response is back, and control ends the drain
+only after that.
+
+The testbench aborts twice. The first abort comes while the write limit is
+filled behind held responses and level 1 is stalled with runs queued, after
+another stripe has ended level 3 with its own abort marker, and one of the
+responses that return in the drain is an error. The second comes while the
+slave holds AWREADY low under a raised address, which must stay raised for
+300 clocks and then be the only burst the writer starts. In both, the
+remaining pairs of the dropped stripes arrive during the drain and must be
+taken in the clock they are offered, and the drain ends when the writer has
+been idle for four clocks. A whole stripe then follows on the tag and buffer
+of a dropped stripe, with level 3 driven last, and must be done only after
+its last response, unflagged and exact in every byte.
 
 Measured rate
 ~~~~~~~~~~~~~
@@ -109,8 +155,8 @@ latencies of 40 to 300 clocks. Every stage must take one sample per clock,
 so the along-track stage of level 1 emits one pair (two coefficients) per
 clock for the duration of every other line, and a stalled pair stalls the
 transform input. The writer takes about 690 such pairs per 1,000 clocks
-alone and 542 with levels 2 and 3 mixed in, which holds the transform input
-to 703 samples per 1,000 clocks. The specification gives the LPDDR read
+alone and 722 with levels 2 and 3 mixed in, which holds the transform input
+to 838 samples per 1,000 clocks. The specification gives the LPDDR read
 latency and the write back-pressure but no write response latency, and the
 testbench takes the read latency range for it.
 
@@ -138,16 +184,21 @@ clocks on which a level-1 pair was offered. The testbench parameter
      - 1,000
      - 1,000
      - 1,000
+   * - 2 to 81
+     - 16
+     - 1,000
+     - 1,000
+     - 1,000
    * - 40 to 300
      - 16
      - 693
-     - 542
-     - 703
+     - 722
+     - 838
    * - 40 to 300
      - 32
      - 1,000
-     - 867
-     - 928
+     - 988
+     - 993
 
 The limit is the number of writes in flight. A level-1 run is one burst of
 three beats, so one pair per clock needs 0.125 bursts per clock from level 1
@@ -169,11 +220,18 @@ A 9/7 level emits pair m with line 2m + 4 and its last pair from the tail
 after line Y - 1, so its levels overlap differently. The testbench also
 drives a 9/7 stripe at one sample per clock with write responses 2 to 81
 clocks after the last beat, as in the top-level LPDDR model, and lets each
-level queue at most 12 LLL samples for the next. The input is then held
-for 1,437 clocks in 262,144 samples with seed 1 (994 samples per 1,000
-clocks), and that case fails. Because every held clock stays in the ingest
-FIFO at one sample per clock, a 9/7 job of two 192-band stripes overflows
-the FIFO in its second stripe and loses the rest of that stripe.
+level queue at most 12 LLL samples for the next, and the case fails if the
+input is ever held. For stretches of a band-line all three levels emit at
+once, and level 3, with a burst for every four coefficients, then asks for
+up to 0.5 bursts per clock, while sixteen writes at the mean occupancy of
+about 52 clocks carry about 0.31. With a round-robin arbiter and two
+band-lines at every level the input was held for 1,437 clocks in 262,144
+samples with seed 1 (994 samples per 1,000 clocks), and level 3's backlog
+held level 2 and through it level 1. With the order above and four
+band-lines at level 3 the input is never held, with seeds 1 to 5, alone and
+through the LPDDR port. In a copy of the testbench with the latency range
+widened, seed 1 still ran without a held clock at 2 to 100 clocks, and the
+input was held for 269 clocks at 2 to 110.
 
 Cube loader
 -----------
