@@ -19,9 +19,11 @@ FORMAL_PROOFS := \
   $(addprefix lpddr_port:,r_ready_high reads_limit writes_limit r_routed r_payload ar_order \
     aw_order b_one_client b_routed ar_hold aw_hold w_hold) \
   $(addprefix stream_arbiter:,aw_order w_after_aw b_routed b_payload aw_hold w_burst_order2) \
-  lift:reconstruct crc32:steps crc32:unit
+  lift:reconstruct crc32:steps crc32:unit \
+  $(addprefix ingest_replace:,order entered kinds latency drain)
 
-FORMAL_SIM_UNITS := fifo fifo_sram rr_arbiter ecc_merge lpddr_port stream_arbiter secded crc32 lift
+FORMAL_SIM_UNITS := fifo fifo_sram rr_arbiter ecc_merge lpddr_port stream_arbiter secded crc32 lift \
+  ingest_replace
 FORMAL_WAIVERS := rtl/common/common.vlt formal/formal.vlt
 
 formal_status = $(FORMAL_BUILD)/$(subst :,/,$(1)).result
