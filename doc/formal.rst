@@ -3,7 +3,7 @@ Formal proofs
 
 The FIFOs, the round-robin arbiter, the memory error merge, the LPDDR port
 and the stream arbiter are proved with SymbiYosys at small sizes, and the SECDED code and the 5/3
-lifting step at their full sizes, as is the CRC-32 unit. Each unit has a folder in ``formal/``
+lifting step at their full sizes, as are the CRC-32 unit and the bad-pixel stage of ingest. Each unit has a folder in ``formal/``
 with a wrapper module, ``lmj_<unit>_formal``, which instantiates the unit,
 drives it from client and controller models and holds the properties, and a
 ``.sby`` file with one task per proof. ``lmj_fifo_sram`` shares the FIFO
@@ -60,7 +60,7 @@ Results
 
 Every proof of this table is unbounded, by k-induction (smtbmc with Yices) or
 by PDR (abc pdr). For k-induction, k is also the depth of the base case checked from
-reset. ``make formal`` runs all 59 tasks and fails on any that fails, stays
+reset. ``make formal`` runs all 64 tasks and fails on any that fails, stays
 undecided or times out (``FORMAL_TIMEOUT``, 900 s by default).
 
 ================== ============================ ================================================= ===============
@@ -91,6 +91,12 @@ lmj_stream_arbiter 4 lanes, OrderDepth 4        addresses reach the bus with the
                                                 leave whole in address order, B reaches the lane
                                                 of its ID, AW held while stalled
 lmj_stream_arbiter 4 lanes, OrderDepth 2        bursts leave whole in address order               PDR
+lmj_ingest_replace engine configuration, map    every beat leaves once, in order, with its        PDR
+                   read answered in 1 to 3      position fields, nothing leaves that did not
+                   clocks                       enter, fill and markers keep their kind, a beat
+                                                leaves within six clocks at one beat a clock and
+                                                within seven ready clocks once its band-line has
+                                                ended (see Bad-pixel stage)
 ================== ============================ ================================================= ===============
 
 The OrderDepth 2 task checks the case in which the burst order queue is
@@ -265,6 +271,71 @@ crc32       16-byte and 12-byte words              state step, CRC and its  indu
 lift        Step 0, 5/3, 24-bit coefficients       perfect reconstruction   induction, k = 2
 =========== ====================================== ======================== ===============
 
+Bad-pixel stage
+---------------
+
+``lmj_ingest_replace_formal`` drives ``lmj_ingest_replace`` at full size,
+with the engine's configuration and the assembled beat type. The stage has no
+size parameter, because the map layout fixes the 512-pixel band-line. Every
+input is free: beats of every kind and any position (received samples, fill,
+markers, stripe starts and ends, with free sample values), job start with a
+free band count and ``badpix`` bit, abort, and the output's ready. The map
+read port is answered by a model that returns a free word with a free
+uncorrectable mark one to three clocks after each read (the map RAM answers
+in two). The map only steers replacement, so the proofs hold for every map.
+The input order is not constrained either, so the proofs also cover streams
+that the assembly never sends. The stage's own assertions on that order are
+checked in simulation only.
+
+The harness counts the beats inside the stage and the markers among them,
+and tracks one chosen beat as the other wrappers do. A sample or fill beat
+must leave with the band, pixel, line, tag, ``first`` and ``last`` it
+entered with, and a marker as ``abort`` with its tag. A beat leaves in the
+clock of its output handshake. A band-line ends at pixel 511 or at a marker.
+Every task is unbounded (PDR) and closes in under 15 s.
+
+======== ================================================================
+Task     Property
+======== ================================================================
+order    the chosen beat stays inside until the beats ahead of it have
+         left, and then leaves with its position fields
+entered  no beat leaves an empty stage, no marker leaves unless one is
+         inside, no sample or fill leaves while only markers are inside,
+         and at most seven beats are inside (six held and one at the
+         output)
+kinds    while the chosen beat is the oldest inside, a fill beat raises
+         stat_fill_o exactly once, by the clock in which it leaves, leaves
+         with its sample less 8192 and never raises stat_replaced_o, and a
+         marker raises neither
+latency  if a beat enters in each of the four clocks after the chosen one,
+         or its band-line ends sooner, and the output is ready from its
+         entry on, the chosen beat leaves at most six clocks after it
+         entered
+drain    once the chosen beat's band-line has ended, by the beat itself or
+         a later one, or four beats have entered behind it, it leaves by
+         the seventh clock with the output ready, counted from that clock
+         and with no further input
+======== ================================================================
+
+The latency bound is the stage's delay at one beat a clock given in the
+ingest chapter. The drain bound follows from the six beats held and the
+output register, since every clock with the output ready moves the oldest
+beat on once a band-line has ended. A job's last beat ends its band-line, so
+the drain task also shows that it leaves without more input. With either
+bound one clock shorter, the proof fails.
+
+The order task carries two helpers. ``order_count`` ties the beats and
+markers inside to the held count, the held beats' marks and the output
+register, and the model's open read to the stage's pending read.
+``order_slot`` places the chosen beat in the held slot given by the beats
+ahead of it, or in the output register. The other tasks close without
+helpers.
+
+A proof of this harness that PDR fails ends with status ERROR rather than
+FAIL, because converting its trace to a witness file stops with an
+assertion error. Both count as failed, and the trace can be found with a
+bounded run of smtbmc instead.
+
 Simulation of the wrappers
 --------------------------
 
@@ -275,8 +346,18 @@ mid-traffic, and varies the load every few hundred clocks so that queues fill
 and drain. A run fails if a property was never exercised: no chosen item
 checked, a FIFO never full, empty or flushed, an arbiter never granted with
 every request up, a merge whose tags never waited behind one another or never
-reached the wait bound, the port's limits never reached, or the stream
-arbiter's order queue never full.
+reached the wait bound, the port's limits never reached, the stream
+arbiter's order queue never full. For the bad-pixel stage a run also fails
+if no chosen beat was a marker or fill, none left at the six-clock bound or
+after its band-line ended, six beats were never held, no stripe's last beat
+or marker was sent, no sample was replaced, no abort came, or no job ran
+with or without the map.
+
+The bad-pixel stage's testbench sends stripes in the assembly's order, with
+short lines, filled band-lines and scattered fill, cuts 60 % of the stripes
+in their first half by a drop marker or an abort, and starts jobs with and
+without ``badpix``. It runs 200,000 clocks, because a stripe of 16 bands
+takes over 8,000 beats.
 
 ================ ==================================================
 Folder           Configurations
@@ -290,4 +371,7 @@ stream_arbiter   OrderDepth 4 and 2
 secded           every width of the table above, 4,000 words each
 crc32            20,000 clocks of packets of 1 to 12 words
 lift             20,000 clocks of pairs at random and extreme values
+ingest_replace   16 bands, stripes of one line, map read in 1 or 2 clocks;
+                 16 bands, stripes of two lines, map read in 1 to 3
+                 clocks
 ================ ==================================================
