@@ -103,9 +103,9 @@ module lmj_cube_writer_gather
 
   for (genvar row = 0; row < 2; row++) begin : gen_row
     lmj_cube_writer_row #(
-        .Cfg   (Cfg),
-        .Level (Level),
-        .Halves(row_halves(Level))
+        .Cfg  (Cfg),
+        .Level(Level),
+        .Parts(row_parts(Level))
     ) u_row (
         .clk_i         (clk_i),
         .rst_ni        (rst_ni),

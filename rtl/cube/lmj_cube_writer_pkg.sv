@@ -16,7 +16,7 @@ package lmj_cube_writer_pkg;
 
   // Level 3 keeps four band-lines in its row stores. Its runs are the shortest and it is
   // served last on the bus, and with two band-lines it stalls the 9/7 transform.
-  function automatic int unsigned row_halves(input int unsigned level);
+  function automatic int unsigned row_parts(input int unsigned level);
     return (level == 3) ? 4 : 2;
   endfunction
 

@@ -4,7 +4,7 @@ module lmj_cube_writer_row
 #(
     parameter cfg_t Cfg = DefaultCfg,
     parameter int unsigned Level = 1,
-    parameter int unsigned Halves = 2
+    parameter int unsigned Parts = 2
 ) (
     input  logic                               clk_i,
     input  logic                               rst_ni,
@@ -33,14 +33,14 @@ module lmj_cube_writer_row
   localparam int unsigned Runs = 1 << RunIndexWidth;
   localparam int unsigned CountWidth = Shift + 1;
   localparam int unsigned PendingWidth = RunIndexWidth + 1;
-  localparam int unsigned HalfWidth = $clog2(Halves);
-  localparam int unsigned RamDepth = Halves * RowPixels / 2;
+  localparam int unsigned PartWidth = $clog2(Parts);
+  localparam int unsigned RamDepth = Parts * RowPixels / 2;
   localparam int unsigned ReadBits = Shift - 1;
   localparam int unsigned PairBits = 2 * StoreWidth;
   localparam int unsigned StartWidth = 3 * Shift + 2;
   localparam int unsigned OffsetAlign = (Level == 1) ? 3 : (Level == 2) ? 2 : 1;
   localparam int unsigned OutDepth = 2;
-  localparam int unsigned CompleteDepth = (Halves - 1) * Runs;
+  localparam int unsigned CompleteDepth = (Parts - 1) * Runs;
   localparam int unsigned OutCountWidth = $clog2(OutDepth + 1);
   localparam int unsigned CompleteCountWidth = $clog2(CompleteDepth + 1);
   localparam logic [CountWidth-1:0] FullCount = CountWidth'(RunCoefs);
@@ -48,7 +48,7 @@ module lmj_cube_writer_row
 
   typedef struct packed {
     logic has_run;
-    logic [HalfWidth-1:0] half;
+    logic [PartWidth-1:0] part;
     logic [RunIndexWidth-1:0] run;
     logic [BandWidth-1:0] band;
     logic [LineBits-1:0] line;
@@ -58,19 +58,19 @@ module lmj_cube_writer_row
 
   // row state
   logic current_valid_q;
-  logic [HalfWidth-1:0] current_half_q;
+  logic [PartWidth-1:0] current_part_q;
   logic [BandWidth-1:0] current_band_q;
   logic [LineBits-1:0] current_line_q;
   tag_t current_tag_q;
-  logic [CountWidth-1:0] count_q[Halves][Runs];
-  logic [PendingWidth-1:0] pending_q[Halves];
+  logic [CountWidth-1:0] count_q[Parts][Runs];
+  logic [PendingWidth-1:0] pending_q[Parts];
 
   // fill side
   logic [PixelBits-1:0] pixel;
   logic [RunIndexWidth-1:0] run_index;
   logic switch_row;
-  logic [HalfWidth-1:0] next_half;
-  logic [HalfWidth-1:0] target_half;
+  logic [PartWidth-1:0] next_part;
+  logic [PartWidth-1:0] target_part;
   logic [CountWidth-1:0] count_next;
   logic run_complete;
   logic push_complete;
@@ -141,20 +141,20 @@ module lmj_cube_writer_row
                     || (item_i.band != current_band_q)
                     || (item_i.line[LineBits-1:0] != current_line_q)
                     || (item_i.tag != current_tag_q));
-  assign next_half = current_half_q + 1'b1;
-  assign target_half = switch_row ? next_half : current_half_q;
-  assign count_next = count_q[target_half][run_index] + 1'b1;
+  assign next_part = current_part_q + 1'b1;
+  assign target_part = switch_row ? next_part : current_part_q;
+  assign count_next = count_q[target_part][run_index] + 1'b1;
   assign run_complete = item_i.coef_valid && (count_next == FullCount);
   assign push_complete = run_complete || item_i.finish;
   assign fill_write = item_accept_i && item_i.coef_valid;
 
-  // a new band-line takes the next half once its runs have drained
-  assign item_ready_o = complete_in_ready && (!switch_row || (pending_q[next_half] == '0));
+  // a new band-line takes the next part of the store once its runs have drained
+  assign item_ready_o = complete_in_ready && (!switch_row || (pending_q[next_part] == '0));
 
   always_comb begin
     complete_in = '0;
     complete_in.has_run = run_complete;
-    complete_in.half = target_half;
+    complete_in.part = target_part;
     complete_in.run = run_index;
     complete_in.band = item_i.band;
     complete_in.line = item_i.line[LineBits-1:0];
@@ -165,7 +165,7 @@ module lmj_cube_writer_row
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       current_valid_q <= 1'b0;
-      current_half_q  <= '0;
+      current_part_q  <= '0;
       current_band_q  <= '0;
       current_line_q  <= '0;
       current_tag_q   <= '0;
@@ -174,7 +174,7 @@ module lmj_cube_writer_row
     end else if (item_accept_i) begin
       if (switch_row) begin
         current_valid_q <= 1'b1;
-        current_half_q  <= target_half;
+        current_part_q  <= target_part;
         current_band_q  <= item_i.band;
         current_line_q  <= item_i.line[LineBits-1:0];
         current_tag_q   <= item_i.tag;
@@ -188,44 +188,44 @@ module lmj_cube_writer_row
   // run counters
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int unsigned half = 0; half < Halves; half++) begin
+      for (int unsigned part = 0; part < Parts; part++) begin
         for (int unsigned run = 0; run < Runs; run++) begin
-          count_q[half][run] <= '0;
+          count_q[part][run] <= '0;
         end
       end
     end else if (flush_i) begin
-      for (int unsigned half = 0; half < Halves; half++) begin
+      for (int unsigned part = 0; part < Parts; part++) begin
         for (int unsigned run = 0; run < Runs; run++) begin
-          count_q[half][run] <= '0;
+          count_q[part][run] <= '0;
         end
       end
     end else if (item_accept_i) begin
       if (item_i.drop) begin
-        for (int unsigned half = 0; half < Halves; half++) begin
+        for (int unsigned part = 0; part < Parts; part++) begin
           for (int unsigned run = 0; run < Runs; run++) begin
-            count_q[half][run] <= '0;
+            count_q[part][run] <= '0;
           end
         end
       end else if (item_i.coef_valid) begin
-        count_q[target_half][run_index] <= run_complete ? '0 : count_next;
+        count_q[target_part][run_index] <= run_complete ? '0 : count_next;
       end
     end
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      for (int unsigned half = 0; half < Halves; half++) begin
-        pending_q[half] <= '0;
+      for (int unsigned part = 0; part < Parts; part++) begin
+        pending_q[part] <= '0;
       end
     end else if (flush_i) begin
-      for (int unsigned half = 0; half < Halves; half++) begin
-        pending_q[half] <= '0;
+      for (int unsigned part = 0; part < Parts; part++) begin
+        pending_q[part] <= '0;
       end
     end else begin
-      for (int unsigned half = 0; half < Halves; half++) begin
-        pending_q[half] <= pending_q[half]
-            + PendingWidth'(item_accept_i && run_complete && (target_half == HalfWidth'(half)))
-            - PendingWidth'(read_issue && read_last && head.has_run && (head.half == HalfWidth'(half)));
+      for (int unsigned part = 0; part < Parts; part++) begin
+        pending_q[part] <= pending_q[part]
+            + PendingWidth'(item_accept_i && run_complete && (target_part == PartWidth'(part)))
+            - PendingWidth'(read_issue && read_last && head.has_run && (head.part == PartWidth'(part)));
       end
     end
   end
@@ -255,10 +255,10 @@ module lmj_cube_writer_row
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .rd_req_i    (read_issue && head.has_run),
-        .rd_addr_i   ({head.half, head.run, read_index_q}),
+        .rd_addr_i   ({head.part, head.run, read_index_q}),
         .rdata_o     (ram_rdata[bank*StoreWidth+:StoreWidth]),
         .wr_req_i    (fill_write && (pixel[0] == 1'(bank))),
-        .wr_addr_i   ({target_half, pixel[PixelBits-1:1]}),
+        .wr_addr_i   ({target_part, pixel[PixelBits-1:1]}),
         .wdata_i     (item_i.coef),
         .ecc_single_o(bank_ecc_single[bank]),
         .ecc_double_o(bank_ecc_double[bank])
@@ -416,26 +416,26 @@ module lmj_cube_writer_row
       .count_o    (out_count)
   );
 
-  // the next band-line would stall while the oldest half still has runs to send
-  assign urgent_o = current_valid_q && (pending_q[next_half] != '0);
+  // the next band-line would stall while the oldest part still has runs to send
+  assign urgent_o = current_valid_q && (pending_q[next_part] != '0);
 
   assign idle_o   = !current_valid_q && !head_valid && !collect_valid_q && (out_count == '0);
 
 `ifndef SYNTHESIS
-  logic old_half_clear;
-  logic target_half_clear;
+  logic old_part_clear;
+  logic target_part_clear;
   logic pending_in_range;
 
   always_comb begin
-    old_half_clear = 1'b1;
-    target_half_clear = 1'b1;
+    old_part_clear = 1'b1;
+    target_part_clear = 1'b1;
     for (int unsigned run = 0; run < Runs; run++) begin
-      if (count_q[current_half_q][run] != '0) old_half_clear = 1'b0;
-      if (count_q[next_half][run] != '0) target_half_clear = 1'b0;
+      if (count_q[current_part_q][run] != '0) old_part_clear = 1'b0;
+      if (count_q[next_part][run] != '0) target_part_clear = 1'b0;
     end
     pending_in_range = 1'b1;
-    for (int unsigned half = 0; half < Halves; half++) begin
-      if (pending_q[half] > PendingWidth'(Runs)) pending_in_range = 1'b0;
+    for (int unsigned part = 0; part < Parts; part++) begin
+      if (pending_q[part] > PendingWidth'(Runs)) pending_in_range = 1'b0;
     end
   end
 
@@ -450,18 +450,18 @@ module lmj_cube_writer_row
 
   assert_row_order :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    item_accept_i && switch_row && current_valid_q |-> old_half_clear)
+    item_accept_i && switch_row && current_valid_q |-> old_part_clear)
   else $error("band-line left with a partial run at level %0d", Level);
 
-  assert_new_half_clear :
+  assert_new_part_clear :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    item_accept_i && switch_row |-> target_half_clear)
-  else $error("new band-line half holds partial runs at level %0d", Level);
+    item_accept_i && switch_row |-> target_part_clear)
+  else $error("new band-line part holds partial runs at level %0d", Level);
 
   assert_finish_clean :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     item_accept_i && item_i.finish && !item_i.drop && !item_i.coef_valid
-      && current_valid_q |-> old_half_clear)
+      && current_valid_q |-> old_part_clear)
   else $error("stripe ended with a partial run at level %0d", Level);
 
   assert_abort_no_data :
