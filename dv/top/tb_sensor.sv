@@ -83,6 +83,7 @@ module tb_sensor
       int band_lines;
       band_lines = bands;
       if (line == fault_line && fault_kind == FaultMissingBands) band_lines = fault_band;
+      if (line == fault_line && fault_kind == FaultExtraBands) band_lines = bands + fault_length;
       for (int band = 0; band < band_lines; band++) begin
         int length;
         length = Pixels;

@@ -143,6 +143,10 @@ int corrupt_cubes = 0;
 // line fault of the next prepared job, as the sensor model sends it
 int fault_kind = 0, fault_line = -1, fault_band = 0, fault_length = 0;
 
+// Long and extra band-lines of the next prepared job, given to the model beside the fault above.
+// They change no stored sample, so the sample check needs only the one fault.
+std::vector<lmj_line_fault_t> more_faults;
+
 // filter of the next prepared job
 uint32_t next_filter = 0;
 
@@ -564,13 +568,18 @@ int tb_job_prepare(int slot, int seed, int pattern, int bands, int stripes, int 
 
   // the model fills the faulty line itself and sets the header flags
   lmj_line_fault_t fault{uint32_t(kind), uint32_t(fault_line), uint32_t(fault_band), uint32_t(fault_length)};
-  const uint32_t faults = kind != 0 && fault_line >= 0 ? 1 : 0;
+  const bool faulty = kind != 0 && fault_line >= 0;
+  std::vector<lmj_line_fault_t> faults;
+  if (faulty) faults.push_back(fault);
+  faults.insert(faults.end(), more_faults.begin(), more_faults.end());
+  more_faults.clear();
+  const uint32_t fault_count = uint32_t(faults.size());
   uint32_t ring_bytes = 0, descriptors = 0;
-  lmj_run_job_faults(sent.data(), job.stripes, &params, &fault, faults, nullptr, 0, &ring_bytes, nullptr, 0,
-                     &descriptors);
+  lmj_run_job_faults(sent.data(), job.stripes, &params, faults.data(), fault_count, nullptr, 0, &ring_bytes, nullptr,
+                     0, &descriptors);
   std::vector<uint8_t> ring(ring_bytes), table(size_t(descriptors) * 16);
-  const int status = lmj_run_job_faults(sent.data(), job.stripes, &params, &fault, faults, ring.data(), ring_bytes,
-                                        &ring_bytes, table.data(), descriptors, &descriptors);
+  const int status = lmj_run_job_faults(sent.data(), job.stripes, &params, faults.data(), fault_count, ring.data(),
+                                        ring_bytes, &ring_bytes, table.data(), descriptors, &descriptors);
   if (status != 0) return status;
 
   for (Expected &old : expected)
@@ -592,7 +601,7 @@ int tb_job_prepare(int slot, int seed, int pattern, int bands, int stripes, int 
     expected.push_back(std::move(e));
   }
   job.sent.swap(sent);
-  if (faults) job.fault = fault;
+  if (faulty) job.fault = fault;
   for (auto it = stripe_samples.begin(); it != stripe_samples.end();)
     it = (it->first >> 32) == job.job_id ? stripe_samples.erase(it) : std::next(it);
   fault_kind = 0;
@@ -621,6 +630,12 @@ void tb_fault(int kind, int line, int band, int length) {
   fault_line = line;
   fault_band = band;
   fault_length = length;
+}
+
+void tb_fault_more(int kind, int line, int band, int length) {
+  check(kind == LMJ_FAULT_LONG || kind == LMJ_FAULT_EXTRA_BANDS,
+        "line fault of kind " + std::to_string(kind) + " given beside another, but it changes stored samples");
+  more_faults.push_back(lmj_line_fault_t{uint32_t(kind), uint32_t(line), uint32_t(band), uint32_t(length)});
 }
 
 unsigned tb_stripe_flags(int job_id, int stripe) { return stripe_flags[key_of(job_id, stripe, 0)]; }

@@ -20,6 +20,7 @@ package tb_top_pkg;
   localparam int FaultShort = 1;
   localparam int FaultLong = 2;
   localparam int FaultMissingBands = 3;
+  localparam int FaultExtraBands = 4;
 
   // places in a job where an abort or a reset lands
   localparam int PhaseIngest = 0;
