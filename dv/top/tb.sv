@@ -1431,6 +1431,7 @@ module tb;
   `include "dv/top/tb_tests_flush.svh"
   `include "dv/top/tb_tests_random.svh"
   `include "dv/top/tb_tests_header.svh"
+  `include "dv/top/tb_tests_jobend.svh"
 
   initial begin
     rst_n = 1'b1;
@@ -1549,6 +1550,8 @@ module tb;
       "filter_switch": test_filter_switch();
       "random_jobs": test_random_jobs();
       "header_job": test_header_job();
+      "last_stripe_dropped_pending": test_last_stripe_dropped_pending();
+      "stats_truncated_overlong": test_stats_truncated_overlong();
       default: tb_check(0, {"unknown test ", test_name});
     endcase
 

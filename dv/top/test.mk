@@ -48,7 +48,8 @@ TOP_CI_TESTS := registers main16_lossless main16_rate main64_lossless zero_regio
   lpddr_error_cube_writer_decerr lpddr_error_stream_writer_decerr lpddr_error_cube_loader_decerr \
   lpddr_error_packetizer_decerr payload_error_decerr descriptor_error_decerr \
   lpddr_error_later_stripes \
-  main16_97_rate main16_97_quality filter_switch flush_cut overflow_last_stripe header_job
+  main16_97_rate main16_97_quality filter_switch flush_cut overflow_last_stripe header_job \
+  last_stripe_dropped_pending stats_truncated_overlong
 TOP_LONG_TESTS := main192_lossless main192_rate quality192_middle missing96_192 missing191_192 \
   main192_97_rate quality192_97
 TOP_RATE_TESTS := rate_fixed_half rate_fixed_one rate_fixed_two rate_lossless
@@ -81,7 +82,8 @@ TOP_LONGEST_FIRST := filter_switch back_to_back reset_packetizing abort_packetiz
   ring_drop abort_transform reset_ingest main16_lossless quality_zero ecc_packet_buffer \
   quality_top quality_middle main16_97_quality lpddr_error_later_stripes ecc_point_data \
   long_line missing_bands short_line \
-  ecc_read_buffer overflow_last_stripe ecc_set_queue ecc_column_store ecc_double_cube_store \
+  ecc_read_buffer overflow_last_stripe last_stripe_dropped_pending stats_truncated_overlong \
+  ecc_set_queue ecc_column_store ecc_double_cube_store \
   ecc_double_pixel_list lpddr_error_packetizer ecc_line_store_level3 ecc_double_line_store \
   ecc_line_store_level2 ecc_staging_buffer ecc_octree_store lpddr_error_cube_writer_decerr \
   lpddr_error_cube_writer lpddr_error_stream_writer lpddr_error_cube_loader \
