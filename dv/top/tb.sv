@@ -651,7 +651,8 @@ module tb;
   // is then cleared, so the check after the first two jobs sees their own job done.
   task automatic watch_dropped_job_done(input logic [31:0] baseline, input int unsigned first_end,
                                         input int unsigned second_end,
-                                        input longint unsigned timeout);
+                                        input longint unsigned timeout,
+                                        output logic [31:0] done_prod);
     logic [31:0] irq_status;
     logic [31:0] produced;
     longint unsigned deadline;
@@ -660,6 +661,7 @@ module tb;
     deadline = cycle + timeout;
     seen = 1'b0;
     ended = 1'b0;
+    done_prod = '0;
     while (!seen && !ended && cycle < deadline) begin
       reg_read(RegIrqStatus, irq_status);
       reg_read(RegDescProd, produced);
@@ -667,6 +669,7 @@ module tb;
           (baseline < second_end && second_end <= produced);
       if (irq_status[IrqJobDone] && !ended) begin
         seen = 1'b1;
+        done_prod = produced;
         $display("job done of the dropped job at clock %0d, IRQ_STATUS %08x, DESC_PROD %0d", cycle,
                  irq_status, produced);
         tb_check(irq_status[IrqDropped], $sformatf("IRQ_STATUS %08x without the drop bit",
@@ -692,6 +695,7 @@ module tb;
     bit idle;
     logic [31:0] data;
     logic [31:0] baseline;
+    logic [31:0] done_prod;
     program_rings(32'h0100_0000, 1024);
     earlier = make_job(0, PatternScene, 32, 2, JobLossless, 21);
     later = make_job(1, PatternScene, 16, 2, JobFixedRate, 22);
@@ -736,7 +740,7 @@ module tb;
       u_sensor.send_lines(dropped_job.slot, 0, dropped_job.stripes * StripeLines,
                           dropped_job.bands);
       watch_dropped_job_done(baseline, earlier.packets, earlier.packets + later.packets,
-                             job_timeout(earlier));
+                             job_timeout(earlier), done_prod);
     join
 
     // no free buffer at the third job's stripe start
@@ -779,6 +783,7 @@ module tb;
                "STAT_STRIPES after the fourth job");
     expect_reg(RegStatCubes, '1, earlier.packets + later.packets + last_job.packets,
                "STAT_CUBES after the fourth job");
+    check_quiet_after_done(dropped_job.job_id, done_prod);
   endtask
 
   function automatic string phase_name(input int phase);
@@ -1260,6 +1265,7 @@ module tb;
     job_t next_job;
     logic [31:0] data;
     logic [31:0] status;
+    logic [31:0] done_prod;
     int unsigned ready_percent;
     int unsigned ar_ready_percent;
     int unsigned writes_before;
@@ -1309,10 +1315,17 @@ module tb;
     released = cycle;
     deadline = cycle + job_timeout(dropped_job);
     do begin
-      reg_read(RegStatus, status);
-    end while (status[StatusActive] && cycle < deadline);
-    $display("job %0d ended %0d clocks after the release, STATUS %08x", dropped_job.job_id,
-             cycle - released, status);
+      reg_read(RegIrqStatus, data);
+      reg_read(RegDescProd, done_prod);
+    end while (!data[IrqJobDone] && cycle < deadline);
+    reg_read(RegStatus, status);
+    $display("job %0d ended %0d clocks after the release, DESC_PROD %0d, STATUS %08x",
+             dropped_job.job_id, cycle - released, done_prod, status);
+    tb_check(data[IrqJobDone], $sformatf(
+             "job %0d: no IRQ_STATUS bit 1 %0d clocks after the release",
+             dropped_job.job_id,
+             cycle - released
+             ));
     tb_check(
         !status[StatusActive], $sformatf(
         "job %0d still active %0d clocks after the release", dropped_job.job_id, cycle - released));
@@ -1358,6 +1371,7 @@ module tb;
     expect_reg(RegStatDropped, '1, 2, "STAT_DROPPED after the next job");
     expect_reg(RegStatPackets, '1, next_job.packets, "STAT_PACKETS after the next job");
     expect_reg(RegStatStripes, '1, next_job.stripes, "STAT_STRIPES after the next job");
+    check_quiet_after_done(dropped_job.job_id, done_prod);
   endtask
 
   // counters of a long job, printed while it runs, to show which unit holds the rate back
