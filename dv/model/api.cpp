@@ -34,6 +34,17 @@ int encode(const std::vector<int32_t> &coefs, const lmj_cube_params_t *params, u
   return 0;
 }
 
+bool copy_faults(const lmj_line_fault_t *faults, uint32_t fault_count, uint32_t bands, uint32_t stripes,
+                 std::vector<LineFault> &line_faults) {
+  if (fault_count && !faults) return false;
+  for (uint32_t i = 0; i < fault_count; i++) {
+    const LineFault f{faults[i].kind, faults[i].line, faults[i].band, faults[i].length};
+    if (!fault_valid(f, bands, stripes * kStripeLines)) return false;
+    line_faults.push_back(f);
+  }
+  return true;
+}
+
 }  // namespace
 
 extern "C" {
@@ -177,15 +188,39 @@ int lmj_run_job_faults(const uint16_t *samples, uint32_t stripes, const lmj_job_
                        const lmj_line_fault_t *faults, uint32_t fault_count, uint8_t *ring,
                        uint32_t ring_capacity, uint32_t *ring_bytes, uint8_t *descriptors,
                        uint32_t descriptor_capacity, uint32_t *descriptor_count) {
+  return lmj_run_job_map(samples, stripes, job, faults, fault_count, nullptr, ring, ring_capacity, ring_bytes,
+                         descriptors, descriptor_capacity, descriptor_count, nullptr);
+}
+
+int lmj_ingest(const uint16_t *samples, uint32_t stripes, uint32_t bands, const lmj_line_fault_t *faults,
+               uint32_t fault_count, const uint32_t *map, uint16_t *stored, lmj_ingest_counts_t *counts) {
+  if (!samples || !stored || !stripes || bands % 16 || bands < 16 || bands > 256) return -1;
+  std::vector<LineFault> line_faults;
+  if (!copy_faults(faults, fault_count, bands, stripes, line_faults)) return -1;
+  const size_t count = size_t(stripes) * kStripeLines * bands * kStripPixels;
+  std::vector<uint16_t> values(samples, samples + count);
+  IngestCounts own;
+  try {
+    ingest(values, stripes, bands, line_faults, map ? PixelMap(map, map + kMapWords) : PixelMap(), &own);
+  } catch (const std::exception &) {
+    return -3;
+  }
+  std::memcpy(stored, values.data(), count * sizeof(uint16_t));
+  if (counts) {
+    counts->filled = uint32_t(own.filled);
+    counts->replaced = uint32_t(own.replaced);
+  }
+  return 0;
+}
+
+int lmj_run_job_map(const uint16_t *samples, uint32_t stripes, const lmj_job_params_t *job,
+                    const lmj_line_fault_t *faults, uint32_t fault_count, const uint32_t *map, uint8_t *ring,
+                    uint32_t ring_capacity, uint32_t *ring_bytes, uint8_t *descriptors,
+                    uint32_t descriptor_capacity, uint32_t *descriptor_count, lmj_ingest_counts_t *counts) {
   if (!samples || !job || !stripes || job->bands % 16 || job->bands < 16 || job->bands > 256) return -1;
-  if (fault_count && !faults) return -1;
   if (job->filter > LMJ_FILTER_97 || (job->filter == LMJ_FILTER_97 && job->mode == LMJ_MODE_LOSSLESS)) return -1;
   std::vector<LineFault> line_faults;
-  for (uint32_t i = 0; i < fault_count; i++) {
-    const LineFault f{faults[i].kind, faults[i].line, faults[i].band, faults[i].length};
-    if (!fault_valid(f, job->bands, stripes * kStripeLines)) return -1;
-    line_faults.push_back(f);
-  }
+  if (!copy_faults(faults, fault_count, job->bands, stripes, line_faults)) return -1;
   JobParams p;
   p.bands = job->bands;
   p.mode = job->mode;
@@ -198,10 +233,16 @@ int lmj_run_job_faults(const uint16_t *samples, uint32_t stripes, const lmj_job_
   p.engine_id = job->engine_id;
   const size_t count = size_t(stripes) * kStripeLines * job->bands * kStripPixels;
   JobOutput out;
+  IngestCounts own;
   try {
-    out = run_job(std::vector<uint16_t>(samples, samples + count), stripes, p, line_faults);
+    out = run_job(std::vector<uint16_t>(samples, samples + count), stripes, p, line_faults,
+                  map ? PixelMap(map, map + kMapWords) : PixelMap(), &own);
   } catch (const std::exception &) {
     return -3;
+  }
+  if (counts) {
+    counts->filled = uint32_t(own.filled);
+    counts->replaced = uint32_t(own.replaced);
   }
   if (ring_bytes) *ring_bytes = uint32_t(out.ring.size());
   if (descriptor_count) *descriptor_count = uint32_t(out.descriptors.size() / 16);

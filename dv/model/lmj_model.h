@@ -152,6 +152,31 @@ int lmj_run_job_faults(const uint16_t *samples, uint32_t stripes, const lmj_job_
                        uint32_t ring_capacity, uint32_t *ring_bytes, uint8_t *descriptors,
                        uint32_t descriptor_capacity, uint32_t *descriptor_count);
 
+/* bad-pixel map: element (band, pixel) is bit pixel % 32 of word 16 band + pixel / 32 */
+#define LMJ_MAP_WORDS 4096
+
+typedef struct {
+  uint32_t filled;   /* STAT_FILLED: positions filled by line faults, and bad samples without a good neighbour */
+  uint32_t replaced; /* STAT_REPLACED */
+} lmj_ingest_counts_t;
+
+/*
+ * What ingest stores for the same samples and faults: the fill, then, with a
+ * map of LMJ_MAP_WORDS words, bad-pixel replacement. stored receives
+ * [stripes][32][bands][512] samples. counts may be null.
+ */
+int lmj_ingest(const uint16_t *samples, uint32_t stripes, uint32_t bands, const lmj_line_fault_t *faults,
+               uint32_t fault_count, const uint32_t *map, uint16_t *stored, lmj_ingest_counts_t *counts);
+
+/*
+ * lmj_run_job_faults of a job with JOB_MODE bit 24 set, replacing from map.
+ * A null map gives a job without replacement. counts may be null.
+ */
+int lmj_run_job_map(const uint16_t *samples, uint32_t stripes, const lmj_job_params_t *job,
+                    const lmj_line_fault_t *faults, uint32_t fault_count, const uint32_t *map, uint8_t *ring,
+                    uint32_t ring_capacity, uint32_t *ring_bytes, uint8_t *descriptors,
+                    uint32_t descriptor_capacity, uint32_t *descriptor_count, lmj_ingest_counts_t *counts);
+
 typedef struct {
   uint32_t threshold; /* T, 0 to 768 */
   uint32_t leftover;  /* R */

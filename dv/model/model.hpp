@@ -280,15 +280,40 @@ struct StripeFlags {
 };
 
 bool fault_valid(const LineFault &fault, uint32_t bands, uint32_t lines);
+// filled, when given, receives 1 at every position that the faults fill
 std::vector<StripeFlags> repair_lines(std::vector<uint16_t> &samples, uint32_t stripes, uint32_t bands,
-                                      const std::vector<LineFault> &faults);
+                                      const std::vector<LineFault> &faults, std::vector<uint8_t> *filled = nullptr);
 uint32_t line_fault_flags(const StripeFlags &flags, uint32_t cube);
+
+// bad-pixel map: element (band, pixel) is bit pixel % 32 of word 16 band + pixel / 32
+constexpr int kMapWords = 4096;
+constexpr int kReplaceReach = 4;
+using PixelMap = std::vector<uint32_t>;  // kMapWords words; empty for a job without replacement
+
+bool element_bad(const PixelMap &map, uint32_t band, uint32_t pixel);
+
+// samples that ingest fills and replaces, for STAT_FILLED and STAT_REPLACED
+struct IngestCounts {
+  uint64_t filled = 0;
+  uint64_t replaced = 0;
+};
+
+// Replacement of the received samples whose element is bad, after the fill. A sample with no
+// good neighbour takes 8192 and marks its stripe's fill flags.
+void replace_bad_pixels(std::vector<uint16_t> &samples, const std::vector<uint8_t> &filled, uint32_t stripes,
+                        uint32_t bands, const PixelMap &map, std::vector<StripeFlags> &flags, IngestCounts &counts);
+
+// what ingest stores: the fill of the line faults, then replacement when the map is given
+std::vector<StripeFlags> ingest(std::vector<uint16_t> &samples, uint32_t stripes, uint32_t bands,
+                                const std::vector<LineFault> &faults, const PixelMap &map,
+                                IngestCounts *counts = nullptr);
 
 Volume transform_stripe(const std::vector<uint16_t> &samples, size_t first, const JobParams &job);
 
 // samples are [stripe][line][band][pixel], 14-bit, as sent at every position
 JobOutput run_job(const std::vector<uint16_t> &samples, uint32_t stripes, const JobParams &job,
-                  const std::vector<LineFault> &faults = {});
+                  const std::vector<LineFault> &faults = {}, const PixelMap &map = {},
+                  IngestCounts *counts = nullptr);
 
 // scenes
 std::vector<uint16_t> scene(uint32_t seed, uint32_t bands, uint32_t lines);

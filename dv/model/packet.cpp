@@ -160,9 +160,10 @@ bool fault_valid(const LineFault &fault, uint32_t bands, uint32_t lines) {
 }
 
 std::vector<StripeFlags> repair_lines(std::vector<uint16_t> &samples, uint32_t stripes, uint32_t bands,
-                                      const std::vector<LineFault> &faults) {
+                                      const std::vector<LineFault> &faults, std::vector<uint8_t> *filled) {
   std::vector<StripeFlags> flags(stripes);
   const uint32_t lines = stripes * kStripeLines;
+  if (filled) filled->assign(size_t(lines) * bands * kStripPixels, 0);
 
   // positions [first, end) of one line, counted over its band-lines
   auto fill = [&](uint32_t line, uint32_t first, uint32_t end) {
@@ -170,7 +171,9 @@ std::vector<StripeFlags> repair_lines(std::vector<uint16_t> &samples, uint32_t s
     for (uint32_t position = first; position < end; position++) {
       const uint32_t band = position / kStripPixels;
       const uint32_t pixel = position % kStripPixels;
-      samples[(size_t(line) * bands + band) * kStripPixels + pixel] = uint16_t(kSampleOffset);
+      const size_t index = (size_t(line) * bands + band) * kStripPixels + pixel;
+      samples[index] = uint16_t(kSampleOffset);
+      if (filled) (*filled)[index] = 1;
       f.fill = true;
       f.fill_segments |= uint16_t(1u << (band / kSegmentBands));
       f.fill_columns |= uint16_t(1u << (pixel / 32));
@@ -202,6 +205,73 @@ std::vector<StripeFlags> repair_lines(std::vector<uint16_t> &samples, uint32_t s
   return flags;
 }
 
+bool element_bad(const PixelMap &map, uint32_t band, uint32_t pixel) {
+  const size_t word = size_t(band) * (kStripPixels / 32) + pixel / 32;
+  return word < map.size() && ((map[word] >> (pixel % 32)) & 1u) != 0;
+}
+
+void replace_bad_pixels(std::vector<uint16_t> &samples, const std::vector<uint8_t> &filled, uint32_t stripes,
+                        uint32_t bands, const PixelMap &map, std::vector<StripeFlags> &flags, IngestCounts &counts) {
+  if (map.empty()) return;
+  if (map.size() != size_t(kMapWords)) throw std::invalid_argument("bad-pixel map of the wrong size");
+  const size_t count = size_t(stripes) * kStripeLines * bands * kStripPixels;
+  if (samples.size() < count || filled.size() < count) throw std::invalid_argument("too few samples for the map");
+
+  std::vector<uint16_t> received(kStripPixels);
+  std::vector<bool> good(kStripPixels);
+  for (uint32_t line = 0; line < stripes * kStripeLines; line++) {
+    StripeFlags &f = flags[line / kStripeLines];
+    for (uint32_t band = 0; band < bands; band++) {
+      const size_t first = (size_t(line) * bands + band) * kStripPixels;
+
+      // neighbours come from the band-line as received, never from a replaced value
+      for (uint32_t pixel = 0; pixel < uint32_t(kStripPixels); pixel++) {
+        received[pixel] = uint16_t(samples[first + pixel] & 0x3FFF);
+        good[pixel] = !filled[first + pixel] && !element_bad(map, band, pixel);
+      }
+
+      for (uint32_t pixel = 0; pixel < uint32_t(kStripPixels); pixel++) {
+        if (filled[first + pixel] || !element_bad(map, band, pixel)) continue;
+        int left = -1;
+        int right = -1;
+        for (int step = 1; step <= kReplaceReach && left < 0; step++) {
+          const int at = int(pixel) - step;
+          if (at >= 0 && good[at]) left = at;
+        }
+        for (int step = 1; step <= kReplaceReach && right < 0; step++) {
+          const int at = int(pixel) + step;
+          if (at < kStripPixels && good[at]) right = at;
+        }
+
+        if (left >= 0 && right >= 0) {
+          samples[first + pixel] = uint16_t((uint32_t(received[left]) + received[right]) / 2);
+          counts.replaced++;
+        } else if (left >= 0 || right >= 0) {
+          samples[first + pixel] = received[left >= 0 ? left : right];
+          counts.replaced++;
+        } else {
+          samples[first + pixel] = uint16_t(kSampleOffset);
+          counts.filled++;
+          f.fill = true;
+          f.fill_segments |= uint16_t(1u << (band / kSegmentBands));
+          f.fill_columns |= uint16_t(1u << (pixel / 32));
+        }
+      }
+    }
+  }
+}
+
+std::vector<StripeFlags> ingest(std::vector<uint16_t> &samples, uint32_t stripes, uint32_t bands,
+                                const std::vector<LineFault> &faults, const PixelMap &map, IngestCounts *counts) {
+  std::vector<uint8_t> filled;
+  std::vector<StripeFlags> flags = repair_lines(samples, stripes, bands, faults, &filled);
+  IngestCounts own;
+  own.filled = uint64_t(std::count(filled.begin(), filled.end(), uint8_t(1)));
+  replace_bad_pixels(samples, filled, stripes, bands, map, flags, own);
+  if (counts) *counts = own;
+  return flags;
+}
+
 uint32_t line_fault_flags(const StripeFlags &flags, uint32_t cube) {
   const uint32_t segment = cube / 16;
   const uint32_t column = cube % 16;
@@ -226,13 +296,13 @@ Volume transform_stripe(const std::vector<uint16_t> &samples, size_t first, cons
 }
 
 JobOutput run_job(const std::vector<uint16_t> &sent, uint32_t stripes, const JobParams &job,
-                  const std::vector<LineFault> &faults) {
+                  const std::vector<LineFault> &faults, const PixelMap &map, IngestCounts *counts) {
   if (job.filter > kFilter97) throw std::invalid_argument("unknown filter");
   if (job.filter == kFilter97 && job.mode == kLossless) throw std::invalid_argument("lossless 9/7 is refused at START");
   const size_t stripe_samples = size_t(kStripeLines) * job.bands * kStripPixels;
   if (sent.size() < stripe_samples * stripes) throw std::invalid_argument("too few samples");
   std::vector<uint16_t> samples(sent.begin(), sent.begin() + stripe_samples * stripes);
-  const std::vector<StripeFlags> line_flags = repair_lines(samples, stripes, job.bands, faults);
+  const std::vector<StripeFlags> line_flags = ingest(samples, stripes, job.bands, faults, map, counts);
   JobOutput out;
   const Share share = stripe_share(job);
   uint32_t ring_written = 0;

@@ -702,6 +702,206 @@ void test_line_faults() {
         "fault_refused");
 }
 
+// bad-pixel replacement
+
+// a ramp in every band-line, with the sensor's hot value at every bad element
+constexpr uint16_t kHotValue = 16383;
+
+uint16_t ramp(uint32_t line, uint32_t band, uint32_t pixel) { return uint16_t(2000 + 11 * pixel + 7 * band + 3 * line); }
+
+std::vector<uint16_t> ramp_scene(uint32_t bands, const PixelMap &map) {
+  std::vector<uint16_t> samples(size_t(kStripeLines) * bands * kStripPixels);
+  for (uint32_t y = 0; y < uint32_t(kStripeLines); y++)
+    for (uint32_t b = 0; b < bands; b++)
+      for (uint32_t x = 0; x < uint32_t(kStripPixels); x++)
+        samples[(size_t(y) * bands + b) * kStripPixels + x] = element_bad(map, b, x) ? kHotValue : ramp(y, b, x);
+  return samples;
+}
+
+void mark_bad(PixelMap &map, uint32_t band, uint32_t first, uint32_t last) {
+  for (uint32_t p = first; p <= last; p++) map[band * 16 + p / 32] |= 1u << (p % 32);
+}
+
+struct Expect {
+  uint32_t line;
+  uint32_t band;
+  uint32_t pixel;
+  uint16_t value;
+};
+
+void check_values(const std::vector<uint16_t> &stored, uint32_t bands, const std::vector<Expect> &expected,
+                  const std::string &name) {
+  for (const Expect &e : expected) {
+    const uint16_t seen = stored[(size_t(e.line) * bands + e.band) * kStripPixels + e.pixel];
+    check(seen == e.value, name + "_line_" + std::to_string(e.line) + "_band_" + std::to_string(e.band) + "_pixel_" +
+                               std::to_string(e.pixel),
+          "stored " + std::to_string(seen) + ", expected " + std::to_string(e.value));
+  }
+}
+
+// positions that differ from the sensor's samples
+size_t changed(const std::vector<uint16_t> &stored, const std::vector<uint16_t> &sent) {
+  size_t count = 0;
+  for (size_t i = 0; i < stored.size(); i++) count += stored[i] != sent[i];
+  return count;
+}
+
+void test_bad_pixels() {
+  const uint32_t bands = 16;
+  JobParams job;
+  job.bands = bands;
+  job.mode = kLossless;
+  job.job_id = 5;
+
+  // element addressing
+  PixelMap layout(kMapWords, 0);
+  layout[16 * 3 + 2] = 1u << 5;
+  check(element_bad(layout, 3, 69) && !element_bad(layout, 3, 68) && !element_bad(layout, 2, 69) &&
+            !element_bad(PixelMap(), 3, 69),
+        "badpix_element_bit");
+
+  // edges, runs and a word boundary, every line alike
+  PixelMap map(kMapWords, 0);
+  mark_bad(map, 0, 0, 0);
+  mark_bad(map, 1, 1, 1);
+  mark_bad(map, 2, 510, 510);
+  mark_bad(map, 3, 511, 511);
+  mark_bad(map, 4, 0, 1);
+  mark_bad(map, 5, 100, 108);
+  mark_bad(map, 6, 30, 33);
+  mark_bad(map, 6, 200, 201);
+  const std::vector<uint16_t> sent = ramp_scene(bands, map);
+  std::vector<uint16_t> stored = sent;
+  IngestCounts counts;
+  std::vector<StripeFlags> flags = ingest(stored, 1, bands, {}, map, &counts);
+  check_values(stored, bands,
+               {{3, 0, 0, 2020},
+                {3, 1, 1, 2027},
+                {20, 1, 1, 2078},
+                {3, 2, 510, 7633},
+                {3, 3, 511, 7640},
+                {3, 4, 0, 2059},
+                {3, 4, 1, 2059},
+                {3, 5, 100, 3133},
+                {3, 5, 103, 3133},
+                {3, 5, 104, 8192},
+                {3, 5, 105, 3243},
+                {3, 5, 108, 3243},
+                {3, 6, 30, 2397},
+                {3, 6, 33, 2397},
+                {3, 6, 200, 4256},
+                {3, 6, 201, 4256},
+                {3, 5, 99, 3133},
+                {3, 5, 109, 3243}},
+               "badpix_edges");
+  // 20 replaced and one without a neighbour in every line
+  check(counts.replaced == 32 * 20 && counts.filled == 32, "badpix_edges_counts",
+        std::to_string(counts.replaced) + " replaced, " + std::to_string(counts.filled) + " filled");
+  check(changed(stored, sent) == 32 * 21, "badpix_edges_only_bad_elements");
+  // pixel 104 is in column 3 of segment 0
+  check(flags[0].fill && flags[0].fill_segments == 0x0001 && flags[0].fill_columns == 0x0008, "badpix_edges_fill_masks");
+
+  // the job codes what ingest stores, and only cube 3 carries the fill flag
+  const JobOutput with_map = run_job(sent, 1, job, {}, map);
+  const JobOutput from_stored = run_job(stored, 1, job);
+  check(same_apart_from_flags(with_map, from_stored), "badpix_job_codes_replaced");
+  const std::vector<uint8_t> header = header_flags(with_map);
+  bool only_cube_3 = header.size() == bands;
+  for (uint32_t c = 0; only_cube_3 && c < bands; c++) only_cube_3 = header[c] == (c == 3 ? 1u : 0u);
+  check(only_cube_3, "badpix_job_fill_flag_cube_3");
+  check(run_job(sent, 1, job).ring == run_job(sent, 1, job, {}, PixelMap()).ring &&
+            run_job(sent, 1, job).ring == run_job(sent, 1, job, {}, PixelMap(kMapWords, 0)).ring,
+        "badpix_job_without_map");
+
+  // bad elements in and next to filled spans: a short band-line on lines 5 and 6, the idle
+  // timeout on line 9 from band 10 pixel 100, band-lines 12 to 15 missing on line 12
+  PixelMap near(kMapWords, 0);
+  mark_bad(near, 7, 297, 299);
+  mark_bad(near, 7, 305, 305);
+  mark_bad(near, 8, 400, 404);
+  mark_bad(near, 10, 98, 99);
+  mark_bad(near, 10, 102, 103);
+  mark_bad(near, 13, 0, 0);
+  const std::vector<LineFault> faults = {{kFaultShort, 5, 7, 300},
+                                         {kFaultShort, 6, 8, 405},
+                                         {kFaultTruncated, 9, 10, 100},
+                                         {kFaultMissingBands, 12, 12, 0}};
+  const std::vector<uint16_t> near_sent = ramp_scene(bands, near);
+  std::vector<uint16_t> near_stored = near_sent;
+  IngestCounts near_counts;
+  ingest(near_stored, 1, bands, faults, near, &near_counts);
+  check_values(near_stored, bands,
+               {{5, 7, 297, 5320},
+                {5, 7, 299, 5320},
+                {5, 7, 305, 8192},
+                {3, 7, 297, 5336},
+                {3, 7, 299, 5336},
+                {3, 7, 305, 5413},
+                {6, 8, 400, 6463},
+                {6, 8, 403, 6463},
+                {6, 8, 404, 8192},
+                {3, 8, 400, 6454},
+                {3, 8, 401, 6487},
+                {3, 8, 403, 6487},
+                {3, 8, 404, 6520},
+                {9, 10, 98, 3164},
+                {9, 10, 99, 3164},
+                {9, 10, 102, 8192},
+                {9, 10, 103, 8192},
+                {3, 10, 98, 3162},
+                {3, 10, 103, 3206},
+                {12, 13, 0, 8192},
+                {3, 13, 0, 2111}},
+               "badpix_near_fill");
+  // 14 replaced in a clean line, 13 on lines 5, 6 and 12, 11 on line 9; the faults fill 5,339
+  // positions and pixel 404 of line 6 has no good neighbour
+  check(near_counts.replaced == 28 * 14 + 13 + 13 + 11 + 13 && near_counts.filled == 212 + 107 + 2972 + 2048 + 1,
+        "badpix_near_fill_counts",
+        std::to_string(near_counts.replaced) + " replaced, " + std::to_string(near_counts.filled) + " filled");
+
+  // a whole bad band-line is filled in every line and flags every cube
+  PixelMap whole(kMapWords, 0);
+  mark_bad(whole, 9, 0, 511);
+  const std::vector<uint16_t> whole_sent = ramp_scene(bands, whole);
+  std::vector<uint16_t> whole_stored = whole_sent;
+  IngestCounts whole_counts;
+  const std::vector<StripeFlags> whole_flags = ingest(whole_stored, 1, bands, {}, whole, &whole_counts);
+  bool band_filled = true;
+  for (uint32_t y = 0; y < uint32_t(kStripeLines); y++)
+    for (uint32_t x = 0; x < uint32_t(kStripPixels); x++)
+      band_filled = band_filled && whole_stored[(size_t(y) * bands + 9) * kStripPixels + x] == 8192;
+  check(band_filled && changed(whole_stored, whole_sent) == 32 * 512, "badpix_whole_band_line");
+  check(whole_counts.replaced == 0 && whole_counts.filled == 32 * 512, "badpix_whole_band_line_counts");
+  check(whole_flags[0].fill_segments == 0x0001 && whole_flags[0].fill_columns == 0xFFFF,
+        "badpix_whole_band_line_masks");
+
+  // the C interface gives the same
+  std::vector<lmj_line_fault_t> c_faults;
+  for (const LineFault &f : faults) c_faults.push_back({f.kind, f.line, f.band, f.length});
+  std::vector<uint16_t> c_stored(near_sent.size());
+  lmj_ingest_counts_t c_counts{};
+  check(lmj_ingest(near_sent.data(), 1, bands, c_faults.data(), uint32_t(c_faults.size()), near.data(), c_stored.data(),
+                   &c_counts) == 0 &&
+            c_stored == near_stored && c_counts.replaced == near_counts.replaced && c_counts.filled == near_counts.filled,
+        "badpix_api_ingest");
+  lmj_job_params_t params{};
+  params.bands = bands;
+  params.mode = LMJ_MODE_LOSSLESS;
+  params.job_id = 5;
+  params.slot_bytes = 409600;
+  params.engine_id = kEngineId;
+  uint32_t ring_bytes = 0, descriptor_count = 0;
+  lmj_run_job_map(sent.data(), 1, &params, nullptr, 0, map.data(), nullptr, 0, &ring_bytes, nullptr, 0,
+                  &descriptor_count, nullptr);
+  std::vector<uint8_t> ring(ring_bytes), descriptors(16 * size_t(descriptor_count));
+  lmj_ingest_counts_t job_counts{};
+  const int status = lmj_run_job_map(sent.data(), 1, &params, nullptr, 0, map.data(), ring.data(), ring_bytes,
+                                     &ring_bytes, descriptors.data(), descriptor_count, &descriptor_count, &job_counts);
+  check(status == 0 && ring == with_map.ring && descriptors == with_map.descriptors && job_counts.replaced == 32 * 20 &&
+            job_counts.filled == 32,
+        "badpix_api_run_job_map");
+}
+
 void test_quantized_log() {
   check(quantized_log2(1) == 0 && quantized_log2(2) == 8 && quantized_log2(3) == 12 && quantized_log2(12) == 28 &&
             quantized_log2(1000) == 79 && quantized_log2(0xFFFFFFFFu) == 255 && quantized_log2(~uint64_t(0)) == 511,
@@ -1125,6 +1325,7 @@ int main() {
   test_jobs97();
   test_fixed_quality();
   test_line_faults();
+  test_bad_pixels();
   test_quantized_log();
   test_allocation_by_hand();
   test_allocation_jobs();
