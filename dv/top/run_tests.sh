@@ -17,7 +17,9 @@ run_one() {
   local started=$SECONDS
 
   # the build randomizes initial values only when asked to at run time
-  [ "$test" = random_start ] && reset_values=2
+  case $test in
+    random_start | badpix_random_start) reset_values=2 ;;
+  esac
   "$binary" +test="$test" +seed="$seed" +verilator+seed+"$seed" +verilator+error+limit+1000 \
     +verilator+rand+reset+"$reset_values" +verilator+coverage+file+"$logs/$test.dat" "$@" \
     >"$log" 2>&1

@@ -451,7 +451,7 @@ module tb;
     for (logic [11:0] address = RegJobBudget; address <= RegDescBase; address += 4) begin
       if (address != RegSlotBytes && address != RegDringSize) expect_reg(address, '1, 0, "reset");
     end
-    for (logic [11:0] address = RegDescProd; address <= RegStatSaturated; address += 4) begin
+    for (logic [11:0] address = RegDescProd; address <= RegBadpixIndex; address += 4) begin
       if (address != RegDescCount) expect_reg(address, '1, 0, "reset");
     end
     tb_check(!irq, "irq_o high after reset");
@@ -460,7 +460,7 @@ module tb;
     reg_write(RegJobBands, '1);
     expect_reg(RegJobBands, '1, 32'h1FF, "JOB_BANDS fields");
     reg_write(RegJobMode, '1);
-    expect_reg(RegJobMode, '1, 32'h00FF_1F13, "JOB_MODE fields");
+    expect_reg(RegJobMode, '1, 32'h01FF_1F13, "JOB_MODE fields");
     reg_write(RegJobStripes, '1);
     expect_reg(RegJobStripes, '1, 32'hFFFF, "JOB_STRIPES fields");
     reg_write(RegJobId, '1);
@@ -477,6 +477,15 @@ module tb;
     expect_reg(RegCoefBase, 32'hFFFF_F000, 32'h1234_5000, "COEF_BASE");
     reg_write(RegDringRd, 32'hDEAD_BEE0);
     expect_reg(RegDringRd, '1, 32'hDEAD_BEE0, "DRING_RD");
+
+    // the map index keeps bits 11:0, and a data access steps it across the last word
+    reg_write(RegBadpixIndex, '1);
+    expect_reg(RegBadpixIndex, '1, 32'hFFF, "BADPIX_INDEX fields");
+    reg_write(RegBadpixData, 32'h96C3_A55A);
+    expect_reg(RegBadpixIndex, '1, 0, "BADPIX_INDEX after a BADPIX_DATA write");
+    reg_write(RegBadpixIndex, 32'hFFF);
+    expect_reg(RegBadpixData, '1, 32'h96C3_A55A, "BADPIX_DATA");
+    expect_reg(RegBadpixIndex, '1, 0, "BADPIX_INDEX after a BADPIX_DATA read");
     tb_check(!irq, "irq_o high with nothing pending");
 
     // read-only registers and unlisted addresses
@@ -503,7 +512,8 @@ module tb;
         RegStatMassErrors,
         RegStatTruncated,
         RegStatOverlong,
-        RegStatSaturated
+        RegStatSaturated,
+        RegStatReplaced
     };
     foreach (read_only[index]) begin
       u_apb.write(read_only[index], 32'h5A5A_5A5A, slverr);
@@ -511,13 +521,14 @@ module tb;
     end
     expect_reg(RegId, '1, 32'h4C4D_0001, "ID after a write");
     expect_reg(RegDescProd, '1, 0, "DESC_PROD after a write");
-    unlisted = '{12'h0A4, 12'h0A8, 12'h100, 12'h800, 12'hFFC};
+    unlisted = '{12'h0AE, 12'h0B0, 12'h100, 12'h800, 12'hFFC};
     foreach (unlisted[index]) begin
       u_apb.read(unlisted[index], data, slverr);
       tb_check(slverr, $sformatf("read of unlisted %03x without PSLVERR", unlisted[index]));
       u_apb.write(unlisted[index], '1, slverr);
       tb_check(slverr, $sformatf("write to unlisted %03x without PSLVERR", unlisted[index]));
     end
+    expect_reg(RegBadpixIndex, '1, 0, "BADPIX_INDEX after accesses that failed");
 
     // invalid job registers refuse START
     program_rings(32'h10_0000, 64);
@@ -1431,6 +1442,7 @@ module tb;
   `include "dv/top/tb_tests_flush.svh"
   `include "dv/top/tb_tests_random.svh"
   `include "dv/top/tb_tests_header.svh"
+  `include "dv/top/tb_tests_badpix.svh"
 
   initial begin
     rst_n = 1'b1;
@@ -1549,6 +1561,10 @@ module tb;
       "filter_switch": test_filter_switch();
       "random_jobs": test_random_jobs();
       "header_job": test_header_job();
+      "badpix_edges", "badpix_fill", "badpix_random", "badpix_random64", "badpix_random256",
+      "badpix_back_to_back", "badpix_access", "badpix_reset", "badpix_random_start",
+      "ecc_badpix_map":
+      test_badpix(test_name);
       default: tb_check(0, {"unknown test ", test_name});
     endcase
 

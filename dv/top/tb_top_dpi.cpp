@@ -10,6 +10,7 @@
 #include <unordered_map>
 #include <vector>
 
+#include "../../include/lmj_regs.h"
 #include "../model/lmj_model.h"
 #include "svdpi.h"
 
@@ -94,6 +95,7 @@ struct JobData {
   std::vector<uint16_t> sent;     // as the sensor sends them
   std::vector<std::vector<int32_t>> mallat;  // per stripe, filled on demand
   lmj_line_fault_t fault{};                  // the sensor's line fault, when kind is not 0
+  std::vector<uint16_t> stored;  // what ingest stores, when the job has the map or several faults
   // decoded lossy cubes against the model transform
   uint64_t truth_energy = 0;
   uint64_t decoded_error = 0;
@@ -145,6 +147,13 @@ int fault_kind = 0, fault_line = -1, fault_band = 0, fault_length = 0;
 
 // filter of the next prepared job
 uint32_t next_filter = 0;
+
+// the bad-pixel map as software writes it, and how the next prepared job takes it
+std::vector<uint32_t> badpix_map(LMJ_BADPIX_WORDS, 0);
+bool next_badpix = false;
+std::vector<uint32_t> next_unread;  // words the next job's model reads as all good
+std::vector<lmj_line_fault_t> next_faults;
+std::map<uint32_t, lmj_ingest_counts_t> ingest_counts;  // by job
 
 uint64_t key_of(uint32_t job, uint32_t stripe, uint32_t cube) {
   return (uint64_t(job & 0xFF) << 32) | (uint64_t(stripe & 0xFFFF) << 8) | (cube & 0xFF);
@@ -239,6 +248,7 @@ void flag_stripe(const Expected &e, const std::string &why) {
 
 // what ingest must store at a position: the sensor's 14 bits, or 8192 where a line is filled
 int32_t stored_sample(const JobData &job, size_t line, uint32_t band, uint32_t pixel) {
+  if (!job.stored.empty()) return job.stored[(line * job.bands + band) * kPixels + pixel] & 0x3FFF;
   const lmj_line_fault_t &f = job.fault;
   if (f.kind != 0 && line == f.line) {
     if (f.kind == LMJ_FAULT_SHORT && band == f.band && pixel >= f.length) return 8192;
@@ -283,7 +293,7 @@ void check_stripe_samples(uint32_t job_id, uint32_t stripe, StripeSamples &s) {
                      std::to_string(first_line + line) + " (stripe line " + std::to_string(line) + ") band " +
                      std::to_string(band) + " pixel " + std::to_string(pixel) + ": reconstructed " +
                      std::to_string(restored[first] + 8192) + ", expected " + std::to_string(want) +
-                     (want != sent ? " (filled, sent " + std::to_string(sent) + ")" : ""));
+                     (want != sent ? " (filled or replaced, sent " + std::to_string(sent) + ")" : ""));
   }
   s.mallat.clear();
   s.mallat.shrink_to_fit();
@@ -565,13 +575,33 @@ int tb_job_prepare(int slot, int seed, int pattern, int bands, int stripes, int 
   // the model fills the faulty line itself and sets the header flags
   lmj_line_fault_t fault{uint32_t(kind), uint32_t(fault_line), uint32_t(fault_band), uint32_t(fault_length)};
   const uint32_t faults = kind != 0 && fault_line >= 0 ? 1 : 0;
+  std::vector<lmj_line_fault_t> all_faults = next_faults;
+  if (faults) all_faults.insert(all_faults.begin(), fault);
+  std::vector<uint32_t> map = badpix_map;
+  for (uint32_t word : next_unread) map[word & LMJ_BADPIX_INDEX_MASK] = 0;
+  const uint32_t *job_map = next_badpix ? map.data() : nullptr;
+  const bool own_ingest = job_map || !next_faults.empty();
+  next_badpix = false;
+  next_unread.clear();
+  next_faults.clear();
+
   uint32_t ring_bytes = 0, descriptors = 0;
-  lmj_run_job_faults(sent.data(), job.stripes, &params, &fault, faults, nullptr, 0, &ring_bytes, nullptr, 0,
-                     &descriptors);
+  lmj_ingest_counts_t counts{};
+  lmj_run_job_map(sent.data(), job.stripes, &params, all_faults.data(), uint32_t(all_faults.size()), job_map,
+                  nullptr, 0, &ring_bytes, nullptr, 0, &descriptors, nullptr);
   std::vector<uint8_t> ring(ring_bytes), table(size_t(descriptors) * 16);
-  const int status = lmj_run_job_faults(sent.data(), job.stripes, &params, &fault, faults, ring.data(), ring_bytes,
-                                        &ring_bytes, table.data(), descriptors, &descriptors);
+  const int status = lmj_run_job_map(sent.data(), job.stripes, &params, all_faults.data(),
+                                     uint32_t(all_faults.size()), job_map, ring.data(), ring_bytes, &ring_bytes,
+                                     table.data(), descriptors, &descriptors, &counts);
   if (status != 0) return status;
+  ingest_counts[job.job_id] = counts;
+  if (own_ingest) {
+    job.stored.resize(sent.size());
+    const int stored = lmj_ingest(sent.data(), job.stripes, job.bands, all_faults.data(),
+                                  uint32_t(all_faults.size()), job_map, job.stored.data(), nullptr);
+    if (stored != 0) return stored;
+    job.samples = job.stored;
+  }
 
   for (Expected &old : expected)
     if (old.job_id == job.job_id) old.retired = true;
@@ -971,6 +1001,59 @@ unsigned tb_random(unsigned bound) {
   z = (z ^ (z >> 27)) * 0x94D049BB133111EBull;
   z ^= z >> 31;
   return bound ? unsigned(z % bound) : unsigned(z);
+}
+
+// bad-pixel map, kept as software writes it, element by element through the register header
+void tb_badpix_clear() { std::fill(badpix_map.begin(), badpix_map.end(), 0u); }
+
+void tb_badpix_mark(int band, int first, int last) {
+  for (int pixel = first; pixel <= last; pixel++)
+    badpix_map[LMJ_BADPIX_WORD(band, pixel) & LMJ_BADPIX_INDEX_MASK] |= LMJ_BADPIX_BIT(pixel);
+}
+
+void tb_badpix_unmark(int band, int first, int last) {
+  for (int pixel = first; pixel <= last; pixel++)
+    badpix_map[LMJ_BADPIX_WORD(band, pixel) & LMJ_BADPIX_INDEX_MASK] &= ~LMJ_BADPIX_BIT(pixel);
+}
+
+// Clusters of bad elements up to 9 pixels wide and 3 bands high, drawn until about permille /
+// 1000 of the elements of bands [0, bands) are bad. Returns the bad elements.
+int tb_badpix_clusters(int bands, int permille) {
+  const uint32_t target = uint32_t(bands) * kPixels * uint32_t(permille) / 1000;
+  uint32_t bad = 0;
+  while (bad < target) {
+    const int band = int(tb_random(unsigned(bands)));
+    const int pixel = int(tb_random(kPixels));
+    const int width = 1 + int(tb_random(9));
+    const int height = 1 + int(tb_random(3));
+    for (int b = band; b < std::min(band + height, bands); b++)
+      tb_badpix_mark(b, pixel, std::min(pixel + width, int(kPixels)) - 1);
+    bad = 0;
+    for (int b = 0; b < bands; b++)
+      for (uint32_t w = 0; w < kPixels / 32; w++) bad += uint32_t(__builtin_popcount(badpix_map[LMJ_BADPIX_WORD(b, 32 * w)]));
+  }
+  return int(bad);
+}
+
+unsigned tb_badpix_word(int index) { return badpix_map[unsigned(index) & LMJ_BADPIX_INDEX_MASK]; }
+
+// the next prepared job has JOB_MODE bit 24 set
+void tb_badpix_next(int enable) { next_badpix = enable != 0; }
+
+// a map word that the next prepared job reads with an uncorrectable error, so none of its
+// elements is replaced
+void tb_badpix_unread(int index) { next_unread.push_back(unsigned(index)); }
+
+// one more line fault of the next prepared job, beside the one of tb_fault
+void tb_line_fault(int kind, int line, int band, int length) {
+  next_faults.push_back(lmj_line_fault_t{uint32_t(kind), uint32_t(line), uint32_t(band), uint32_t(length)});
+}
+
+// the model's STAT_FILLED (what 0) or STAT_REPLACED (1) for a prepared job
+unsigned tb_ingest_count(int job_id, int what) {
+  auto found = ingest_counts.find(uint32_t(job_id) & 0xFF);
+  if (found == ingest_counts.end()) return 0xFFFFFFFFu;
+  return what ? found->second.replaced : found->second.filled;
 }
 
 }  // extern "C"

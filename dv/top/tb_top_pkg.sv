@@ -71,6 +71,9 @@ package tb_top_pkg;
   localparam logic [11:0] RegStatTruncated = 12'h098;
   localparam logic [11:0] RegStatOverlong = 12'h09C;
   localparam logic [11:0] RegStatSaturated = 12'h0A0;
+  localparam logic [11:0] RegStatReplaced = 12'h0A4;
+  localparam logic [11:0] RegBadpixIndex = 12'h0A8;
+  localparam logic [11:0] RegBadpixData = 12'h0AC;
 
   // status and interrupt bits
   localparam int StatusActive = 0;
@@ -84,6 +87,7 @@ package tb_top_pkg;
   localparam int IrqDropped = 3;
   localparam int IrqEcc = 4;
   localparam int IrqRefused = 5;
+  localparam int JobModeBadpix = 24;
 
   // error log reasons
   localparam int ReasonNoBuffer = 1;
