@@ -48,9 +48,11 @@ TOP_CI_TESTS := registers main16_lossless main16_rate main64_lossless zero_regio
   lpddr_error_cube_writer_decerr lpddr_error_stream_writer_decerr lpddr_error_cube_loader_decerr \
   lpddr_error_packetizer_decerr payload_error_decerr descriptor_error_decerr \
   lpddr_error_later_stripes \
-  main16_97_rate main16_97_quality filter_switch flush_cut overflow_last_stripe header_job
+  main16_97_rate main16_97_quality filter_switch flush_cut overflow_last_stripe header_job \
+  badpix_edges badpix_fill badpix_random badpix_random64 badpix_back_to_back badpix_access \
+  badpix_reset badpix_random_start ecc_badpix_map
 TOP_LONG_TESTS := main192_lossless main192_rate quality192_middle missing96_192 missing191_192 \
-  main192_97_rate quality192_97
+  main192_97_rate quality192_97 badpix_random256
 TOP_RATE_TESTS := rate_fixed_half rate_fixed_one rate_fixed_two rate_lossless
 TOP_RATE192_TESTS := rate192_fixed_one rate192_lossless rate192_fixed_half rate192_fixed_two
 TOP_SIM_TESTS := registers
@@ -76,11 +78,13 @@ $(TOP_BUILD)/files.f: $(TOP_FILELIST) $(TOP_MACROS) dv/top/tb.f
 # the runner starts tests in list order, so the longest go first and the short ones fill the
 # end; tests not named here start before them. The order is that of the run times in a
 # full CI run.
-TOP_LONGEST_FIRST := filter_switch back_to_back reset_packetizing abort_packetizing \
-  reset_descriptor main64_lossless reset_coding reset_transform abort_coding abort_ingest \
+TOP_LONGEST_FIRST := filter_switch back_to_back badpix_random64 badpix_back_to_back \
+  reset_packetizing abort_packetizing reset_descriptor main64_lossless badpix_random \
+  reset_coding reset_transform abort_coding abort_ingest \
   ring_drop abort_transform reset_ingest main16_lossless quality_zero ecc_packet_buffer \
   quality_top quality_middle main16_97_quality lpddr_error_later_stripes ecc_point_data \
-  long_line missing_bands short_line \
+  badpix_access badpix_fill badpix_edges ecc_badpix_map long_line missing_bands short_line \
+  badpix_reset \
   ecc_read_buffer overflow_last_stripe ecc_set_queue ecc_column_store ecc_double_cube_store \
   ecc_double_pixel_list lpddr_error_packetizer ecc_line_store_level3 ecc_double_line_store \
   ecc_line_store_level2 ecc_staging_buffer ecc_octree_store lpddr_error_cube_writer_decerr \
@@ -88,6 +92,7 @@ TOP_LONGEST_FIRST := filter_switch back_to_back reset_packetizing abort_packetiz
   lpddr_error_stream_writer_decerr ecc_ingest_fifo ecc_row_buffer lpddr_error_packetizer_decerr \
   ecc_single ecc_tail_store lpddr_error_cube_loader_decerr zero_region slow_response \
   ecc_report_store ecc_point_ram main16_97_rate main16_rate ring_full random_start \
+  badpix_random_start \
   descriptor_error payload_error descriptor_error_decerr payload_error_decerr flush_cut \
   tiny_budget hot_pixel registers
 top_longest_first = $(filter-out $(TOP_LONGEST_FIRST),$(1)) $(filter $(1),$(TOP_LONGEST_FIRST))
