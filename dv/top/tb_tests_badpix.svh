@@ -177,8 +177,9 @@
           length = fault.length;
         end
         for (int pixel = 0; pixel < length; pixel++) begin
-          u_sensor.beat(14'(tb_sample(job.slot, line, band, pixel)), band == 0 && pixel == 0,
-                        fault.kind != FaultTruncated && pixel == length - 1);
+          u_sensor.beat(
+              14'(tb_sample(job.slot, line, band, pixel)), band == 0 && pixel == 0,
+              pixel == length - 1 && !(fault.kind == FaultTruncated && band == fault.band));
         end
         if (fault.kind == FaultTruncated && band == fault.band) break;
       end
@@ -233,8 +234,9 @@
     expect_reg(RegStatEccUncorrected, '1, 0, "STAT_ECC_UNCORRECTED");
   endtask
 
-  // bad elements in and next to the spans filled for a short band-line, missing band-lines and
-  // the idle timeout, lossless
+  // Bad elements in and next to the spans filled for a short band-line, missing band-lines and
+  // the idle timeout, lossless. The sensor runs at the flight rate, at which the interface
+  // chapter promises fill without a drop.
   task automatic test_badpix_fill();
     job_t job;
     line_fault_t faults[$];
@@ -272,7 +274,7 @@
     program_badpix_job(job, 1'b1);
     start_when_accepted(job, 100000);
     consumer_on = 1'b1;
-    u_sensor.rate_permille = 1000;
+    u_sensor.rate_permille = 295;
     send_faulty_lines(job, faults, 2 * BadpixIdleTimeout);
     finish_job(job, 0);
     expect_ingest_counts('{job.job_id}, "fill");
