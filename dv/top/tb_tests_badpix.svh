@@ -155,7 +155,7 @@
 
   // Lines of a prepared job with at most one fault per line: a short band-line, missing
   // band-lines, or a band-line cut off without tlast and followed by a pause past IDLE_TIMEOUT.
-  task automatic send_faulty_lines(input job_t job, input line_fault_t faults[$],
+  task automatic send_badpix_lines(input job_t job, input line_fault_t faults[$],
                                    input int unsigned pause);
     @(negedge clk);
     u_sensor.stopped = 1'b0;
@@ -271,7 +271,7 @@
     start_when_accepted(job, 100000);
     consumer_on = 1'b1;
     u_sensor.rate_permille = 295;
-    send_faulty_lines(job, faults, 2 * BadpixIdleTimeout);
+    send_badpix_lines(job, faults, 2 * BadpixIdleTimeout);
     finish_job(job, 0);
     expect_ingest_counts('{job.job_id}, "fill");
     expect_reg(RegStatDiscarded, '1, 0, "STAT_DISCARDED");
