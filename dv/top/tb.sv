@@ -652,11 +652,11 @@ module tb;
   task automatic watch_dropped_job_done(input logic [31:0] baseline, input int unsigned first_end,
                                         input int unsigned second_end,
                                         input longint unsigned timeout,
-                                        output logic [31:0] done_prod);
+                                        output logic [31:0] done_prod,
+                                        output bit seen);
     logic [31:0] irq_status;
     logic [31:0] produced;
     longint unsigned deadline;
-    bit seen;
     bit ended;
     deadline = cycle + timeout;
     seen = 1'b0;
@@ -696,6 +696,7 @@ module tb;
     logic [31:0] data;
     logic [31:0] baseline;
     logic [31:0] done_prod;
+    bit done_seen;
     program_rings(32'h0100_0000, 1024);
     earlier = make_job(0, PatternScene, 32, 2, JobLossless, 21);
     later = make_job(1, PatternScene, 16, 2, JobFixedRate, 22);
@@ -740,7 +741,7 @@ module tb;
       u_sensor.send_lines(dropped_job.slot, 0, dropped_job.stripes * StripeLines,
                           dropped_job.bands);
       watch_dropped_job_done(baseline, earlier.packets, earlier.packets + later.packets,
-                             job_timeout(earlier), done_prod);
+                             job_timeout(earlier), done_prod, done_seen);
     join
 
     // no free buffer at the third job's stripe start
@@ -783,7 +784,7 @@ module tb;
                "STAT_STRIPES after the fourth job");
     expect_reg(RegStatCubes, '1, earlier.packets + later.packets + last_job.packets,
                "STAT_CUBES after the fourth job");
-    check_quiet_after_done(dropped_job.job_id, done_prod);
+    if (done_seen) check_quiet_after_done(dropped_job.job_id, done_prod);
   endtask
 
   function automatic string phase_name(input int phase);
@@ -1266,6 +1267,7 @@ module tb;
     logic [31:0] data;
     logic [31:0] status;
     logic [31:0] done_prod;
+    bit done_seen;
     int unsigned ready_percent;
     int unsigned ar_ready_percent;
     int unsigned writes_before;
@@ -1321,7 +1323,8 @@ module tb;
     reg_read(RegStatus, status);
     $display("job %0d ended %0d clocks after the release, DESC_PROD %0d, STATUS %08x",
              dropped_job.job_id, cycle - released, done_prod, status);
-    tb_check(data[IrqJobDone], $sformatf(
+    done_seen = data[IrqJobDone];
+    tb_check(done_seen, $sformatf(
              "job %0d: no IRQ_STATUS bit 1 %0d clocks after the release",
              dropped_job.job_id,
              cycle - released
@@ -1371,7 +1374,7 @@ module tb;
     expect_reg(RegStatDropped, '1, 2, "STAT_DROPPED after the next job");
     expect_reg(RegStatPackets, '1, next_job.packets, "STAT_PACKETS after the next job");
     expect_reg(RegStatStripes, '1, next_job.stripes, "STAT_STRIPES after the next job");
-    check_quiet_after_done(dropped_job.job_id, done_prod);
+    if (done_seen) check_quiet_after_done(dropped_job.job_id, done_prod);
   endtask
 
   // counters of a long job, printed while it runs, to show which unit holds the rate back
