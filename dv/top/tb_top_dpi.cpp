@@ -628,7 +628,7 @@ int tb_job_prepare(int slot, int seed, int pattern, int bands, int stripes, int 
     expected.push_back(std::move(e));
   }
   job.sent.swap(sent);
-  if (faulty) job.fault = fault;
+  if (faults) job.fault = fault;
   for (auto it = stripe_samples.begin(); it != stripe_samples.end();)
     it = (it->first >> 32) == job.job_id ? stripe_samples.erase(it) : std::next(it);
   fault_kind = 0;
