@@ -873,3 +873,76 @@ earlier RTL, which the README's known issues list by commit, and
        with the finished stripe's tag). They failed on the earlier RTL with
        the next stripe's tag (level 3, 102 passed, 8 failed), and failed in
        the same way on a first fix whose delay line was one clock short.
+
+The later features (bad-pixel replacement, abort and job end) were reviewed
+once more before their design, with the specification at hand. The rows of
+region-of-interest priority join this table with that feature.
+
+.. list-table:: Review of the later features
+   :header-rows: 1
+   :widths: 5 35 10 30 20
+
+   * - Row
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - FR-2
+     - Lane 0 codes cube 37 with a burst open and holds cube 41 in its other
+       buffer when ABORT arrives. Taken as a slot end, the abort closed the
+       burst and wrote the hull record (about 20 new bursts over four
+       lanes), and the loaded cube was coded after the abort or held, so
+       the drain could last a cube's coding time or never end.
+     - serious
+     - Each lane takes ABORT on a path of its own. Coding stops at once, a
+       burst not yet raised and the hull record are dropped, no done report
+       follows, the loaded next cube is discarded and its buffer freed, and
+       the lane goes idle once its issued writes are answered. The cube
+       writer also takes ABORT and drops its queued runs.
+     - ``test-lane`` (seven abort cases, each followed by an exact cube) and
+       the top-level ``abort_lanes_busy`` (ABORT with every lane coding and
+       holding a next cube, then a job that must pass), which failed on the
+       earlier RTL with 129 write bursts after the ABORT and a drain of
+       70,385 clocks
+   * - FR-5
+     - The loader holds a read address valid with 16 reads outstanding when
+       ABORT arrives. AXI keeps it valid, so it starts after the ABORT
+       though no unit had it accepted. The same holds for the stream
+       arbiter's address and a mass-memory address the packetizer holds.
+     - minor
+     - The interface chapter bounds the bursts that can start after ABORT:
+       at most four reads and four writes on the LPDDR master (two queued in
+       the port, one held by each client) and one write on the mass-memory
+       master, none after STATUS shows the engine idle.
+     - A monitor of the top-level testbench checks the bound in every test
+       that writes ABORT. ``abort_read_backpressure``,
+       ``abort_write_backpressure`` and ``abort_write_backpressure_lpddr``
+       hold ARREADY or AWREADY low across the ABORT. ``abort_transform``,
+       ``abort_coding`` and ``abort_packetizing`` failed the bound on the
+       earlier RTL (480, 48 and 227 write bursts) and pass now.
+   * - FR-3
+     - Tuser after band 100 of 192 fills bands 101 to 191, and element
+       (150, 7) in the map, with fill on both sides, took 8192 and was
+       counted as filled a second time. An early tlast at pixel 300 gave
+       the filled position 302 the value of pixel 300.
+     - minor
+     - Only samples received from the sensor are replaced. A fill position
+       passes unchanged and uncounted, and fill is never a good neighbour.
+       The assembly marks fill positions for the stage.
+     - ``test-ingest`` (bad elements inside and next to spans filled for a
+       short line, missing band-lines and the idle timeout, against the
+       testbench's model of the rule), the model's hand-worked cases, and
+       the top-level ``badpix_fill`` (STAT_FILLED and STAT_REPLACED against
+       the model)
+   * - FR-4
+     - After power-up the map is unwritten. A job without the enable bit,
+       started from random initial state, read the map ahead on every
+       band-line, and random words decoded as uncorrectable, flagging its
+       packets and raising IRQ_STATUS bit 4.
+     - minor
+     - The map is read only for stripes whose record has the enable bit,
+       copied from JOB_MODE bit 24 at START.
+     - ``test-ingest`` (no map read at all with the bit clear, checked on
+       the RAM port), an assertion in the stage, and the top-level
+       ``badpix_random_start`` (a job without the bit from random initial
+       state, STAT_ECC_UNCORRECTED 0 and IRQ_STATUS bit 4 clear)

@@ -960,6 +960,13 @@ STREAM_BASE, and the data ring must have at least 524,288 bytes, the next
 power of two. DESC_COUNT can be any value in its range. A larger ring lets
 software take packets less often.
 
+A job that replaces bad pixels needs the map first. While STATUS bit 2 is
+set, software writes 0 to BADPIX_INDEX and then the 4,096 map words, word
+16b + p / 32 holding pixels p to p + 31 of band b, through BADPIX_DATA, and
+may read them back the same way. It then sets JOB_MODE bit 24 for every job
+that uses the map. The map keeps its contents through later jobs and
+through a reset, so it is written again only when it changes.
+
 For each job, software writes the job registers, writes START and reads
 STATUS. While bit 3 is set, START is written again a little later, or the
 registers are corrected. The sensor sends the job's first line only after

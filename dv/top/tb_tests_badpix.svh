@@ -428,7 +428,10 @@
 
     // index 1234 before reset, 0 after it, so the first write goes to word 0
     reg_write(RegBadpixIndex, 1234);
+
+    // the consumer's register reads in progress end before the reset
     consumer_on = 1'b0;
+    wait_cycles(5000);
     reset_engine(5);
     u_apb.transfer(RegBadpixData, 1'b1, 32'h5A5A_A5A5, data, slverr, 1'b1);
     tb_check(!slverr, "BADPIX_DATA write in the first clock after reset answered with PSLVERR");
