@@ -61,14 +61,51 @@ control: APB4 registers, job start and abort, stripe records, dispatch, statisti
   their cube. The along-track stores keep eight 21-bit values a word and the
   sequencer's queues two entries a word, so the macros fit the
   specification's SRAM budget.
+- Bad-pixel replacement in ingest: a map of one bit per detector element
+  (256 bands by 512 pixels) in a SECDED RAM, written and read through
+  BADPIX_INDEX and BADPIX_DATA while the engine is idle. In jobs started
+  with JOB_MODE bit 24, a received sample of a bad element takes the mean of
+  the nearest good samples within four pixels on each side of its
+  band-line, or the fill value when there are none, and STAT_REPLACED
+  counts the replaced samples.
 - APB4 registers with a job context copied at START, stripe records carried
-  with every stripe, statistics and an error log. The register header is
-  `include/lmj_regs.h`.
+  with every stripe, statistics and an error log. ABORT stops every unit at
+  once, lanes and cube writer included, and at most four reads and four
+  writes on the LPDDR master and one write on the mass-memory master can
+  start after it. A job ends after the last packet of its stripes that were
+  not dropped. The register header is `include/lmj_regs.h`.
+
+## Since release 1.0
+
+This tree adds bad-pixel replacement, ABORT paths of their own in the lanes
+and the cube writer, the job end after a dropped last stripe, and one input
+sample per clock in the cube writer in the 9/7 mix. The figures below were
+measured on it, each by the make target named with it. Where a row names a
+commit, the run was made on that commit, whose RTL differs from this tree's
+as the row says.
+
+| Figure | Configuration | Result | Target |
+|---|---|---|---|
+| engine at 3.0 ns, slow corner | default parameters, commit 05bc209 (RTL of this tree) | +24 ps in the estimate | `make synth` |
+| engine size | default parameters, commit 05bc209 | 436,927 cells, 114,960 registers | `make synth` |
+| macro bits by group against the specification's budget | default parameters, commit 05bc209 | along-track 24.5 of 28.4, lanes 8.7 of 7.7, other 1.5 of 0.5 Mbit | `make synth` |
+| layouts of ingest, control, lane and cube writer at 3.0 ns, WC and BC | commit 05bc209 | every net routed, no router DRC violation, worst setup +231.8 ps (lane, WC), worst hold +6.9 ps (lane, WC) | `make pnr` |
+| routed netlists of those four layouts against their RTL | as laid out | equivalent, exit status 0 for each | `make equiv` |
+| cube writer throughput, 9/7 order | 2 to 81 clock write latency, 16 writes outstanding | 1,000 input samples per 1,000 clocks, no stall clock | `make test-cube-writer` |
+| cube writer throughput, 5/3 | levels mixed, 40 to 300 clock write latency | 838 input samples per 1,000 clocks (831 through the LPDDR port) | `make test-cube-writer` |
+| 9/7 fixed quality at one sample per clock (quality192_97) | 2 stripes of 192 bands, quality plane 7, commit 9acc6c1 (the cube writer's row store parts were renamed after it) | passes in 7,365,569 clocks, all 384 packets equal to the model's, coefficient SNR 20.38 dB for engine and model | `make test-top-long` |
+| bad-pixel stage passes every beat once and in order | the stage alone, full size | 5 proofs, unbounded (abc pdr) | `make formal` |
+
+The layouts of the other 14 units and `make gates` and `make gates-test`
+were not run on this tree. The units they cover are unchanged since release
+1.0, except that the engine's netlist now holds the new ingest, control,
+lane and cube writer logic, so the gate-level figures below are of release
+1.0 only.
 
 ## Release 1.0
 
-Release 1.0 is the tree of this README. Its RTL is that of commit 1d492d5;
-the commits after it change only testbenches, build files and documents.
+Release 1.0 is commit 149525d. Its RTL is that of commit 1d492d5; the
+commits after it change only testbenches, build files and documents.
 The figures below were measured on that RTL, each by the make target named
 with it. The unit benches, proofs, mutants, coverage and top-level tests
 are from one `.ci/run` on a clean clone of commit 09eb509, which holds this
@@ -135,45 +172,35 @@ gate-level runs.
 Each line is a missed target, a failing test, a feature not yet built or a
 weakness found by reading.
 
-- The engine meets 3.0 ns in the synthesis estimate by 38 ps only (`make
+- The engine meets 3.0 ns in the synthesis estimate by 24 ps only (`make
   synth`), and the estimate moves with small changes far from its latest
-  path (+33 to +66 ps over the last three versions of the RTL). A user who
+  path (+24 to +66 ps over the last four versions of the RTL). A user who
   changes the RTL must run `make synth` and `make pnr` again before relying
   on the clock.
 - The lane's netlist as written, timed whole, misses the clock by 3,516.5 ps
   on the coder's stop net, which fans out unbuffered from the coder into the
   write data of the sequencer's queue RAMs. The estimate of `make
   synth-lane` does not time that net, and the layout's repair closes it
-  (+169.8 ps setup at WC in `make pnr-lane`).
-- The engine does not hold one input sample per clock in the 9/7 mix, which
-  the architecture asks of the transform so that the sensor's peak rate
-  never backs up into ingest. The cube writer holds the transform input in
-  about 0.5% of clocks while all 16 writes (the specification's limit) are in
-  flight, so a long enough run at one sample per clock overflows the input
-  FIFO and a stripe is dropped with reason 2 in the error log, STAT_DROPPED
-  and the drop interrupt. The job still ends and the engine goes idle.
-  quality192_97 of `make test-top-long` (2 stripes of 192 bands at one
-  sample per clock) loses its second stripe this way and then waits for its
-  packets until the job timeout (`dv/top/FAILURES.rst`, F-5). The 9/7 runs of
-  `make test-cube-writer` (the four listed in `dv/known_failures.txt`) show
-  994 input samples per 1,000 clocks and fail as known issues. At the
-  specification's 100 Msamples/s no stripe is dropped (main192_97_rate), and
-  the same job at up to 96 bands passes at one sample per clock. A user who
-  needs the full peak rate must keep runs at one sample per clock below about
-  three million samples (2 stripes of 96 bands), so that the backlog stays
-  within the input FIFO's 16,384 entries.
+  (+231.8 ps setup at WC in `make pnr-lane`).
 - The lanes hold 8.7 Mbit of macros against their line of 7.7 in the
   specification's budget (leaf stores fill 75% of their macro bits, octree
-  stores 67%), and the ingest FIFO fills 58% of its macros. The engine's
-  total, 34.5 Mbit, is within the budget of about 37.
+  stores 67%), and the ingest FIFO fills 58% of its macros. The other
+  group holds 1.5 Mbit against 0.5, with the bad-pixel map's two macros and
+  the cube writer's level-3 row stores of four band-lines. The engine's
+  total, 34.8 Mbit (`make synth`), is within the budget of about 37.
 - The along-track stores keep 21-bit values on the strength of the range
   analysis of the algorithm chapter. An assertion checks every value in
   simulation, and the hardware has no saturation there.
-- The cube writer sustains 703 input samples per 1,000 clocks when LPDDR
-  write responses take 40 to 300 clocks, below one sample per clock,
-  because the specification's limit of 16 writes outstanding bounds it. With
-  the 2 to 81 clocks of the top-level LPDDR model it sustains 999 in the 5/3
-  order and 994 in the 9/7 order (`make test-cube-writer`).
+- The cube writer holds one input sample per clock, which the architecture
+  asks of every transform stage, only while LPDDR write responses return
+  within about 100 clocks of the last beat, because the specification's
+  limit of 16 writes outstanding bounds it. With the 2 to 81 clocks of the
+  top-level LPDDR model it holds the full rate in both filters' orders, and
+  with 40 to 300 clocks it sustains 838 input samples per 1,000 clocks
+  (`make test-cube-writer`). At 100 Msamples/s the rate runs drop no
+  stripe. A system whose LPDDR answers writes more slowly must keep the
+  sensor's bursts at one sample per clock short enough for the input FIFO's
+  16,384 entries.
 - The engine is laid out unit by unit, never whole. Its own glue has no
   layout, and the level-1 along-track stage was laid out at 32 bands, not at
   the default 256. The stream arbiter, with 2,092 ports and about 1,500
@@ -183,7 +210,8 @@ weakness found by reading.
   hierarchy and cannot run on the netlist, and the copy of the testbench
   that it runs has no check of the stripe records.
 - Row 65 left the mutation table because it does not build, so the second
-  draw holds 29 rows. The wiring rows run outside CI.
+  draw holds 29 rows, and row 90 of the draw over the later features (rows
+  80 to 93) left it for the same reason. The wiring rows run outside CI.
 - The saturated flag of a stripe aborted in the transform goes only into the
   record of that stripe, which is never published, so no port shows it.
   Only the top-level check of the stripe records inside the engine sees it,
@@ -211,8 +239,9 @@ weakness found by reading.
 - The report store test requires the flag from the first flagged cube to the
   end of the stripe, not on one named packet, because which report is read
   first after a flip cannot be seen at the ports.
-- STAT_TRUNCATED, STAT_OVERLONG and STAT_SATURATED are checked in the
-  control testbench only. A saturated coefficient, which neither filter can
+- STAT_SATURATED is checked in the control testbench only
+  (STAT_TRUNCATED and STAT_OVERLONG also at the top level, in
+  stats_truncated_overlong). A saturated coefficient, which neither filter can
   produce, flags every packet of its stripe, not only its cube. The path is
   tested in pieces. The control testbench checks that the stripe record
   takes the flag, and the packetizer testbench checks header bit 2 on every
@@ -222,10 +251,6 @@ weakness found by reading.
   start (6) have no figure in the specification and are held only by the
   lane's time per cube of 218,000 clocks, which the lane's dense cube meets
   with 189,345.
-- A job whose last stripe is dropped ends, and sets IRQ_STATUS bit 1, while
-  packets of its earlier stripes may still be published. Software should
-  keep taking descriptors up to DESC_PROD after bit 1 until STATUS shows the
-  engine idle.
 - A unit's report of an LPDDR error is logged (reason 3) only after an error
   response has been seen since the last such log, because a cube's load
   error also stands for staging and leaf memory errors, which are logged as
