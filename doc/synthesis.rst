@@ -66,6 +66,25 @@ engine latest path, netlist as written       +222.6 ps                        ``
 engine interval loop of the four lanes       +635.1 ps                        ``make synth``
 ============================================ ================================ ================
 
+The engine rows above are of release 1.0. On commit 05bc209, which adds
+bad-pixel replacement, the lanes' and the cube writer's ABORT paths and the
+cube writer's new bus order, ``make synth`` gave the figures below. The lane
+and lifting rows were not run again.
+
+============================================ ================================ ================
+Figure, commit 05bc209                       Result                           Target
+============================================ ================================ ================
+engine cells, registers                      436,927 and 114,960              ``make synth``
+engine area, macros included                 1,520,835.1 um²                  ``make synth``
+engine macros                                588, holding 34.8 Mbit           ``make synth``
+engine worst slack, estimate                 +24 ps                           ``make synth``
+engine latest path, netlist as written       +94.3 ps                         ``make synth``
+engine interval loop of the four lanes       +611.0 ps                        ``make synth``
+============================================ ================================ ================
+
+The latest path as written on that commit runs inside the level-1
+along-track datapath (``even_old_q`` to ``u_first.high_q``).
+
 The lane's latest path in the estimate runs from the read-valid register of
 an octree store in ``u_store`` to the fill response output (``fill_rsp_o``).
 The coder takes its decisions through a register of its own (Lane coder,
@@ -304,6 +323,21 @@ Unit               Die (um)        Cells   Macros Routed nets     DRC WC setup, 
 ``dwt_cross3``     48.88 x 48.88   5,958   0      6,711/6,711     0   +483.6, +58.2  +1368.5, +25.3 passed
 ``dwt_along3``     390.45 x 390.45 20,382  17     21,647/21,647   0   +561.8, +50.2  +1337.7, +20.8 passed
 ================== =============== ======= ====== =============== === ============== ============== ===========
+
+Ingest, control, the lane and the cube writer were laid out again on commit
+05bc209 with ``make pnr`` and checked with ``make equiv``. Every net was
+routed with no router DRC violation, and each routed netlist was proved
+equivalent to its RTL (exit status 0).
+
+=============== =============== ======= ====== ============= ================ ================
+Unit            Die (um)        Cells   Macros Routed nets   WC setup, hold   BC setup, hold
+=============== =============== ======= ====== ============= ================ ================
+ingest          299.92 x 299.92 15,956  10     16,542        +831.9, +64.4    +1334.4, +30.7
+control         79.90 x 79.90   24,088  0      24,810        +518.5, +71.4    +1318.1, +31.7
+lane            502.28 x 502.28 82,266  42     85,001        +231.8, +6.9     +1167.1, +22.2
+cube_writer     229.86 x 229.86 90,247  32     91,826        +844.6, +44.0    +1415.6, +22.3
+=============== =============== ======= ====== ============= ================ ================
+
 
 Every unit meets its targets. The lane has the least setup slack at WC, on
 the path from its fill input (``fill_i``) into a leaf store macro, and its
