@@ -624,6 +624,12 @@ dropped with a tag and the second job's packets are published ahead of the
 first job's, and each job must end at its own last packet. In the second
 run, the drop is untagged and the second job ends first, and STATUS bit 0
 must stay set until the first job's packet.
+ABORT is then written while a job waits after a tagged last drop, and the
+packetizer and the transform are held busy, so the dropped stripe's
+``coef_done_i`` and the first stripe's last packet arrive during the drain.
+STATUS bit 0 must be clear from the ABORT on, and ``irq_o`` must rise two
+clocks after the last unit becomes idle and not before. A job of one stripe
+started after the drain must end at its own last packet.
 
 The control testbench also checks the packetizer as the tenth memory error
 source (its tag flags the record, and a lane's error in the same clock is

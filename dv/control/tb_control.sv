@@ -1377,6 +1377,55 @@ module tb;
       check(dut.u_records.tag_busy_q == '0 && dut.u_records.buffer_busy_q == buffers_held,
             "every tag and buffer of these jobs free");
 
+      // ABORT is written while a job waits for its first stripe after a tagged last drop. The
+      // abort ends that job, so the events that would have emptied its set must not set
+      // IRQ_STATUS bit 1 when they arrive during the drain. The packetizer and the transform
+      // are held busy to keep the drain open for them.
+      write_reg(12'h018, 32'd2);
+      expect_start(1'b1, "job aborted while it waits for its first stripe");
+      start_stripe(0, 1'b0, ModeFixedQuality, 0, 16, 8'd4, first_tag, first_buffer);
+      release_coefficients(first_buffer);
+      start_stripe(1, 1'b1, ModeFixedQuality, 0, 16, 8'd4, last_tag, last_buffer);
+      write_reg(12'h050, 32'h3f);
+      drop_last_stripe(1'b1, last_tag, 1'b0, "tagged last drop ahead of the abort");
+      expect_active(1'b1, "job waits for its first stripe");
+      packetizer_idle = 1'b0;
+      dwt_idle = 1'b0;
+      write_reg(12'h008, 32'h2);
+      expect_active(1'b0, "abort ends the waiting job");
+      end_dropped_coefficients(last_tag, 1'b0, "dropped stripe's coefficient end in the drain");
+      publish_packet(first_tag, 1'b1, 1'b0, 1'b0, "first stripe's last packet in the drain");
+      repeat (8) @(posedge clk_i);
+      check(!irq, "no job done while the units drain");
+      read_reg(12'h050, value);
+      check(!value[1], $sformatf("IRQ_STATUS %02x before the drain ends", value));
+      expect_active(1'b0, "no job in flight during the drain");
+
+      // drain end, two clocks ahead of irq_o
+      @(negedge clk_i);
+      packetizer_idle = 1'b1;
+      dwt_idle = 1'b1;
+      expect_job_done(1'b1, "drain end after the waiting job's abort");
+      read_reg(12'h00c, value);
+      check(value[2] && !value[0], $sformatf("STATUS %02x after the drain", value[4:0]));
+      read_reg(12'h050, value);
+      check(value[1], "job done set by the drain");
+      check(dut.u_records.tag_busy_q == '0 && dut.u_records.buffer_busy_q == '0,
+            "drain frees every tag and buffer");
+
+      // a job after the drain ends at its own last packet only
+      write_reg(12'h050, 32'h3f);
+      write_reg(12'h018, 32'd1);
+      expect_start(1'b1, "job after the aborted one");
+      expect_active(1'b1, "job after the drain active");
+      start_stripe(0, 1'b1, ModeFixedQuality, 0, 16, 8'd4, later_tag, later_buffer);
+      release_coefficients(later_buffer);
+      check(!irq, "no stale job done from the aborted job");
+      publish_packet(later_tag, 1'b0, 1'b0, 1'b0, "first packet of the job after the drain");
+      expect_active(1'b1, "job after the drain still in flight");
+      publish_packet(later_tag, 1'b1, 1'b1, 1'b1, "last packet of the job after the drain");
+      expect_active(1'b0, "job after the drain ended");
+
       write_reg(12'h050, 32'h3f);
       write_reg(12'h054, enable_register);
       write_reg(12'h018, stripes_register);
