@@ -36,6 +36,8 @@ module lmj_ingest #(
     output logic                                                 stat_fill_o,
     output logic                                                 stat_replaced_o,
     output logic                                                 stat_drop_o,
+    output logic                                                 drop_tagged_o,
+    output lmj_pkg::tag_t                                        drop_tag_o,
     output logic                                                 log_valid_o,
     output lmj_pkg::ingest_log_e                                 log_reason_o,
     output logic                   [lmj_pkg::StripeNumWidth-1:0] log_stripe_o,
@@ -352,6 +354,11 @@ module lmj_ingest #(
 
   assign flag_set_o = note_q.flags;
   assign flag_tag_o = note_tag_q;
+
+  // The merged flags trail the drop count, so a drop takes its tag from the assembly's own flag
+  // in the same clock.
+  assign drop_tagged_o = assembly_flags.dropped;
+  assign drop_tag_o = assembly_flag_tag;
   assign fill_segments_o = note_q.segments;
   assign fill_columns_o = note_q.columns;
 

@@ -63,6 +63,8 @@ module lmj_engine #(
   logic stat_fill;
   logic stat_drop;
   logic stat_replaced;
+  logic ingest_drop_tagged;
+  tag_t ingest_drop_tag;
   map_req_t map_req;
   map_rsp_t map_rsp;
   logic log_valid;
@@ -137,7 +139,7 @@ module lmj_engine #(
   logic lpddr_write_error;
 
   // an overflow drop is tagged only when ingest marked its stripe dropped
-  assign drop_tagged = ingest_flags.dropped;
+  assign drop_tagged = ingest_drop_tagged;
   assign drop_last = log_stripe == job_stripes - StripeNumWidth'(1);
 
   // a stripe aborted in the transform frees its buffer like a completed one
@@ -181,7 +183,7 @@ module lmj_engine #(
       .fill_columns_i       (fill_columns),
       .drop_valid_i         (stat_drop),
       .drop_tagged_i        (drop_tagged),
-      .drop_tag_i           (ingest_flag_tag),
+      .drop_tag_i           (ingest_drop_tag),
       .drop_last_i          (drop_last),
       .ingest_log_valid_i   (log_valid),
       .ingest_log_reason_i  (log_reason),
@@ -273,6 +275,8 @@ module lmj_engine #(
       .stat_fill_o    (stat_fill),
       .stat_drop_o    (stat_drop),
       .stat_replaced_o(stat_replaced),
+      .drop_tagged_o  (ingest_drop_tagged),
+      .drop_tag_o     (ingest_drop_tag),
       .map_req_i      (map_req),
       .map_rsp_o      (map_rsp),
       .log_valid_o    (log_valid),
