@@ -265,6 +265,13 @@ weakness found by reading.
   same slot size as the design by the argument of its waiver, but its
   equivalence check did not finish, so it is listed as a survivor, not a
   pass. No user effect is known.
+- Mutation row 82 (the lane coder's intake flag in the abort clock)
+  survives its test. The same abort clears the coder's busy flag, which
+  gates the only output that reads the intake flag, and a start sets the
+  flag again, so the row reads as equivalent, but its equivalence check
+  over the lane coder did not finish (8,524 partitions checked one at a
+  time), so it is listed as a survivor (`dv/mutants/known_survivors.txt`).
+  No user effect is known.
 - The mutation rows over the engine's wiring (`make mutants
   MUTANT_UNITS=top`) were not run on this release's RTL. Row 64 was killed
   in an earlier run and row 66 by the check of the stripe records.
