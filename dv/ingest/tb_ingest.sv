@@ -40,6 +40,8 @@ module tb;
   logic stat_discard;
   logic stat_fill;
   logic stat_drop;
+  logic drop_tagged;
+  tag_t drop_tag;
   logic log_valid;
   logic [7:0] log_reason;
   logic [StripeNumWidth-1:0] log_stripe;
@@ -85,6 +87,8 @@ module tb;
       .stat_fill_o    (stat_fill),
       .stat_replaced_o(stat_replaced),
       .stat_drop_o    (stat_drop),
+      .drop_tagged_o  (drop_tagged),
+      .drop_tag_o     (drop_tag),
       .log_valid_o    (log_valid),
       .log_reason_o   (log_reason),
       .log_stripe_o   (log_stripe),
@@ -107,7 +111,7 @@ module tb;
     input rst_n, sensor_req, sensor_rsp, stripe_take, rec_write, rec_tag, rec, flag_set, flag_tag;
     input fill_segments, fill_columns, out_valid, out_ready, out_beat, job_active, ingest_idle;
     input stat_discard, stat_fill, stat_drop, log_valid, log_reason, log_stripe, ecc_event;
-    input map_rsp, stat_replaced;
+    input map_rsp, stat_replaced, drop_tagged, drop_tag;
   endclocking
 
   int unsigned passed;
@@ -168,6 +172,7 @@ module tb;
   int seen_discards;
   int seen_fills;
   int seen_drops;
+  tag_t tagged_drop_tags[$];
   int emitted_fills;
   int beat_errors;
   int data_errors[int];
@@ -348,6 +353,7 @@ module tb;
       seen_single_events += int'(cb.ecc_event.single);
       map_done_pulses += int'(cb.map_rsp.done);
       seen_drops += int'(cb.stat_drop);
+      if (cb.stat_drop && cb.drop_tagged) tagged_drop_tags.push_back(cb.drop_tag);
       if (!cb.sensor_rsp.tready && cb.sensor_req.tvalid) ready_errors++;
     end
   end
@@ -590,6 +596,7 @@ module tb;
     seen_discards = 0;
     seen_fills = 0;
     seen_drops = 0;
+    tagged_drop_tags.delete();
     emitted_fills = 0;
     beat_errors = 0;
     shown_errors = 0;
@@ -722,6 +729,12 @@ module tb;
           ));
     check(seen_drops == drops, $sformatf(
           "%s: %0d stripes counted dropped, expected %0d", name, seen_drops, drops));
+
+    // a drop counted with a tag names a stripe whose record also took the dropped flag
+    foreach (tagged_drop_tags[index]) begin
+      check(flag_table[tagged_drop_tags[index]].dropped, $sformatf(
+            "%s: drop tagged %0d without the dropped flag", name, tagged_drop_tags[index]));
+    end
     check(seen_discards == expected_discards, $sformatf(
           "%s: %0d samples counted discarded, expected %0d", name, seen_discards, expected_discards
           ));

@@ -61,6 +61,7 @@
 
   // the other memories, one test each
   localparam int FlipIngestFifo = 4;
+  localparam int unsigned IngestFifoHold = 4000;
   localparam int FlipColumnStore = 5;
   localparam int FlipTailStore = 6;
   localparam int FlipLineStore2 = 7;
@@ -612,10 +613,20 @@
     flip_target = memory;
     flips = 0;
     do begin
+      // The input FIFO keeps words in its RAM only while the transform waits, so the LPDDR
+      // writes are held before each flip, and released so that the flipped words are read.
+      if (memory == FlipIngestFifo) begin
+        u_lpddr.aw_hold = 1'b1;
+        wait_cycles(IngestFifoHold);
+      end
       @(negedge clk);
       flip_coef_read = last_coef_read;
       ->flip_request;
       flips++;
+      if (memory == FlipIngestFifo) begin
+        u_lpddr.aw_hold = 1'b0;
+        wait_cycles(IngestFifoHold + 1000);
+      end
       wait_cycles(97);
       reg_read(counter, current);
     end while (current == previous && cycle < deadline && consumed < job.packets);
