@@ -95,6 +95,7 @@ as the row says.
 | cube writer throughput, 5/3 | levels mixed, 40 to 300 clock write latency | 838 input samples per 1,000 clocks (831 through the LPDDR port) | `make test-cube-writer` |
 | 9/7 fixed quality at one sample per clock (quality192_97) | 2 stripes of 192 bands, quality plane 7, commit 9acc6c1 (the cube writer's row store parts were renamed after it) | passes in 7,365,569 clocks, all 384 packets equal to the model's, coefficient SNR 20.38 dB for engine and model | `make test-top-long` |
 | bad-pixel stage passes every beat once and in order | the stage alone, full size | 5 proofs, unbounded (abc pdr) | `make formal` |
+| random job sequences (random_jobs_1 to random_jobs_10) | seeds 1 to 10, commit 9d7c3a9 (before ingest named a drop's tag in the drop's own clock) | all 10 pass, 78,562 checks | `make test-top-random` |
 
 The layouts of the other 14 units and `make gates` and `make gates-test`
 were not run on this tree. The units they cover are unchanged since release
@@ -258,9 +259,9 @@ weakness found by reading.
   before it is logged, or two units report for one response, a later load
   error from a memory error alone can be logged as reason 3 for its stripe.
   Its packets are flagged either way.
-- random_jobs (`make test-top-random`, outside CI) passed with seeds 1 and
-  2 on this tree, seed 2 with two stripes dropped on overflow. Seeds 3 to 10
-  have not been run on the test as it now stands.
+- random_jobs (`make test-top-random`, outside CI) passed with seeds 1 to
+  10 on commit 9d7c3a9, but was not run again after ingest's drop tag was
+  moved to the drop's own clock, which a tagged overflow drop reaches.
 - Mutation row 73 (control's ready queue) survives its test. It reads the
   same slot size as the design by the argument of its waiver, but its
   equivalence check did not finish, so it is listed as a survivor, not a
@@ -273,8 +274,9 @@ weakness found by reading.
   time), so it is listed as a survivor (`dv/mutants/known_survivors.txt`).
   No user effect is known.
 - The mutation rows over the engine's wiring (`make mutants
-  MUTANT_UNITS=top`) were not run on this release's RTL. Row 64 was killed
-  in an earlier run and row 66 by the check of the stripe records.
+  MUTANT_UNITS=top`) were not run on this tree (a run was started and
+  stopped when the engine's wiring changed again). Row 64 was killed in an
+  earlier run and row 66 by the check of the stripe records.
 - flush_cut reaches a cut inside a cube's flush only at a cube cap of one
   share. At the default cap every final pass falls below the threshold, and
   only two-byte flushes cut after their first byte were found.
@@ -282,6 +284,25 @@ weakness found by reading.
   so they show the target is met but not the margin. back_to_back's drop
   depends on the lanes being slower than the sensor, so a much faster lane
   would make it fail.
+- Bad-pixel replacement has not been measured at the rate targets: the
+  runs of `make test-top-rate` with the map enabled at about 1% bad
+  elements do not exist yet, and badpix_random256 (one 256-band stripe) is
+  outside CI and was not run. The other figures of the feature (synthesis,
+  layout and equivalence of ingest and control, proofs) are in the table
+  above.
+- back_to_back fails with seed 2 (37 failures, the same on release 1.0):
+  its second job's last stripe is dropped for want of a buffer, which the
+  test's timing expects of the third job. CI runs seed 1, which passes.
+- badpix_fill passes whether the idle timeout or the next line's tuser
+  fills a cut line, because both write the same samples, so the idle
+  timeout's own fill is shown by the ingest testbench only.
+- The stream arbiter's proofs assume that a lane holds its address until
+  it is taken, but a lane now withdraws an address not yet taken in the
+  abort clock. The withdrawal is covered by the lane testbench and the
+  top-level ABORT tests, not by `make formal`.
+- The cube writer's guard that keeps a finish marker popped just after an
+  ABORT from completing its stripe is reached by no testbench case. A
+  variant of the writer without it passed the writer's testbench.
 - CI is above its aim of half an hour: `.ci/run` on a clean clone of commit
   09eb509 took 2,617 s (44 minutes) on eight cores, with every step passing
   (2,814,969 passed, 0 failed, 68 top-level tests). The top-level tests on
