@@ -874,6 +874,21 @@ earlier RTL, which the README's known issues list by commit, and
        the next stripe's tag (level 3, 102 passed, 8 failed), and failed in
        the same way on a first fix whose delay line was one clock short.
 
+   * - CR-droptime
+     - Ingest's stripe flags now pass a merge that sends one stripe a
+       clock, so they trail the drop count by one to eight clocks. Control
+       took a drop's tag from the flags in the drop's own clock, so a tagged
+       overflow drop was taken as untagged, and a job whose stripe 0 was cut
+       and whose last stripe was closed by the same overflow never ended.
+     - serious
+     - Ingest names a drop's tag from the assembly's own flag in the drop's
+       clock (``drop_tagged_o``, ``drop_tag_o``), apart from the merged
+       flags.
+     - The top-level ``overflow_last_stripe`` hung on the earlier RTL (no
+       end after ten minutes against 226 s) and passes, and ``test-ingest``
+       checks that every drop counted with a tag names a stripe whose record
+       takes the dropped flag.
+
 The later features (bad-pixel replacement, abort and job end) were reviewed
 once more before their design, with the specification at hand. The rows of
 region-of-interest priority join this table with that feature.
