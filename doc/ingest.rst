@@ -84,6 +84,11 @@ Ports
      - out
      - one-clock pulses, one per discarded sample, filled sample and
        dropped stripe
+   * - drop_tagged_o, drop_tag_o
+     - out
+     - with stat_drop_o, whether the dropped stripe had a record and its tag,
+       taken from the assembly in the drop's own clock because flag_set_o
+       trails it
    * - stat_replaced_o
      - out
      - one-clock pulse per sample that took a neighbour's value
