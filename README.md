@@ -86,10 +86,14 @@ as the row says.
 
 | Figure | Configuration | Result | Target |
 |---|---|---|---|
-| engine at 3.0 ns, slow corner | default parameters, commit 05bc209 (RTL of this tree) | +24 ps in the estimate | `make synth` |
+| unit and top-level tests, proofs, mutants and coverage | one `.ci/run` on a clean clone of commit 9502802, 83 top-level tests with seed 1 | 2,856,419 checks passed, 0 failed, in 3,516 s | `make test` and the rest of the CI command |
+| formal proofs | as in CI | 64 proved | `make formal` |
+| mutation table, deliberate test bugs | rows of the CI units | 76 killed, 2 proved equivalent, 2 waived with reasons, rows 73 and 82 survived (known issues) | `make mutants` |
+| line and branch coverage | unit and top-level tests | 98.3% of lines, 99.1% of branches | `make coverage` |
+| engine at 3.0 ns, slow corner | default parameters, commit 05bc209 (RTL of this tree but for ingest's drop tag) | +24 ps in the estimate | `make synth` |
 | engine size | default parameters, commit 05bc209 | 436,927 cells, 114,960 registers | `make synth` |
 | macro bits by group against the specification's budget | default parameters, commit 05bc209 | along-track 24.5 of 28.4, lanes 8.7 of 7.7, other 1.5 of 0.5 Mbit | `make synth` |
-| layouts of ingest, control, lane and cube writer at 3.0 ns, WC and BC | commit 05bc209 | every net routed, no router DRC violation, worst setup +231.8 ps (lane, WC), worst hold +6.9 ps (lane, WC) | `make pnr` |
+| layouts of ingest, control, lane and cube writer at 3.0 ns, WC and BC | commit 05bc209 (ingest's drop tag outputs came after it) | every net routed, no router DRC violation, worst setup +231.8 ps (lane, WC), worst hold +6.9 ps (lane, WC) | `make pnr` |
 | routed netlists of those four layouts against their RTL | as laid out | equivalent, exit status 0 for each | `make equiv` |
 | cube writer throughput, 9/7 order | 2 to 81 clock write latency, 16 writes outstanding | 1,000 input samples per 1,000 clocks, no stall clock | `make test-cube-writer` |
 | cube writer throughput, 5/3 | levels mixed, 40 to 300 clock write latency | 838 input samples per 1,000 clocks (831 through the LPDDR port) | `make test-cube-writer` |
@@ -304,9 +308,10 @@ weakness found by reading.
   ABORT from completing its stripe is reached by no testbench case. A
   variant of the writer without it passed the writer's testbench.
 - CI is above its aim of half an hour: `.ci/run` on a clean clone of commit
-  09eb509 took 2,617 s (44 minutes) on eight cores, with every step passing
-  (2,814,969 passed, 0 failed, 68 top-level tests). The top-level tests on
-  eight slots are most of the time.
+  9502802 took 3,516 s (59 minutes) on eight cores, with every step passing
+  (2,856,419 passed, 0 failed, 83 top-level tests), while the machine also
+  ran other work at its start. Release 1.0's run took 2,617 s with 68
+  top-level tests. The top-level tests on eight slots are most of the time.
 - The figures below were not measured again on this release's RTL. Each
   run takes 40 to 75 minutes on one core. The rows marked e9d8f8c ran on
   that commit, whose RTL differs from this release's only in the
