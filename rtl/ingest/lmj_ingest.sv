@@ -354,13 +354,13 @@ module lmj_ingest #(
 
   assign flag_set_o = note_q.flags;
   assign flag_tag_o = note_tag_q;
+  assign fill_segments_o = note_q.segments;
+  assign fill_columns_o = note_q.columns;
 
   // The merged flags trail the drop count, so a drop takes its tag from the assembly's own flag
   // in the same clock.
   assign drop_tagged_o = assembly_flags.dropped;
   assign drop_tag_o = assembly_flag_tag;
-  assign fill_segments_o = note_q.segments;
-  assign fill_columns_o = note_q.columns;
 
   // Corrected words count at the ram read. An uncorrectable word counts when its older entry
   // leaves the fifo, or untagged when ABORT empties the fifo first. The event trails the record

@@ -63,7 +63,6 @@ module lmj_engine #(
   logic stat_fill;
   logic stat_drop;
   logic stat_replaced;
-  logic ingest_drop_tagged;
   tag_t ingest_drop_tag;
   map_req_t map_req;
   map_rsp_t map_rsp;
@@ -138,8 +137,7 @@ module lmj_engine #(
   logic lpddr_read_error;
   logic lpddr_write_error;
 
-  // an overflow drop is tagged only when ingest marked its stripe dropped
-  assign drop_tagged = ingest_drop_tagged;
+  // drop of the job's last stripe
   assign drop_last = log_stripe == job_stripes - StripeNumWidth'(1);
 
   // a stripe aborted in the transform frees its buffer like a completed one
@@ -275,7 +273,7 @@ module lmj_engine #(
       .stat_fill_o    (stat_fill),
       .stat_drop_o    (stat_drop),
       .stat_replaced_o(stat_replaced),
-      .drop_tagged_o  (ingest_drop_tagged),
+      .drop_tagged_o  (drop_tagged),
       .drop_tag_o     (ingest_drop_tag),
       .map_req_i      (map_req),
       .map_rsp_o      (map_rsp),
