@@ -1408,8 +1408,9 @@ module tb;
   `include "dv/top/tb_tests_errors.svh"
 
   // sustained input rate over a long job at a target rate in Msamples/s at 333 MHz
+  // With badpix set, the job uses a map of about 1% bad elements in clusters over its bands.
   task automatic test_rate(input int bands, input int mode, input int stripes,
-                           input int budget_per_band, input int target);
+                           input int budget_per_band, input int target, input bit badpix = 1'b0);
     job_t job;
     longint unsigned start_cycle;
     logic [31:0] dropped;
@@ -1418,8 +1419,14 @@ module tb;
     program_rings(32'h0100_0000, 1024);
     job = make_job(0, PatternScene, bands, stripes, mode, 71);
     job.budget = bands * budget_per_band;
-    prepare(job);
-    program_job(job);
+    if (badpix) begin
+      write_clustered_map(bands);
+      prepare_badpix(job, 1'b1);
+      program_badpix_job(job, 1'b1);
+    end else begin
+      prepare(job);
+      program_job(job);
+    end
     start_when_accepted(job, 100000);
     consumer_on = 1'b1;
     check_budget_fill = 1'b1;
@@ -1452,6 +1459,7 @@ module tb;
     void'(tb_missing(job.job_id, 1));
     if (mode == JobFixedRate) tb_budget_report(job.job_id, 1);
     if (mode == JobLossless) check_samples(job, job.stripes);
+    if (badpix) expect_ingest_counts('{job.job_id}, "rate with the map");
     report_rate(mode == JobLossless ? "lossless" : "fixed rate", job, start_cycle, target);
   endtask
 
@@ -1561,6 +1569,8 @@ module tb;
       test_abort_bound(abort_point(test_name));
       "overlap_layout": test_overlap_layout();
       "rate_fixed_half", "rate_fixed_one", "rate_fixed_two", "rate_lossless",
+      "rate_badpix_fixed_half", "rate_badpix_fixed_one", "rate_badpix_fixed_two",
+      "rate_badpix_lossless",
       "rate192_fixed_half", "rate192_fixed_one", "rate192_fixed_two", "rate192_lossless": begin
         int budget_per_band;
         string rate;
@@ -1573,7 +1583,8 @@ module tb;
         // runs are cut to 4 stripes at 1.0 bit per sample and 2 stripes otherwise
         wide = test_name.substr(0, 6) == "rate192";
         test_rate(wide ? 192 : 16, lossless ? JobLossless : JobFixedRate,
-                  !wide ? 16 : rate == "_one" ? 4 : 2, budget_per_band, lossless ? 50 : 100);
+                  !wide ? 16 : rate == "_one" ? 4 : 2, budget_per_band, lossless ? 50 : 100,
+                  test_name.substr(0, 10) == "rate_badpix");
       end
       "main16_97_rate", "main16_97_quality", "main192_97_rate", "quality192_97": begin
         test_main_97(test_name.substr(0, 5) == "main16" ? 16 : 192,

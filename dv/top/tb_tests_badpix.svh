@@ -281,17 +281,22 @@
     reg_write(RegIdleTimeout, 0);
   endtask
 
+  // a fresh map of about 1% bad elements in clusters over the first bands, written whole
+  task automatic write_clustered_map(input int bands);
+    int bad;
+    tb_badpix_clear();
+    bad = tb_badpix_clusters(bands, BadpixPermille);
+    $display("%0d bad elements in clusters over %0d bands", bad, bands);
+    write_badpix_map();
+  endtask
+
   // About 1% bad elements in clusters. At 16 bands a fixed-rate and a fixed-quality job of two
   // stripes each, at 64 bands one fixed-rate stripe, at 256 bands one fixed-quality stripe.
   task automatic test_badpix_random(input int bands);
     job_t jobs[$];
     int job_ids[$];
-    int bad;
     program_rings(32'h0100_0000, 1024);
-    tb_badpix_clear();
-    bad = tb_badpix_clusters(256, BadpixPermille);
-    $display("%0d bad elements in clusters over 256 bands", bad);
-    write_badpix_map();
+    write_clustered_map(256);
     if (bands != 256)
       jobs.push_back(make_job(0, PatternScene, bands, bands == 16 ? 2 : 1, JobFixedRate, 121));
     if (bands != 64)

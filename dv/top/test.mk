@@ -55,7 +55,8 @@ TOP_CI_TESTS := registers main16_lossless main16_rate main64_lossless zero_regio
   badpix_reset badpix_random_start ecc_badpix_map
 TOP_LONG_TESTS := main192_lossless main192_rate quality192_middle missing96_192 missing191_192 \
   main192_97_rate quality192_97 badpix_random256
-TOP_RATE_TESTS := rate_fixed_half rate_fixed_one rate_fixed_two rate_lossless
+TOP_RATE_TESTS := rate_fixed_half rate_fixed_one rate_fixed_two rate_lossless \
+  rate_badpix_fixed_half rate_badpix_fixed_one rate_badpix_fixed_two rate_badpix_lossless
 TOP_RATE192_TESTS := rate192_fixed_one rate192_lossless rate192_fixed_half rate192_fixed_two
 TOP_SIM_TESTS := registers
 
