@@ -578,6 +578,45 @@ than R, and the grant leaves R_N below 16, so the stripe writes at least
 G - 15 bytes (97% of budgets of 500 bytes or more). A stripe whose cubes
 hold less sends every stream whole, because T is then 0.
 
+Region-of-interest priority
+---------------------------
+
+Each cube c = 16k + j of a stripe has a priority w from 0 to 3, bits
+2j + 1:2j of the job's CUBE_PRIORITY_k (interface chapter). The job's table
+is copied at START, and each stripe keeps the table of its own job. A table
+of zeros gives the coding of a job without priorities, byte for byte. The
+packet header carries w in every mode.
+
+Fixed rate. With N = B cubes in the stripe and S the sum of 2^w over them,
+the cap of a cube of priority w in quarter shares is::
+
+    cap_w = floor(cube_cap x 2^w x N / S)
+
+and its cap in bytes is floor(cap_w x limit / 4), with the limit of "Modes
+and truncation". S lies between N and 8N, so cap_w is at most 8 x 255 and
+the sum of the caps over the stripe is at most N x cube_cap. With every
+cube at the same priority, cap_w equals cube_cap. The four values depend
+only on the job's table, B and cube_cap, so they are the same for every
+stripe of the job.
+
+Each hull segment h of a cube of priority w goes into the shifted bin::
+
+    b'_h = min(b_h + 16 w, 767)
+
+and the running minimum is taken over the shifted bins, a_h = min(a_(h-1),
+b'_h) with a_1 = b'_1. The tail segment stays in bin 0. The histogram, the
+threshold, the cut of each cube and the grant then follow "Rate allocation"
+unchanged, with a_h from the shifted bins both in the histogram and in the
+cut. The hull record itself is not changed. Weighting the distortions of a
+cube by 4^w raises the logarithm of each segment's slope by 2w, 16w in bin
+units, so the shift is that weighting, quantized. A shifted bin never falls
+below the unshifted one, and the clamp keeps the histogram at 768 bins.
+
+Fixed quality. Coding of a cube of priority w ends after plane
+max(0, q - w) instead of the quality plane q.
+
+Lossless. The priority has no effect but is carried in the header.
+
 Lossless bound
 --------------
 

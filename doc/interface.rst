@@ -170,8 +170,9 @@ Reserved bits read 0. The low bits that an alignment rule requires to be
 zero are not stored, so COEF_BASE, STREAM_BASE and SLOT_BYTES keep bits
 31:12 and DRING_BASE and DESC_BASE keep bits 31:4.
 
-The job registers, JOB_BANDS to SLOT_BYTES (0x010 to 0x02C), take effect at
-the next accepted START, which copies them into the job context. They can
+The job registers, JOB_BANDS to SLOT_BYTES (0x010 to 0x02C) and
+CUBE_PRIORITY_0 to CUBE_PRIORITY_15 (0x0B0 to 0x0EC), take effect at the
+next accepted START, which copies them into the job context. They can
 therefore be written for the next job while the previous one runs. A
 stripe keeps the COEF_BASE, STREAM_BASE and SLOT_BYTES of its own job until
 its last packet is written, so two overlapping jobs can use different LPDDR
@@ -420,6 +421,13 @@ are empty.
      - RW
      - not reset
      - the map word at BADPIX_INDEX, read or written whole
+   * - 0x0B0 + 4k
+     - CUBE_PRIORITY_k (k = 0 to 15)
+     - RW
+     - 0
+     - region-of-interest priority w, 0 to 3, of the cubes of segment k
+       (bands 16k to 16k + 15): bits 2j + 1:2j for cube c = 16k + j, the
+       32-pixel column j; job registers
 
 Every statistics register is a 32-bit counter. It saturates at 2^32 - 1,
 is cleared by reset only, and counts every event of a clock, so several
@@ -643,7 +651,8 @@ overlong. The stream length field keeps the value read.
    * - 14
      - passes coded in the stream
    * - 15
-     - zero
+     - bits 1:0 the cube's priority w from its stripe's copy of the
+       CUBE_PRIORITY table, bits 7:2 zero
    * - 16 to 17
      - band count B
    * - 18 to 19

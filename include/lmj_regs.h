@@ -48,6 +48,7 @@
 #define LMJ_STAT_REPLACED 0x0A4u
 #define LMJ_BADPIX_INDEX 0x0A8u
 #define LMJ_BADPIX_DATA 0x0ACu
+#define LMJ_CUBE_PRIORITY(segment) (0x0B0u + 4u * ((uint32_t)(segment) & 0xFu))
 
 /* reset values */
 #define LMJ_ID_VALUE 0x4C4D0001u
@@ -124,6 +125,13 @@
 #define LMJ_BADPIX_WORD(band, pixel) ((((uint32_t)(band)) << 4) | (((uint32_t)(pixel)) >> 5))
 #define LMJ_BADPIX_BIT(pixel) (1u << (((uint32_t)(pixel)) & 31u))
 
+/* CUBE_PRIORITY_k: priority w of cube c = 16 k + j in bits 2j+1:2j, 0 to 3 */
+#define LMJ_CUBE_PRIORITY_REGS 16u
+#define LMJ_PRIORITY_MAX 3u
+#define LMJ_PRIORITY_SHIFT(column) (2u * ((uint32_t)(column) & 0xFu))
+#define LMJ_PRIORITY_FIELD(column, w) ((((uint32_t)(w)) & 0x3u) << LMJ_PRIORITY_SHIFT(column))
+#define LMJ_PRIORITY_OF(value, column) ((((uint32_t)(value)) >> LMJ_PRIORITY_SHIFT(column)) & 0x3u)
+
 /* LPDDR regions */
 #define LMJ_COEF_BUFFERS 3u
 #define LMJ_COEF_BUFFER_BYTES 0x00A00000u
@@ -172,6 +180,7 @@
 #define LMJ_HEADER_MODE 12u
 #define LMJ_HEADER_TOP_PLANES 13u
 #define LMJ_HEADER_PASSES 14u
+#define LMJ_HEADER_PRIORITY 15u
 #define LMJ_HEADER_BANDS 16u
 #define LMJ_HEADER_PAYLOAD_LENGTH 20u
 #define LMJ_HEADER_STREAM_LENGTH 24u

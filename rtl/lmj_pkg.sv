@@ -105,6 +105,18 @@ package lmj_pkg;
     Filter97 = 1'b1
   } filter_e;
 
+  // Region-of-interest priority w of a cube, 0 to 3: two bits per 32-pixel column j in the
+  // register of segment k, cube c = 16k + j. A cube's cap in quarter shares is
+  // floor(cube_cap x 2^w x N / S), at most 8 x 255, so eleven bits.
+  localparam int unsigned WeightWidth = 2;
+  localparam int unsigned Weights = 4;
+  localparam int unsigned WeightRegs = 16;
+  localparam int unsigned WeightCapWidth = 11;
+  localparam int unsigned WeightBinStep = 16;
+  typedef logic [WeightWidth-1:0] weight_t;
+  typedef logic [WeightRegs-1:0][31:0] weight_table_t;
+  typedef logic [Weights-1:0][WeightCapWidth-1:0] weight_caps_t;
+
   // stripe record
   typedef struct packed {
     logic fill;
@@ -142,6 +154,7 @@ package lmj_pkg;
     logic [15:0] fill_segments;
     logic [15:0] fill_columns;
     logic badpix;
+    weight_caps_t weight_caps;
   } stripe_rec_t;
 
   typedef logic [TagWidth-1:0] tag_t;
@@ -249,7 +262,14 @@ package lmj_pkg;
     mode_e mode;
     logic [LengthWidth-1:0] cap_bytes;
     logic [PlaneWidth-1:0] quality_plane;
+    weight_t weight;
   } cube_job_t;
+
+  // the packetizer's look-up of a cube's priority in its stripe's bank
+  typedef struct packed {
+    tag_t tag;
+    logic [CubeWidth-1:0] cube;
+  } weight_query_t;
 
   // loader writes into a lane's idle buffer
   typedef enum logic [1:0] {
@@ -320,6 +340,7 @@ package lmj_pkg;
     logic last;
     logic [LengthWidth-1:0] length;
     logic [HullDistortionWidth-1:0] distortion;
+    weight_t weight;
   } hull_beat_t;
 
   typedef struct packed {

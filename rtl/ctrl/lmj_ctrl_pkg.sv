@@ -34,6 +34,9 @@ package lmj_ctrl_pkg;
   localparam reg_addr_t AddrStatLast = 12'h0a4;
   localparam reg_addr_t AddrBadpixIndex = 12'h0a8;
   localparam reg_addr_t AddrBadpixData = 12'h0ac;
+  // CUBE_PRIORITY_0 to CUBE_PRIORITY_15, one per segment, job registers
+  localparam reg_addr_t AddrWeightFirst = 12'h0b0;
+  localparam reg_addr_t AddrWeightLast = 12'h0ec;
 
   localparam reg_data_t Version = 32'h0001_0000;
 
@@ -138,6 +141,7 @@ package lmj_ctrl_pkg;
     logic [StripeNumWidth-1:0] stripes;
     reg_data_t budget;
     logic [JobWidth-1:0] job_id;
+    weight_table_t weights;
     reg_data_t coef_base;
     reg_data_t stream_base;
     reg_data_t slot_bytes;
