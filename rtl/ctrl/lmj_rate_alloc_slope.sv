@@ -9,6 +9,7 @@ module lmj_rate_alloc_slope #(
     input  logic                                     in_tail_i,
     input  logic  [        lmj_pkg::LengthWidth-1:0] in_length_i,
     input  logic  [lmj_pkg::HullDistortionWidth-1:0] in_distortion_i,
+    input  lmj_pkg::weight_t                         in_weight_i,
     input  user_t                                    in_user_i,
     output logic                                     out_valid_o,
     output logic  [           lmj_pkg::BinWidth-1:0] out_bin_o,
@@ -74,6 +75,7 @@ module lmj_rate_alloc_slope #(
   logic s0_valid_q;
   logic s0_first_q;
   logic s0_tail_q;
+  weight_t s0_weight_q;
   user_t s0_user_q;
   logic [LengthWidth-1:0] s0_length_q;
   logic [LengthWidth-1:0] s0_delta_length_q;
@@ -88,6 +90,7 @@ module lmj_rate_alloc_slope #(
       s0_valid_q <= 1'b0;
       s0_first_q <= 1'b0;
       s0_tail_q <= 1'b0;
+      s0_weight_q <= '0;
       s0_user_q <= '0;
       s0_length_q <= '0;
       s0_delta_length_q <= '0;
@@ -101,6 +104,7 @@ module lmj_rate_alloc_slope #(
       if (in_valid_i) begin
         s0_first_q <= in_first_i;
         s0_tail_q <= in_tail_i;
+        s0_weight_q <= in_weight_i;
         s0_user_q <= in_user_i;
         s0_length_q <= in_length_i;
         s0_delta_length_q <= in_length_i - prev_length_q;
@@ -118,6 +122,7 @@ module lmj_rate_alloc_slope #(
   logic s1_valid_q;
   logic s1_first_q;
   logic s1_tail_q;
+  weight_t s1_weight_q;
   user_t s1_user_q;
   logic [LengthWidth-1:0] s1_length_q;
   logic [LengthWidth-1:0] s1_delta_length_q;
@@ -130,6 +135,7 @@ module lmj_rate_alloc_slope #(
       s1_valid_q <= 1'b0;
       s1_first_q <= 1'b0;
       s1_tail_q <= 1'b0;
+      s1_weight_q <= '0;
       s1_user_q <= '0;
       s1_length_q <= '0;
       s1_delta_length_q <= '0;
@@ -141,6 +147,7 @@ module lmj_rate_alloc_slope #(
       if (s0_valid_q) begin
         s1_first_q <= s0_first_q;
         s1_tail_q <= s0_tail_q;
+        s1_weight_q <= s0_weight_q;
         s1_user_q <= s0_user_q;
         s1_length_q <= s0_length_q;
         s1_delta_length_q <= s0_delta_length_q;
@@ -157,6 +164,7 @@ module lmj_rate_alloc_slope #(
   logic s2_valid_q;
   logic s2_first_q;
   logic s2_tail_q;
+  weight_t s2_weight_q;
   user_t s2_user_q;
   logic [LengthWidth-1:0] s2_length_q;
   logic [LengthWidth-1:0] s2_delta_length_q;
@@ -170,6 +178,7 @@ module lmj_rate_alloc_slope #(
       s2_valid_q <= 1'b0;
       s2_first_q <= 1'b0;
       s2_tail_q <= 1'b0;
+      s2_weight_q <= '0;
       s2_user_q <= '0;
       s2_length_q <= '0;
       s2_delta_length_q <= '0;
@@ -182,6 +191,7 @@ module lmj_rate_alloc_slope #(
       if (s1_valid_q) begin
         s2_first_q <= s1_first_q;
         s2_tail_q <= s1_tail_q;
+        s2_weight_q <= s1_weight_q;
         s2_user_q <= s1_user_q;
         s2_length_q <= s1_length_q;
         s2_delta_length_q <= s1_delta_length_q;
@@ -211,6 +221,7 @@ module lmj_rate_alloc_slope #(
   logic s3_valid_q;
   logic s3_first_q;
   logic s3_tail_q;
+  weight_t s3_weight_q;
   user_t s3_user_q;
   logic [LengthWidth-1:0] s3_length_q;
   logic [LengthWidth-1:0] s3_bytes_q;
@@ -222,6 +233,7 @@ module lmj_rate_alloc_slope #(
       s3_valid_q <= 1'b0;
       s3_first_q <= 1'b0;
       s3_tail_q <= 1'b0;
+      s3_weight_q <= '0;
       s3_user_q <= '0;
       s3_length_q <= '0;
       s3_bytes_q <= '0;
@@ -232,6 +244,7 @@ module lmj_rate_alloc_slope #(
       if (s2_valid_q) begin
         s3_first_q <= s2_first_q;
         s3_tail_q <= s2_tail_q;
+        s3_weight_q <= s2_weight_q;
         s3_user_q <= s2_user_q;
         s3_length_q <= s2_length_q;
         s3_bytes_q <= s2_bytes_q;
@@ -241,15 +254,21 @@ module lmj_rate_alloc_slope #(
     end
   end
 
-  // stage 5, bin and running minimum
+  // Stage 5, bin and running minimum. A cube of priority w moves its segments up 16w bins,
+  // clamped at the top bin, before the running minimum; the tail stays in bin 0.
+  localparam int unsigned WeightShift = $clog2(WeightBinStep);
+
   logic [  LogWidth:0] bin_wide;
+  logic [  LogWidth:0] weight_offset;
   logic [BinWidth-1:0] bin;
   logic [BinWidth-1:0] min_q;
   logic [BinWidth-1:0] bin_min;
 
-  assign bin_wide = (LogWidth + 1)'(s3_log_distortion_q) + Offset
+  assign weight_offset = Offset + ((LogWidth + 1)'(s3_weight_q) << WeightShift);
+  assign bin_wide = (LogWidth + 1)'(s3_log_distortion_q) + weight_offset
                   - (LogWidth + 1)'(s3_log_length_q);
-  assign bin = s3_tail_q ? '0 : bin_wide[BinWidth-1:0];
+  assign bin = s3_tail_q ? '0
+             : (bin_wide > (LogWidth + 1)'(TopBin)) ? TopBin : bin_wide[BinWidth-1:0];
   assign bin_min = (bin < min_q) ? bin : min_q;
 
   logic out_valid_q;
@@ -295,10 +314,18 @@ module lmj_rate_alloc_slope #(
                          length_aligned[LengthWidth-1], length_aligned[LengthWidth-2-MantissaWidth:0]};
 
 `ifndef SYNTHESIS
+  // unshifted, a bin lies in the histogram; only the shift reaches the clamp
   assert_bin_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
-    s3_valid_q && !s3_first_q && !s3_tail_q |-> bin_wide < (LogWidth + 1)'(SlopeBins))
+    s3_valid_q && !s3_first_q && !s3_tail_q
+      |-> bin_wide - ((LogWidth + 1)'(s3_weight_q) << WeightShift) < (LogWidth + 1)'(SlopeBins))
   else $error("slope bin past the histogram");
+
+  // a record keeps one priority from its first beat to its last
+  assert_weight_per_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    s3_valid_q && !s3_first_q |-> s3_weight_q == s2_weight_q || !s2_valid_q || s2_first_q)
+  else $error("priority changed within a record");
 `endif
 
 endmodule
