@@ -66,6 +66,8 @@ module lmj_engine #(
   tag_t ingest_drop_tag;
   map_req_t map_req;
   map_rsp_t map_rsp;
+  weight_query_t weight_query;
+  weight_t weight;
   logic log_valid;
   ingest_log_e log_reason;
   logic [StripeNumWidth-1:0] log_stripe;
@@ -230,7 +232,9 @@ module lmj_engine #(
       .desc_error_tag_i     (desc_error_tag),
       .packetizer_idle_i    (packetizer_idle),
       .map_req_o            (map_req),
-      .map_rsp_i            (map_rsp)
+      .map_rsp_i            (map_rsp),
+      .weight_query_i       (weight_query),
+      .weight_o             (weight)
   );
 
   // ingest
@@ -586,7 +590,9 @@ module lmj_engine #(
       .desc_error_tag_o    (desc_error_tag),
       .read_error_o        (packet_read_error),
       .idle_o              (packet_idle),
-      .ecc_o               (ecc_events[EccPacketizer])
+      .ecc_o               (ecc_events[EccPacketizer]),
+      .weight_query_o      (weight_query),
+      .weight_i            (weight)
   );
 
   // Control outputs are held low by the input reset as well as the synchronized
