@@ -231,6 +231,7 @@ int lmj_run_job_map(const uint16_t *samples, uint32_t stripes, const lmj_job_par
   p.job_id = job->job_id;
   p.slot_bytes = job->slot_bytes;
   p.engine_id = job->engine_id;
+  std::copy(job->priority, job->priority + p.priority.size(), p.priority.begin());
   const size_t count = size_t(stripes) * kStripeLines * job->bands * kStripPixels;
   JobOutput out;
   IngestCounts own;
@@ -252,9 +253,27 @@ int lmj_run_job_map(const uint16_t *samples, uint32_t stripes, const lmj_job_par
   return 0;
 }
 
+int lmj_priority_caps(const uint32_t *priority, uint32_t bands, uint32_t cube_cap, uint32_t *caps) {
+  if (!priority || !caps || bands % 16 || bands < 16 || bands > 256) return -1;
+  JobParams job;
+  job.bands = bands;
+  job.cube_cap = cube_cap;
+  std::copy(priority, priority + bands / 16, job.priority.begin());
+  const auto all = priority_caps(job);
+  std::copy(all.begin(), all.end(), caps);
+  return 0;
+}
+
 int lmj_allocate_stripe(const uint8_t *hull_records, uint32_t cubes, uint32_t budget, lmj_alloc_result_t *result,
                         uint32_t *payloads, uint64_t *histogram) {
+  return lmj_allocate_stripe_weighted(hull_records, cubes, budget, nullptr, result, payloads, histogram);
+}
+
+int lmj_allocate_stripe_weighted(const uint8_t *hull_records, uint32_t cubes, uint32_t budget,
+                                 const uint8_t *weights, lmj_alloc_result_t *result, uint32_t *payloads,
+                                 uint64_t *histogram) {
   if (!hull_records || !cubes || !result) return -1;
+  if (weights && std::any_of(weights, weights + cubes, [](uint8_t w) { return w > kPriorityMax; })) return -1;
   auto get32 = [](const uint8_t *b) { return uint32_t(b[0] | b[1] << 8 | b[2] << 16 | uint32_t(b[3]) << 24); };
   std::vector<CutPoints> points;
   try {
@@ -267,12 +286,14 @@ int lmj_allocate_stripe(const uint8_t *hull_records, uint32_t cubes, uint32_t bu
         const uint8_t *point = record + 16 + 16 * h;
         hull.push_back(HullPoint{get32(point), point[4], get32(point + 8) | uint64_t(get32(point + 12)) << 32});
       }
-      points.push_back(cut_points(hull, get32(record + 8)));
+      points.push_back(cut_points(hull, get32(record + 8), weights ? weights[c] : 0));
     }
   } catch (const std::exception &) {
     return -1;
   }
   const RateAllocation a = allocate_stripe(points, budget);
+  result->clamped = 0;
+  for (const CutPoints &p : points) result->clamped += p.clamped;
   result->threshold = a.threshold;
   result->leftover = uint32_t(a.leftover);
   result->over_budget = a.over_budget ? 1 : 0;

@@ -116,7 +116,14 @@ typedef struct {
   uint32_t job_id;
   uint32_t slot_bytes;
   uint32_t engine_id;
+  uint32_t priority[16]; /* CUBE_PRIORITY_0 to 15: w of cube 16k + j in bits 2j+1:2j of word k */
 } lmj_job_params_t;
+
+/*
+ * Fixed-rate cap_w of a cube of priority w, in quarter shares, for w = 0 to 3,
+ * over the first bands / 16 words of priority.
+ */
+int lmj_priority_caps(const uint32_t *priority, uint32_t bands, uint32_t cube_cap, uint32_t *caps);
 
 /*
  * Whole job: samples [stripes][32][bands][512] in, the data ring's packets
@@ -182,6 +189,7 @@ typedef struct {
   uint32_t leftover;  /* R */
   uint32_t over_budget;
   uint32_t written; /* data ring bytes of the stripe's packets */
+  uint32_t clamped; /* hull segments whose shifted bin b + 16w passed 767 */
 } lmj_alloc_result_t;
 
 /*
@@ -191,6 +199,11 @@ typedef struct {
  */
 int lmj_allocate_stripe(const uint8_t *hull_records, uint32_t cubes, uint32_t budget, lmj_alloc_result_t *result,
                         uint32_t *payloads, uint64_t *histogram);
+
+/* The same with the priority w of every cube, 0 to 3; a null weights is all zero. */
+int lmj_allocate_stripe_weighted(const uint8_t *hull_records, uint32_t cubes, uint32_t budget,
+                                 const uint8_t *weights, lmj_alloc_result_t *result, uint32_t *payloads,
+                                 uint64_t *histogram);
 
 /* IEEE 802.3 CRC-32. */
 uint32_t lmj_crc32(const uint8_t *bytes, uint32_t length);

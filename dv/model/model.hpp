@@ -202,14 +202,26 @@ struct JobParams {
   uint32_t slot_bytes = 409600;
   uint32_t engine_id = kEngineId;
   bool real_transform = false;  // 9/7 in double precision, rounded at the output
+  std::array<uint32_t, 16> priority{};  // CUBE_PRIORITY_0 to 15
 };
+
+// region-of-interest priority w of cube c, bits 2j+1:2j of CUBE_PRIORITY_k for c = 16k + j
+constexpr uint32_t kPriorityMax = 3;
+constexpr int kPriorityBinStep = 16;
+
+uint32_t cube_priority(const JobParams &job, uint32_t cube);
 
 // fixed-rate cap of every cube of a stripe
 struct Share {
   uint32_t share;
   uint32_t limit;
   uint32_t cap_bytes;
+  std::array<uint32_t, kPriorityMax + 1> caps;           // cap_w in quarter shares
+  std::array<uint32_t, kPriorityMax + 1> priority_bytes;  // cap in bytes of a cube of priority w
 };
+
+// cap_w = floor(cube_cap 2^w N / S) over the job's table, in quarter shares
+std::array<uint32_t, kPriorityMax + 1> priority_caps(const JobParams &job);
 
 Share stripe_share(const JobParams &job);
 
@@ -223,9 +235,11 @@ uint64_t padded(uint64_t length);
 struct CutPoints {
   std::vector<uint32_t> lengths;  // P_0 to P_K, the tail point last when there is one
   std::vector<int> bins;          // running-minimum bin of the segment ending at each point
+  uint32_t clamped = 0;           // segments whose shifted bin passed 767
 };
 
-CutPoints cut_points(const std::vector<HullPoint> &hull, uint32_t stream_bytes);
+// hull segments of a cube of priority w move up 16w bins, at most to the last bin
+CutPoints cut_points(const std::vector<HullPoint> &hull, uint32_t stream_bytes, uint32_t priority = 0);
 
 struct RateAllocation {
   std::vector<uint64_t> histogram;

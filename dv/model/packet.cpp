@@ -27,11 +27,28 @@ uint32_t crc32(const uint8_t *bytes, size_t length, uint32_t crc) {
   return ~crc;
 }
 
+uint32_t cube_priority(const JobParams &job, uint32_t cube) {
+  if (cube / 16 >= job.priority.size()) return 0;
+  return (job.priority[cube / 16] >> (2 * (cube % 16))) & kPriorityMax;
+}
+
+std::array<uint32_t, kPriorityMax + 1> priority_caps(const JobParams &job) {
+  uint64_t sum = 0;
+  for (uint32_t c = 0; c < job.bands; c++) sum += uint64_t(1) << cube_priority(job, c);
+  std::array<uint32_t, kPriorityMax + 1> caps{};
+  for (uint32_t w = 0; w <= kPriorityMax; w++)
+    caps[w] = uint32_t((uint64_t(job.cube_cap) << w) * job.bands / sum);
+  return caps;
+}
+
 Share stripe_share(const JobParams &job) {
   Share a{};
   a.share = (job.budget / job.bands) & ~15u;
   a.limit = a.share < 48 ? 0 : a.share - 48;
   a.cap_bytes = uint32_t(std::min<uint64_t>((uint64_t(job.cube_cap) * a.limit) / 4, 0xFFFFFFFFu));
+  a.caps = priority_caps(job);
+  for (uint32_t w = 0; w <= kPriorityMax; w++)
+    a.priority_bytes[w] = uint32_t(std::min<uint64_t>((uint64_t(a.caps[w]) * a.limit) / 4, 0xFFFFFFFFu));
   return a;
 }
 
@@ -44,8 +61,9 @@ int quantized_log2(uint64_t x) {
 
 uint64_t padded(uint64_t length) { return (length + 15) & ~uint64_t(15); }
 
-CutPoints cut_points(const std::vector<HullPoint> &hull, uint32_t stream_bytes) {
+CutPoints cut_points(const std::vector<HullPoint> &hull, uint32_t stream_bytes, uint32_t priority) {
   if (hull.empty() || hull[0].length || hull[0].distortion) throw std::invalid_argument("hull without its start point");
+  if (priority > kPriorityMax) throw std::invalid_argument("priority above 3");
   CutPoints points;
   points.lengths.push_back(0);
   points.bins.push_back(kEveryBin);
@@ -56,7 +74,9 @@ CutPoints cut_points(const std::vector<HullPoint> &hull, uint32_t stream_bytes) 
       throw std::invalid_argument("hull points must rise");
     const int bin = quantized_log2(hull[h].distortion - hull[h - 1].distortion) -
                     quantized_log2(hull[h].length - hull[h - 1].length) + 256;
-    running = std::min(running, bin);
+    const int shifted = bin + kPriorityBinStep * int(priority);
+    if (shifted > kSlopeBins - 1) points.clamped++;
+    running = std::min(running, std::min(shifted, kSlopeBins - 1));
     points.lengths.push_back(hull[h].length);
     points.bins.push_back(running);
   }
@@ -124,6 +144,7 @@ std::vector<uint8_t> make_packet(const JobParams &job, uint32_t stripe, uint32_t
   p[12] = uint8_t((job.mode & 3) | ((job.filter & 1) << 4));
   p[13] = uint8_t(r.top);
   p[14] = uint8_t(r.passes);
+  p[15] = uint8_t(cube_priority(job, cube));
   put16(p, 16, job.bands);
   put32(p, 20, payload_length);
   put32(p, 24, r.stream_bytes);
@@ -317,10 +338,12 @@ JobOutput run_job(const std::vector<uint16_t> &sent, uint32_t stripes, const Job
     for (uint32_t c = 0; c < job.bands; c++) {
       bool clipped = false;
       const std::vector<int32_t> coefs = extract_cube(v, int(c), clipped);
+      const uint32_t priority = cube_priority(job, c);
       CubeParams params;
       params.mode = job.mode;
-      params.cap_bytes = job.mode == kFixedRate ? share.cap_bytes : 0xFFFFFFFFu;
+      params.cap_bytes = job.mode == kFixedRate ? share.priority_bytes[priority] : 0xFFFFFFFFu;
       params.quality_plane = job.quality_plane;
+      if (job.mode == kFixedQuality) params.quality_plane = job.quality_plane > priority ? job.quality_plane - priority : 0;
       params.slot_bytes = job.slot_bytes;
       params.saturated = clipped;
       CubeResult r = encode_cube(coefs, params);
@@ -329,7 +352,7 @@ JobOutput run_job(const std::vector<uint16_t> &sent, uint32_t stripes, const Job
       r.lsp.clear();
       r.lsp.shrink_to_fit();
       saturated[c] = clipped;
-      points.push_back(cut_points(r.hull, r.stream_bytes));
+      points.push_back(cut_points(r.hull, r.stream_bytes, priority));
       results.push_back(std::move(r));
     }
     // a clipped coefficient flags every packet of its stripe
