@@ -1,4 +1,5 @@
 #include <algorithm>
+#include <array>
 #include <cmath>
 #include <cstdio>
 #include <cstdlib>
@@ -1210,7 +1211,7 @@ void test_api() {
   transform_all(v);
   bool saturated_cube = false;
   check(cube == extract_cube(v, 3, saturated_cube) && clipped == 0, "api_transform_and_extract");
-  lmj_job_params_t job{bands, LMJ_MODE_FIXED_RATE, 0, 0, 4, bands * 3000, 9, 65536, 0x4C4D0001u};
+  lmj_job_params_t job{bands, LMJ_MODE_FIXED_RATE, 0, 0, 4, bands * 3000, 9, 65536, 0x4C4D0001u, {}};
   std::vector<uint8_t> ring(1 << 20), descriptors(16 * 64);
   uint32_t ring_bytes = 0, descriptor_count = 0;
   const int status = lmj_run_job(samples.data(), 1, &job, ring.data(), uint32_t(ring.size()), &ring_bytes,
@@ -1307,6 +1308,426 @@ void test_api() {
         "api_run_job_faults_refused");
 }
 
+// region-of-interest priority
+
+std::array<uint32_t, 16> priority_table(const std::vector<uint32_t> &weights) {
+  std::array<uint32_t, 16> table{};
+  for (size_t c = 0; c < weights.size(); c++) table[c / 16] |= weights[c] << (2 * (c % 16));
+  return table;
+}
+
+std::vector<uint32_t> random_weights(uint64_t seed, uint32_t bands) {
+  Rng rng(seed);
+  std::vector<uint32_t> weights(bands);
+  for (auto &w : weights) w = uint32_t(rng.range(0, 3));
+  return weights;
+}
+
+std::vector<int32_t> job_cube(const std::vector<uint16_t> &samples, const JobParams &job, uint32_t stripe,
+                              uint32_t cube) {
+  const Volume v = transform_stripe(samples, size_t(stripe) * kStripeLines * job.bands * kStripPixels, job);
+  bool saturated = false;
+  return extract_cube(v, int(cube), saturated);
+}
+
+const uint8_t *packet_of(const JobOutput &out, size_t index) { return &out.ring[get32(&out.descriptors[16 * index])]; }
+
+// every packet byte equal apart from header byte 15 and the CRC, and both CRCs valid
+bool same_apart_from_priority(const JobOutput &a, const JobOutput &b) {
+  if (a.ring.size() != b.ring.size() || a.descriptors != b.descriptors) return false;
+  for (size_t n = 0; n < a.descriptors.size() / 16; n++) {
+    const uint32_t at = get32(&a.descriptors[16 * n]);
+    const uint32_t length = get32(&a.descriptors[16 * n + 4]);
+    for (uint32_t i = 0; i < length - 4; i++)
+      if (i != 15 && a.ring[at + i] != b.ring[at + i]) return false;
+    if (get32(&a.ring[at + length - 4]) != crc32(&a.ring[at], length - 4)) return false;
+    if (get32(&b.ring[at + length - 4]) != crc32(&b.ring[at], length - 4)) return false;
+  }
+  return true;
+}
+
+void test_priority_caps() {
+  struct Table {
+    std::string name;
+    std::vector<uint32_t> weights;
+  };
+  for (const uint32_t bands : {16u, 256u}) {
+    std::vector<uint32_t> one(bands, 0);
+    one[bands == 16 ? 5 : 200] = 3;
+    const std::vector<Table> tables = {{"zero", std::vector<uint32_t>(bands, 0)},
+                                       {"three", std::vector<uint32_t>(bands, 3)},
+                                       {"mixed", random_weights(bands, bands)},
+                                       {"one", one}};
+    for (const Table &table : tables) {
+      for (const uint32_t cube_cap : {0u, 1u, 8u, 255u}) {
+        const std::string name =
+            "priority_caps_" + table.name + "_" + std::to_string(bands) + "_" + std::to_string(cube_cap);
+        uint64_t sum = 0;
+        for (uint32_t w : table.weights) sum += uint64_t(1) << w;
+        JobParams job;
+        job.bands = bands;
+        job.cube_cap = cube_cap;
+        job.priority = priority_table(table.weights);
+        const std::array<uint32_t, 4> caps = priority_caps(job);
+        bool ok = true;
+        for (uint32_t w = 0; w < 4; w++) ok = ok && caps[w] == uint64_t(cube_cap) * (1u << w) * bands / sum;
+        check(ok, name, std::to_string(caps[0]) + " " + std::to_string(caps[1]) + " " + std::to_string(caps[2]) +
+                            " " + std::to_string(caps[3]));
+
+        // a uniform table keeps cube_cap, and the caps never add up past N cube_cap
+        uint64_t total = 0;
+        bool uniform = true;
+        for (uint32_t w : table.weights) {
+          total += caps[w];
+          uniform = uniform && w == table.weights[0];
+        }
+        check(total <= uint64_t(bands) * cube_cap && caps[3] <= 8 * 255 && (!uniform || caps[table.weights[0]] == cube_cap),
+              name + "_sum", std::to_string(total));
+
+        uint32_t c_caps[4] = {~0u, ~0u, ~0u, ~0u};
+        check(lmj_priority_caps(job.priority.data(), bands, cube_cap, c_caps) == 0 &&
+                  std::equal(caps.begin(), caps.end(), c_caps),
+              name + "_api");
+
+        // cap in bytes with the limit of a 2,000-byte budget per cube: share 2,000, limit 1,952
+        job.budget = 2000 * bands;
+        const Share share = stripe_share(job);
+        bool bytes = share.limit == 1952 && share.cap_bytes == cube_cap * 1952 / 4;
+        for (uint32_t w = 0; w < 4; w++) bytes = bytes && share.priority_bytes[w] == caps[w] * 1952 / 4;
+        check(bytes, name + "_bytes");
+      }
+    }
+  }
+
+  // words past the stripe's segments are not read
+  JobParams job;
+  job.bands = 16;
+  job.cube_cap = 8;
+  job.priority.fill(0xFFFFFFFFu);
+  job.priority[0] = 0;
+  const std::array<uint32_t, 4> caps = priority_caps(job);
+  check(caps[0] == 8 && caps[1] == 16 && caps[2] == 32 && caps[3] == 64 && cube_priority(job, 15) == 0 &&
+            cube_priority(job, 16) == 3,
+        "priority_caps_unused_words");
+  check(lmj_priority_caps(job.priority.data(), 24, 8, nullptr) == -1, "priority_caps_api_refused");
+}
+
+std::vector<uint8_t> hull_records_of(const std::vector<std::pair<std::vector<HullPoint>, uint32_t>> &cubes) {
+  std::vector<uint8_t> records(cubes.size() * kHullRecordBytes, 0);
+  auto put32 = [](uint8_t *b, uint32_t v) {
+    for (int i = 0; i < 4; i++) b[i] = uint8_t(v >> (8 * i));
+  };
+  for (size_t c = 0; c < cubes.size(); c++) {
+    uint8_t *record = &records[c * kHullRecordBytes];
+    put32(record, kHullMagic);
+    record[4] = uint8_t(cubes[c].first.size());
+    put32(record + 8, cubes[c].second);
+    for (size_t h = 0; h < cubes[c].first.size(); h++) {
+      const HullPoint &p = cubes[c].first[h];
+      put32(record + 16 + 16 * h, p.length);
+      record[16 + 16 * h + 4] = uint8_t(p.passes);
+      put32(record + 16 + 16 * h + 8, uint32_t(p.distortion));
+      put32(record + 16 + 16 * h + 12, uint32_t(p.distortion >> 32));
+    }
+  }
+  return records;
+}
+
+void test_priority_bins() {
+  // steep segments: q(12 2^56) = 476 over length 1 is bin 732, q(2^40) - q(2) is 568, q(2^62) - q(16)
+  // is 720, q(15 2^54) = 463 over length 1 is 719 and q(2^52) = 416 over length 1 is 672
+  const std::vector<HullPoint> steep = hull_of({{0, 0}, {1, uint64_t(12) << 56}, {3, (uint64_t(12) << 56) + (uint64_t(1) << 40)}});
+  const std::vector<HullPoint> edge = hull_of({{0, 0}, {16, uint64_t(1) << 62}});
+  const std::vector<HullPoint> below = hull_of({{0, 0}, {1, uint64_t(15) << 54}});
+  const std::vector<HullPoint> later = hull_of({{0, 0}, {1, uint64_t(1) << 52}, {2, (uint64_t(1) << 52) + (uint64_t(12) << 56)}});
+  const std::vector<HullPoint> rising = hull_of({{0, 0}, {100, 400}, {200, 100000}});
+
+  const CutPoints steep0 = cut_points(steep, 100);
+  check(steep0.bins == std::vector<int>({kEveryBin, 732, 568, 0}) && steep0.clamped == 0, "priority_bins_unshifted");
+  const CutPoints steep1 = cut_points(steep, 100, 1);
+  check(steep1.bins == std::vector<int>({kEveryBin, 748, 584, 0}) && steep1.clamped == 0, "priority_bins_shift_16");
+  const CutPoints steep3 = cut_points(steep, 100, 3);
+  check(steep3.bins == std::vector<int>({kEveryBin, 767, 616, 0}) && steep3.clamped == 1 &&
+            steep3.lengths == steep0.lengths,
+        "priority_bins_clamp_tail_stays");
+  const CutPoints edge3 = cut_points(edge, 16, 3);
+  const CutPoints below3 = cut_points(below, 1, 3);
+  check(edge3.bins == std::vector<int>({kEveryBin, 767}) && edge3.clamped == 1 &&
+            cut_points(edge, 16, 2).bins == std::vector<int>({kEveryBin, 752}),
+        "priority_bins_clamp_at_768");
+  check(below3.bins == std::vector<int>({kEveryBin, 767}) && below3.clamped == 0, "priority_bins_767_not_clamped");
+
+  // the running minimum over the shifted bins: 272 then 336 stays at 272 + 32, and a clamped
+  // second segment still counts but takes the first one's bin
+  check(cut_points(rising, 200, 2).bins == std::vector<int>({kEveryBin, 304, 304}), "priority_bins_running_minimum");
+  const CutPoints later3 = cut_points(later, 2, 3);
+  check(cut_points(later, 2).bins == std::vector<int>({kEveryBin, 672, 672}) &&
+            later3.bins == std::vector<int>({kEveryBin, 720, 720}) && later3.clamped == 1,
+        "priority_bins_running_minimum_clamped");
+  bool refused = false;
+  try {
+    cut_points(steep, 100, 4);
+  } catch (const std::invalid_argument &) {
+    refused = true;
+  }
+  check(refused, "priority_bins_refused");
+
+  // the same through the C interface: padded steps 16 and 0 of the steep cube, its tail of 96,
+  // and 16 for each other first segment
+  const std::vector<uint8_t> records = hull_records_of({{steep, 100}, {edge, 16}, {below, 1}, {later, 2}});
+  const uint8_t threes[4] = {3, 3, 3, 3};
+  const uint8_t zeros[4] = {0, 0, 0, 0};
+  std::vector<uint64_t> histogram(kSlopeBins), plain(kSlopeBins), zero_weighted(kSlopeBins);
+  std::vector<uint32_t> payloads(4), plain_payloads(4), zero_payloads(4);
+  lmj_alloc_result_t weighted{}, unweighted{}, zero_result{};
+  const uint32_t budget = 4 * 48 + 1000;
+  check(lmj_allocate_stripe_weighted(records.data(), 4, budget, threes, &weighted, payloads.data(), histogram.data()) == 0 &&
+            lmj_allocate_stripe(records.data(), 4, budget, &unweighted, plain_payloads.data(), plain.data()) == 0 &&
+            lmj_allocate_stripe_weighted(records.data(), 4, budget, zeros, &zero_result, zero_payloads.data(),
+                                         zero_weighted.data()) == 0,
+        "priority_alloc_api_runs");
+  std::vector<uint64_t> want(kSlopeBins, 0), want_plain(kSlopeBins, 0);
+  want[767] = 48;
+  want[720] = 16;
+  want[0] = 96;
+  want_plain[732] = want_plain[720] = want_plain[719] = want_plain[672] = 16;
+  want_plain[0] = 96;
+  check(histogram == want && weighted.clamped == 3, "priority_alloc_histogram_clamped",
+        std::to_string(weighted.clamped));
+  check(plain == want_plain && unweighted.clamped == 0, "priority_alloc_histogram_unweighted");
+  check(zero_weighted == plain && zero_payloads == plain_payloads && zero_result.threshold == unweighted.threshold &&
+            zero_result.leftover == unweighted.leftover && zero_result.written == unweighted.written &&
+            zero_result.over_budget == unweighted.over_budget && zero_result.clamped == 0,
+        "priority_alloc_zero_weights");
+  const uint8_t four[4] = {0, 4, 0, 0};
+  check(lmj_allocate_stripe_weighted(records.data(), 4, budget, four, &weighted, payloads.data(), nullptr) == -1,
+        "priority_alloc_api_refused");
+
+  // two equal cubes with bins 280 and 266, the second at priority 1 (296 and 282). At a budget of
+  // 160 the unweighted stripe has T = 281 and R = 64, so cube 0 takes 50 bytes and cube 1 none.
+  // Weighted, C(283) = 64 gives T = 283 and R = 0, and cube 1 takes u(50) = 64 to its extent of 90.
+  const std::vector<HullPoint> small = hull_of({{0, 0}, {50, 400}, {90, 500}});
+  const RateAllocation even = allocate_stripe({cut_points(small, 90), cut_points(small, 90)}, 160);
+  const RateAllocation favoured = allocate_stripe({cut_points(small, 90), cut_points(small, 90, 1)}, 160);
+  check(even.threshold == 281 && even.leftover == 64 && even.payload == std::vector<uint32_t>({50, 0}) &&
+            even.written == 160,
+        "priority_alloc_by_hand_even");
+  check(favoured.threshold == 283 && favoured.leftover == 0 && favoured.payload == std::vector<uint32_t>({0, 64}) &&
+            favoured.histogram[296] == 64 && favoured.histogram[282] == 32 && favoured.written == 160,
+        "priority_alloc_by_hand_weighted",
+        "T " + std::to_string(favoured.threshold) + " p " + std::to_string(favoured.payload[0]) + " " +
+            std::to_string(favoured.payload[1]));
+}
+
+// CRC-32 of the ring and of the descriptors of each job below, from the model without priorities
+struct Golden {
+  uint32_t mode;
+  Filter filter;
+  size_t ring_bytes;
+  uint32_t ring_crc;
+  uint32_t descriptor_crc;
+};
+
+void test_priority_zero() {
+  const std::vector<Golden> goldens = {{kFixedRate, kFilter53, 96000, 0x1C929A69u, 0x8590CCBFu},
+                                       {kFixedRate, kFilter97, 96000, 0x4A654795u, 0xC6482C00u},
+                                       {kFixedQuality, kFilter53, 264400, 0x0407833Cu, 0x10596180u},
+                                       {kFixedQuality, kFilter97, 430608, 0xDF666D28u, 0xD0030D6Bu},
+                                       {kLossless, kFilter53, 489936, 0xD58D11DBu, 0xB9F80CABu}};
+  const std::vector<uint16_t> samples = scene(61, 16, kStripeLines * 2);
+  for (const Golden &g : goldens) {
+    const std::string name = std::string("priority_zero_") +
+                             (g.mode == kFixedRate ? "rate" : g.mode == kFixedQuality ? "quality" : "lossless") +
+                             (g.filter == kFilter97 ? "_97" : "_53");
+    JobParams job;
+    job.bands = 16;
+    job.mode = g.mode;
+    job.filter = g.filter;
+    job.budget = 16 * 3000;
+    job.cube_cap = 6;
+    job.quality_plane = 3;
+    job.job_id = 7;
+    const JobOutput out = run_job(samples, 2, job);
+    check(out.ring.size() == g.ring_bytes && crc32(out.ring.data(), out.ring.size()) == g.ring_crc &&
+              crc32(out.descriptors.data(), out.descriptors.size()) == g.descriptor_crc,
+          name, std::to_string(out.ring.size()));
+
+    // words 1 to 15 name no cube of a 16-band job
+    JobParams unused = job;
+    unused.priority.fill(0xFFFFFFFFu);
+    unused.priority[0] = 0;
+    const JobOutput ignored = run_job(samples, 2, unused);
+    check(ignored.ring == out.ring && ignored.descriptors == out.descriptors, name + "_unused_words");
+
+    // a zeroed table through the C interface
+    lmj_job_params_t params{};
+    params.bands = 16;
+    params.mode = g.mode;
+    params.filter = g.filter;
+    params.budget = job.budget;
+    params.cube_cap = job.cube_cap;
+    params.quality_plane = job.quality_plane;
+    params.job_id = job.job_id;
+    params.slot_bytes = job.slot_bytes;
+    params.engine_id = kEngineId;
+    std::vector<uint8_t> ring(out.ring.size()), descriptors(out.descriptors.size());
+    uint32_t ring_bytes = 0, count = 0;
+    check(lmj_run_job(samples.data(), 2, &params, ring.data(), uint32_t(ring.size()), &ring_bytes, descriptors.data(),
+                      uint32_t(descriptors.size() / 16), &count) == 0 &&
+              ring == out.ring && descriptors == out.descriptors,
+          name + "_api");
+  }
+}
+
+void test_priority_quality() {
+  for (const Filter filter : {kFilter53, kFilter97}) {
+    JobParams job;
+    job.bands = 32;
+    job.mode = kFixedQuality;
+    job.filter = filter;
+    job.job_id = 11;
+    const std::vector<uint32_t> weights = random_weights(70 + filter, job.bands);
+    job.priority = priority_table(weights);
+    const std::vector<uint16_t> samples = scene(71, job.bands, kStripeLines);
+    std::vector<std::vector<int32_t>> truth;
+    for (uint32_t c = 0; c < job.bands; c++) truth.push_back(job_cube(samples, job, 0, c));
+    for (const uint32_t quality : {5u, 3u, 1u, 0u}) {
+      job.quality_plane = quality;
+      const JobOutput out = run_job(samples, 1, job);
+      const std::string name = std::string("priority_quality_") + (filter == kFilter97 ? "97_" : "53_") +
+                               std::to_string(quality);
+      bool ok = out.descriptors.size() == 16 * job.bands;
+      uint32_t lowered = 0;
+      for (uint32_t c = 0; ok && c < job.bands; c++) {
+        const uint8_t *p = packet_of(out, c);
+        const uint32_t w = weights[c];
+        const int last = std::max(0, int(quality) - int(w));
+        const int top = p[13];
+        const uint32_t payload = get32(p + 20);
+        ok = p[15] == w && payload == get32(p + 24) && p[14] == 2 * std::max(0, top - last);
+        const DecodeResult d = decode_prefix(p + 32, payload, top, p[14]);
+        ok = ok && d.passes == p[14] && d.coefs == planes_from(truth[c], last);
+        if (!ok) std::printf("  %s cube %u: w %u, byte 15 %u, top %d, passes %u\n", name.c_str(), c, w, p[15], top, p[14]);
+        lowered += last < int(quality) ? 1 : 0;
+      }
+      check(ok, name);
+      check(quality == 0 || lowered > 0, name + "_some_cube_lowered");
+    }
+  }
+}
+
+void test_priority_lossless() {
+  JobParams job;
+  job.bands = 32;
+  job.mode = kLossless;
+  job.job_id = 12;
+  const std::vector<uint16_t> samples = scene(72, job.bands, 2 * kStripeLines);
+  const JobOutput plain = run_job(samples, 2, job);
+  const std::vector<uint32_t> weights = random_weights(73, job.bands);
+  job.priority = priority_table(weights);
+  const JobOutput weighted = run_job(samples, 2, job);
+  check(same_apart_from_priority(plain, weighted), "priority_lossless_only_byte_15");
+  bool carried = weighted.descriptors.size() == 2 * 16 * job.bands;
+  bool changed = false;
+  for (size_t n = 0; carried && n < weighted.descriptors.size() / 16; n++) {
+    const uint8_t *p = packet_of(weighted, n);
+    carried = p[15] == weights[n % job.bands] && packet_of(plain, n)[15] == 0;
+    changed = changed || p[15] != 0;
+  }
+  check(carried && changed, "priority_lossless_header");
+}
+
+void test_priority_rate() {
+  JobParams job;
+  job.bands = 32;
+  job.mode = kFixedRate;
+  job.cube_cap = 16;
+  job.budget = 2048 * 32 / 2;
+  job.job_id = 13;
+  const uint32_t stripes = 2;
+  const std::vector<uint16_t> samples = scene(74, job.bands, stripes * kStripeLines);
+  const std::vector<uint32_t> weights = random_weights(75, job.bands);
+  job.priority = priority_table(weights);
+  const JobOutput out = run_job(samples, stripes, job);
+
+  // cap_w from the weights directly, and the limit of a share of 32,768 / 32 = 1,024 bytes
+  uint64_t sum = 0;
+  for (uint32_t w : weights) sum += uint64_t(1) << w;
+  const uint32_t limit = 1024 - 48;
+  bool ok = out.descriptors.size() == 16 * stripes * job.bands;
+  bool allocated = true;
+  bool api = true;
+  double payload_sum[4] = {0, 0, 0, 0};
+  uint32_t payload_count[4] = {0, 0, 0, 0};
+  for (uint32_t s = 0; ok && s < stripes; s++) {
+    std::vector<CutPoints> points;
+    std::vector<uint8_t> records(size_t(job.bands) * kHullRecordBytes, 0);
+    std::vector<uint8_t> record_weights;
+    uint64_t written = 0;
+    uint64_t content = 0;
+    for (uint32_t c = 0; c < job.bands; c++) {
+      const uint8_t *p = packet_of(out, s * job.bands + c);
+      const uint32_t w = weights[c];
+      CubeParams params;
+      params.mode = kFixedRate;
+      params.cap_bytes = uint32_t(uint64_t(job.cube_cap) * (1u << w) * job.bands / sum * limit / 4);
+      const CubeResult r = encode_cube(job_cube(samples, job, s, c), params);
+      ok = ok && p[15] == w && get32(p + 24) == r.stream_bytes && p[13] == r.top && p[14] == r.passes;
+      points.push_back(cut_points(r.hull, r.stream_bytes, w));
+      std::copy(r.hull_record.begin(), r.hull_record.end(), records.begin() + size_t(c) * kHullRecordBytes);
+      record_weights.push_back(uint8_t(w));
+      written += 48 + padded(get32(p + 20));
+      content += 48 + padded(r.stream_bytes);
+      payload_sum[w] += get32(p + 20);
+      payload_count[w]++;
+    }
+    const RateAllocation a = allocate_stripe(points, job.budget);
+    for (uint32_t c = 0; c < job.bands; c++) allocated = allocated && get32(packet_of(out, s * job.bands + c) + 20) == a.payload[c];
+    allocated = allocated && written == a.written && written <= job.budget && (content <= job.budget || written + 15 >= job.budget);
+
+    lmj_alloc_result_t result{};
+    std::vector<uint32_t> payloads(job.bands);
+    api = api && lmj_allocate_stripe_weighted(records.data(), job.bands, job.budget, record_weights.data(), &result,
+                                              payloads.data(), nullptr) == 0 &&
+          payloads == a.payload && result.threshold == a.threshold && result.written == a.written;
+  }
+  check(ok, "priority_rate_streams_at_weighted_caps");
+  check(allocated, "priority_rate_allocation");
+  check(api, "priority_rate_api_allocation");
+  std::printf("  weighted fixed-rate job: mean payload by priority 0 to 3: %.0f %.0f %.0f %.0f bytes\n",
+              payload_sum[0] / std::max(1u, payload_count[0]), payload_sum[1] / std::max(1u, payload_count[1]),
+              payload_sum[2] / std::max(1u, payload_count[2]), payload_sum[3] / std::max(1u, payload_count[3]));
+
+  // the C interface gives the same ring
+  lmj_job_params_t params{};
+  params.bands = job.bands;
+  params.mode = LMJ_MODE_FIXED_RATE;
+  params.cube_cap = job.cube_cap;
+  params.budget = job.budget;
+  params.job_id = job.job_id;
+  params.slot_bytes = job.slot_bytes;
+  params.engine_id = kEngineId;
+  std::copy(job.priority.begin(), job.priority.end(), params.priority);
+  std::vector<uint8_t> ring(out.ring.size()), descriptors(out.descriptors.size());
+  uint32_t ring_bytes = 0, count = 0;
+  check(lmj_run_job(samples.data(), stripes, &params, ring.data(), uint32_t(ring.size()), &ring_bytes,
+                    descriptors.data(), uint32_t(descriptors.size() / 16), &count) == 0 &&
+            ring == out.ring && descriptors == out.descriptors,
+        "priority_rate_api_job");
+
+  // every cube at priority 3 keeps cube_cap and moves every bin alike, so only byte 15 changes
+  JobParams plain = job;
+  plain.priority.fill(0);
+  JobParams uniform = job;
+  uniform.priority.fill(0xFFFFFFFFu);
+  const JobOutput plain_out = run_job(samples, stripes, plain);
+  const JobOutput uniform_out = run_job(samples, stripes, uniform);
+  bool threes = uniform_out.descriptors.size() == plain_out.descriptors.size();
+  for (size_t n = 0; threes && n < uniform_out.descriptors.size() / 16; n++) threes = packet_of(uniform_out, n)[15] == 3;
+  check(threes && same_apart_from_priority(plain_out, uniform_out), "priority_rate_uniform_three");
+  check(plain_out.ring != out.ring, "priority_rate_weights_change_the_stripe");
+}
+
 }  // namespace
 
 int main() {
@@ -1330,6 +1751,12 @@ int main() {
   test_allocation_by_hand();
   test_allocation_jobs();
   test_api();
+  test_priority_caps();
+  test_priority_bins();
+  test_priority_zero();
+  test_priority_quality();
+  test_priority_lossless();
+  test_priority_rate();
   std::printf("%d passed, %d failed\n", passed, failed);
   return failed ? 1 : 0;
 }
