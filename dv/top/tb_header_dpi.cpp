@@ -180,6 +180,8 @@ void take_descriptor(Consumer &c) {
         id + ": header names job " + std::to_string(p[LMJ_HEADER_JOB]) + " stripe " +
             std::to_string(get16(p + LMJ_HEADER_STRIPE)) + " cube " + std::to_string(p[LMJ_HEADER_CUBE]));
   check(mode_byte == want_mode, id + ": header mode byte " + hex(mode_byte));
+  check((p[LMJ_HEADER_PRIORITY] & ~LMJ_PRIORITY_MAX) == 0,
+        id + ": header priority byte " + hex(p[LMJ_HEADER_PRIORITY]) + " has bits 7:2 set");
   check(get16(p + LMJ_HEADER_BANDS) == job.bands, id + ": header bands " + std::to_string(get16(p + LMJ_HEADER_BANDS)));
   check(p[LMJ_HEADER_PASSES] > 0 && p[LMJ_HEADER_TOP_PLANES] > 0, id + ": no pass coded");
   check(LMJ_PACKET_OVERHEAD_BYTES + ((payload + 15) & ~15u) == d.length,

@@ -91,6 +91,8 @@ struct JobData {
   uint32_t job_id = 0;
   uint32_t filter = 0;
   uint32_t slot_bytes = 0;
+  uint32_t cube_cap = 0;
+  std::array<uint32_t, LMJ_CUBE_PRIORITY_REGS> priority{};
   std::vector<uint16_t> samples;  // [line][band][pixel], as the engine should code them
   std::vector<uint16_t> sent;     // as the sensor sends them
   std::vector<std::vector<int32_t>> mallat;  // per stripe, filled on demand
@@ -158,6 +160,11 @@ bool next_badpix = false;
 std::vector<uint32_t> next_unread;  // words the next job's model reads as all good
 std::vector<lmj_line_fault_t> next_faults;
 std::map<uint32_t, lmj_ingest_counts_t> ingest_counts;  // by job
+
+// CUBE_PRIORITY_0 to 15 as software writes them. They stay until changed, as the registers do,
+// and every prepared job takes a copy.
+std::array<uint32_t, LMJ_CUBE_PRIORITY_REGS> priority_words{};
+std::map<uint32_t, int> job_slots;  // job ID -> slot of its latest prepare
 
 uint64_t key_of(uint32_t job, uint32_t stripe, uint32_t cube) {
   return (uint64_t(job & 0xFF) << 32) | (uint64_t(stripe & 0xFFFF) << 8) | (cube & 0xFF);
@@ -436,6 +443,24 @@ void check_flagged(const Expected &e, const std::vector<uint8_t> &d, const std::
               hex(flags).c_str(), content ? "equals" : "differs from");
 }
 
+// the slot of a prepared job, or null when the slot has since gone to another job
+JobData *job_of(uint32_t job_id) {
+  auto slot = job_slots.find(job_id & 0xFF);
+  if (slot == job_slots.end()) return nullptr;
+  JobData &job = jobs[slot->second];
+  return job.job_id == (job_id & 0xFF) ? &job : nullptr;
+}
+
+const Expected *expected_of(uint32_t job_id, uint32_t stripe, uint32_t cube) {
+  auto found = expected_index.find(key_of(job_id, stripe, cube));
+  if (found == expected_index.end() || expected[found->second].packet.size() < 48) return nullptr;
+  return &expected[found->second];
+}
+
+uint32_t priority_of(const JobData &job, uint32_t cube) {
+  return LMJ_PRIORITY_OF(job.priority[(cube / 16) % LMJ_CUBE_PRIORITY_REGS], cube % 16);
+}
+
 void fill_pattern(JobData &job, int pattern, uint32_t seed) {
   const size_t lines = size_t(job.stripes) * kLines;
   job.samples.assign(lines * job.bands * kPixels, 8192);
@@ -556,6 +581,8 @@ int tb_job_prepare(int slot, int seed, int pattern, int bands, int stripes, int 
   job.job_id = uint32_t(job_id) & 0xFF;
   job.filter = next_filter;
   job.slot_bytes = uint32_t(slot_bytes);
+  job.cube_cap = uint32_t(cap);
+  job.priority = priority_words;
   next_filter = 0;
   // the sensor sends the scene, the model codes what ingest should make of it
   const int kind = fault_kind;
@@ -575,6 +602,7 @@ int tb_job_prepare(int slot, int seed, int pattern, int bands, int stripes, int 
   params.job_id = job.job_id;
   params.slot_bytes = uint32_t(slot_bytes);
   params.engine_id = 0x4C4D0001u;
+  std::copy(job.priority.begin(), job.priority.end(), params.priority);
 
   // the model fills the faulty line itself and sets the header flags
   lmj_line_fault_t fault{uint32_t(kind), uint32_t(fault_line), uint32_t(fault_band), uint32_t(fault_length)};
@@ -601,6 +629,7 @@ int tb_job_prepare(int slot, int seed, int pattern, int bands, int stripes, int 
                                      table.data(), descriptors, &descriptors, &counts);
   if (status != 0) return status;
   ingest_counts[job.job_id] = counts;
+  job_slots[job.job_id] = slot;
   if (own_ingest) {
     job.stored.resize(sent.size());
     const int stored = lmj_ingest(sent.data(), job.stripes, job.bands, all_faults.data(),
@@ -928,6 +957,7 @@ void tb_forget_jobs() {
   stripe_flags.clear();
   flag_rules.clear();
   jobs.clear();
+  job_slots.clear();
   stripe_samples.clear();
 }
 
@@ -1066,6 +1096,110 @@ unsigned tb_ingest_count(int job_id, int what) {
   auto found = ingest_counts.find(uint32_t(job_id) & 0xFF);
   if (found == ingest_counts.end()) return 0xFFFFFFFFu;
   return what ? found->second.replaced : found->second.filled;
+}
+
+// region-of-interest priority table of the next prepared job
+void tb_weights_clear() { priority_words.fill(0); }
+
+void tb_weights_set(int segment, unsigned value) {
+  check(segment >= 0 && segment < int(LMJ_CUBE_PRIORITY_REGS), "CUBE_PRIORITY_" + std::to_string(segment) + " set");
+  if (segment >= 0 && segment < int(LMJ_CUBE_PRIORITY_REGS)) priority_words[size_t(segment)] = value;
+}
+
+unsigned tb_weights_word(int segment) {
+  check(segment >= 0 && segment < int(LMJ_CUBE_PRIORITY_REGS), "CUBE_PRIORITY_" + std::to_string(segment) + " read");
+  return segment >= 0 && segment < int(LMJ_CUBE_PRIORITY_REGS) ? priority_words[size_t(segment)] : 0;
+}
+
+// cap_w of a prepared job in quarter shares, 0xFFFFFFFF for an unknown job or w
+unsigned tb_weight_cap(int job_id, int w) {
+  const JobData *job = job_of(uint32_t(job_id));
+  uint32_t caps[4] = {0, 0, 0, 0};
+  const bool known = job && w >= 0 && w <= int(LMJ_PRIORITY_MAX) &&
+                     lmj_priority_caps(job->priority.data(), job->bands, job->cube_cap, caps) == 0;
+  check(known, "cap of priority " + std::to_string(w) + " asked for job " + std::to_string(job_id) +
+                   ", which is not prepared");
+  return known ? caps[w] : 0xFFFFFFFFu;
+}
+
+// payload length of the model's packet of a cube, -1 when there is none
+int tb_cube_payload(int job_id, int stripe, int cube) {
+  const Expected *e = expected_of(uint32_t(job_id), uint32_t(stripe), uint32_t(cube));
+  return e ? int(get32(&e->packet[LMJ_HEADER_PAYLOAD_LENGTH])) : -1;
+}
+
+// PSNR of the cube decoded from the model's packet against its exact coefficients, with the
+// largest magnitude of the cube as the peak. 999 stands for an exact cube, and -1000 for a cube
+// with no packet.
+double tb_cube_psnr(int job_id, int stripe, int cube) {
+  const Expected *e = expected_of(uint32_t(job_id), uint32_t(stripe), uint32_t(cube));
+  check(e != nullptr, "PSNR asked for job " + std::to_string(job_id) + " stripe " + std::to_string(stripe) +
+                          " cube " + std::to_string(cube) + ", which has no packet");
+  if (!e) return -1000.0;
+  JobData &job = jobs[e->pattern_slot];
+  check(job.job_id == e->job_id, where(*e) + ": its slot holds another job, no PSNR");
+  if (job.job_id != e->job_id) return -1000.0;
+  std::vector<int32_t> truth(LMJ_CUBE_COEFS), decoded(LMJ_CUBE_COEFS);
+  uint32_t saturated = 0, decisions = 0, passes = 0;
+  lmj_extract_cube(stripe_mallat(job, e->stripe).data(), job.bands, e->cube, truth.data(), &saturated);
+  const uint8_t *packet = e->packet.data();
+  lmj_decode_prefix(packet + LMJ_PACKET_HEADER_BYTES, get32(packet + LMJ_HEADER_PAYLOAD_LENGTH),
+                    packet[LMJ_HEADER_TOP_PLANES], packet[LMJ_HEADER_PASSES], decoded.data(), &decisions, &passes);
+
+  const uint64_t error = squared_error(truth, decoded);
+  if (error == 0) return 999.0;
+  int64_t peak = 0;
+  for (int32_t value : truth) peak = std::max<int64_t>(peak, value < 0 ? -int64_t(value) : value);
+  check(peak > 0, where(*e) + ": a cube of zeros decodes to nonzero coefficients");
+  if (peak == 0) return -1000.0;
+  const double mse = double(error) / LMJ_CUBE_COEFS;
+  return 10.0 * std::log10(double(peak) * double(peak) / mse);
+}
+
+// Hull segments of a fixed-rate stripe whose bin b + 16w passed 767. The cubes are coded again at
+// their own caps and allocated from their hull records, and the payloads must match the packets
+// of the prepared job. -1 for a stripe that was not prepared or is not fixed rate.
+int tb_clamped_segments(int job_id, int stripe) {
+  const std::string name = "job " + std::to_string(job_id) + " stripe " + std::to_string(stripe) + " clamped segments";
+  const Expected *first = expected_of(uint32_t(job_id), uint32_t(stripe), 0);
+  check(first && first->mode == LMJ_MODE_FIXED_RATE, name + ": no fixed-rate stripe prepared");
+  if (!first || first->mode != LMJ_MODE_FIXED_RATE) return -1;
+  JobData &job = jobs[first->pattern_slot];
+  check(job.job_id == first->job_id, name + ": the job's slot holds another job");
+  if (job.job_id != first->job_id) return -1;
+
+  uint32_t caps[4] = {0, 0, 0, 0};
+  lmj_priority_caps(job.priority.data(), job.bands, job.cube_cap, caps);
+  const uint32_t share = (job.budget / job.bands) & ~15u;
+  const uint32_t limit = share < 48 ? 0 : share - 48;
+  std::vector<uint8_t> records(size_t(job.bands) * LMJ_HULL_RECORD_BYTES, 0), weights(job.bands);
+  std::vector<uint8_t> stream(job.slot_bytes);
+  std::vector<int32_t> coefs(LMJ_CUBE_COEFS);
+  for (uint32_t c = 0; c < job.bands; c++) {
+    const uint32_t w = priority_of(job, c);
+    uint32_t saturated = 0;
+    lmj_extract_cube(stripe_mallat(job, uint32_t(stripe)).data(), job.bands, c, coefs.data(), &saturated);
+    lmj_cube_params_t params{};
+    params.mode = LMJ_MODE_FIXED_RATE;
+    params.cap_bytes = uint32_t(std::min<uint64_t>(uint64_t(caps[w]) * limit / 4, 0xFFFFFFFFu));
+    params.slot_bytes = job.slot_bytes;
+    params.saturated = saturated;
+    lmj_cube_result_t result{};
+    lmj_encode_cube(coefs.data(), &params, stream.data(), uint32_t(stream.size()),
+                    &records[size_t(c) * LMJ_HULL_RECORD_BYTES], &result);
+    weights[c] = uint8_t(w);
+  }
+
+  lmj_alloc_result_t alloc{};
+  std::vector<uint32_t> payloads(job.bands);
+  const int status = lmj_allocate_stripe_weighted(records.data(), job.bands, job.budget, weights.data(), &alloc,
+                                                  payloads.data(), nullptr);
+  bool same = status == 0;
+  for (uint32_t c = 0; same && c < job.bands; c++)
+    same = tb_cube_payload(job_id, stripe, int(c)) == int(payloads[c]);
+  check(same, name + ": the allocation from the hull records differs from the prepared packets");
+  std::printf("%s: %u, threshold %u\n", name.c_str(), alloc.clamped, alloc.threshold);
+  return status == 0 ? int(alloc.clamped) : -1;
 }
 
 }  // extern "C"
