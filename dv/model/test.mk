@@ -10,7 +10,7 @@ MODEL_HEADERS := $(addprefix $(MODEL_DIR)/,model.hpp lmj_model.h lmj_tables.h)
 
 UNIT_TESTS += test-model
 
-.PHONY: test-model test-model-build test-model-cpp test-dwt-ref test-psnr
+.PHONY: test-model test-model-build test-model-cpp test-model-dpi test-dwt-ref test-psnr
 
 MODEL_OBJECTS := $(patsubst $(MODEL_DIR)/%.cpp,$(MODEL_BUILD)/%.o,$(MODEL_SOURCES) $(MODEL_DIR)/test_model.cpp)
 
@@ -40,4 +40,15 @@ test-dwt-ref:
 test-model-cpp: $(MODEL_BUILD)/test_model
 	$(call run_check,model,env LMJ_MODEL_DIR=$(MODEL_DIR) LMJ_WORK_DIR=$(MODEL_BUILD) $<)
 
-test-model: test-dwt-ref test-model-cpp
+# the top-level testbench's C++ side on its own, with the model; svdpi.h comes from the simulator
+MODEL_DPI_INCLUDE = $(shell $(VERILATOR) --getenv VERILATOR_ROOT)/include/vltstd
+MODEL_DPI_SOURCES := $(MODEL_SOURCES) $(MODEL_DIR)/test_dpi.cpp dv/top/tb_top_dpi.cpp
+
+$(MODEL_BUILD)/test_dpi: $(MODEL_DPI_SOURCES) $(MODEL_HEADERS) include/lmj_regs.h
+	@mkdir -p $(@D)
+	$(MODEL_CXX) $(MODEL_CXXFLAGS) -I$(MODEL_DPI_INCLUDE) -o $@ $(MODEL_DPI_SOURCES)
+
+test-model-dpi: $(MODEL_BUILD)/test_dpi
+	$(call run_check,model-dpi,$<)
+
+test-model: test-dwt-ref test-model-cpp test-model-dpi
