@@ -117,6 +117,7 @@ module tb_lane;
     bit measure;
     int point_flips;
     int abort_when;
+    weight_t weight;
   } case_t;
 
   typedef struct {
@@ -125,6 +126,11 @@ module tb_lane;
     logic [31:0] slot_addr;
     longint unsigned load_cycle;
   } active_t;
+
+  typedef struct {
+    int beats;
+    weight_t weight;
+  } hull_record_t;
 
   typedef struct {
     logic [AxiIdWidth-1:0] id;
@@ -276,6 +282,7 @@ module tb_lane;
   logic [31:0] case_random = 32'h5eed_0001;
   logic [31:0] hull_random = 32'h4a11_b0a7;
   logic [31:0] abort_random = 32'h0ab0_47ed;
+  logic [31:0] weight_random = 32'h77e1_9a3d;
 
   function automatic int unsigned draw(ref logic [31:0] state, input int unsigned limit);
     state ^= state << 13;
@@ -311,6 +318,9 @@ module tb_lane;
     c.measure = measure;
     c.point_flips = point_flips;
     c.abort_when = abort_when;
+    // every cube's priority differs from the one before, so a stale priority is seen
+    c.weight = weight_t'(draw(weight_random, Weights));
+    if (cases.size() != 0 && c.weight == cases[$].weight) c.weight = c.weight + 1'b1;
     cases.push_back(c);
   endtask
 
@@ -333,7 +343,8 @@ module tb_lane;
   bit hull_open_at_abort = 1'b0;
   tag_t hull_tag;
   int hull_beats = 0;
-  int hull_records[$];
+  weight_t hull_weight;
+  hull_record_t hull_records[$];
   // the allocator takes every beat, holds every beat, or takes one in four
   localparam int HullReady = 0;
   localparam int HullHeld = 1;
@@ -466,15 +477,19 @@ module tb_lane;
         if (!hull_open) begin
           rule(hull.header, "hull record starts with its header");
           hull_tag = hull.tag;
+          hull_weight = hull.weight;
         end else begin
           rule(!hull.header && hull.tag == hull_tag, "hull points follow their header");
+          rule(hull.weight == hull_weight, $sformatf(
+               "hull point with priority %0d under a header with %0d", hull.weight, hull_weight));
         end
         if (draining && !hull_open_at_abort) begin
           rule(1'b0, $sformatf("hull beat of cube %0d after the abort", hull.tag));
         end
         hull_beats = hull.header ? 1 : hull_beats + 1;
         hull_open  = hull.header || !hull.last;
-        if (!hull_open && !draining && !abort) hull_records.push_back(hull_beats);
+        if (!hull_open && !draining && !abort)
+          hull_records.push_back('{beats: hull_beats, weight: hull_weight});
         if (!hull_open) hull_open_at_abort = 1'b0;
       end
       hull_ready <= (hull_mode == HullReady) || (hull_mode == HullSlow && draw(
@@ -597,6 +612,7 @@ module tb_lane;
     loaded.job.mode <= c.mode;
     loaded.job.cap_bytes <= c.cap_bytes;
     loaded.job.quality_plane <= PlaneWidth'(c.quality_plane);
+    loaded.job.weight <= c.weight;
     // the roots are gathered first, a loop of nonblocking part-selects keeps only the last one
     for (int t = 0; t < Subbands; t++)
       roots[PlaneWidth*t+:PlaneWidth] = PlaneWidth'(lmj_tb_root(id, t));
@@ -776,6 +792,7 @@ module tb_lane;
     start_job.mode <= c.mode;
     start_job.cap_bytes <= c.cap_bytes;
     start_job.quality_plane <= PlaneWidth'(c.quality_plane);
+    start_job.weight <= c.weight;
     start_top <= PlaneWidth'(lmj_tb_top(id));
     start_error <= c.load_error;
     a.index = index;
@@ -1218,8 +1235,17 @@ module tb_lane;
           missing,
           wrong
           ));
-    check(hull_records.size() != 0 && hull_records.pop_front() == record_bytes / 16, $sformatf(
-          "%s: hull record sent to the allocator in %0d beats", c.name, record_bytes / 16));
+    if (hull_records.size() == 0) begin
+      check(1'b0, $sformatf("%s: hull record sent to the allocator", c.name));
+    end else begin
+      hull_record_t sent;
+      sent = hull_records.pop_front();
+      check(sent.beats == record_bytes / 16, $sformatf(
+            "%s: hull record sent to the allocator in %0d beats, %0d expected",
+            c.name, sent.beats, record_bytes / 16));
+      check(sent.weight == c.weight, $sformatf(
+            "%s: hull record carries priority %0d, cube has %0d", c.name, sent.weight, c.weight));
+    end
 
     // the written stream through the model decoder, with the lane's own header fields
     wrong = lmj_tb_decode_captured(

@@ -46,6 +46,7 @@ module lmj_lane_coder #(
   logic coder_ready;
   lmj_pkg::tag_t tag_q;
   logic [lmj_pkg::CubeWidth-1:0] cube_q;
+  lmj_pkg::weight_t weight_q;
   logic [lmj_pkg::PlaneWidth-1:0] top_planes_q;
   logic load_error_q;
   logic [LengthWidth-1:0] capacity;
@@ -61,6 +62,7 @@ module lmj_lane_coder #(
   logic [LengthWidth-1:0] stream_bytes;
   logic slot_overflow;
   logic recorder_busy;
+  hull_t recorder_hull;
   logic writer_busy;
   logic write_error;
   logic recorder_double;
@@ -80,6 +82,7 @@ module lmj_lane_coder #(
       busy_q <= 1'b0;
       tag_q <= '0;
       cube_q <= '0;
+      weight_q <= '0;
       top_planes_q <= '0;
       load_error_q <= 1'b0;
       ecc_error_q <= 1'b0;
@@ -90,6 +93,7 @@ module lmj_lane_coder #(
       busy_q <= 1'b1;
       tag_q <= job_i.tag;
       cube_q <= job_i.cube;
+      weight_q <= job_i.weight;
       top_planes_q <= top_planes_i;
       load_error_q <= load_error_i;
     end else begin
@@ -184,7 +188,7 @@ module lmj_lane_coder #(
       .record_o       (record),
       .hull_valid_o   (hull_valid_o),
       .hull_ready_i   (hull_ready_i),
-      .hull_o         (hull_o),
+      .hull_o         (recorder_hull),
       .stream_bytes_o (stream_bytes),
       .slot_overflow_o(slot_overflow),
       .busy_o         (recorder_busy),
@@ -193,6 +197,13 @@ module lmj_lane_coder #(
   );
 
   assign ecc_double_o = recorder_double;
+
+  // The priority joins the allocator's copy only. The lane starts no cube until the copy is
+  // out, so the register still holds the priority of the cube that the record belongs to.
+  always_comb begin
+    hull_o = recorder_hull;
+    hull_o.weight = weight_q;
+  end
 
   lmj_stream_writer #(
       .Cfg      (Cfg),
