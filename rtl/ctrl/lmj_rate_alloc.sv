@@ -105,6 +105,7 @@ module lmj_rate_alloc #(
   logic [LaneIndexWidth-1:0] lock_lane_q;
   logic keep_q;
   logic parity_q;
+  weight_t weight_q;
   logic first_point_q;
   logic tail_pending_q;
   logic [LengthWidth-1:0] stream_q;
@@ -142,6 +143,7 @@ module lmj_rate_alloc #(
       lock_lane_q <= '0;
       keep_q <= 1'b0;
       parity_q <= 1'b0;
+      weight_q <= '0;
       first_point_q <= 1'b0;
       tail_pending_q <= 1'b0;
       stream_q <= '0;
@@ -152,6 +154,7 @@ module lmj_rate_alloc #(
         keep_q <= beat_record.valid && (beat_record.mode == ModeFixedRate) && !aborting_q
                 && !abort_i;
         parity_q <= beat_record.stream_area;
+        weight_q <= beat.weight;
         first_point_q <= 1'b1;
         stream_q <= beat.length;
       end else if (take) begin
@@ -189,6 +192,7 @@ module lmj_rate_alloc #(
   logic front_first_q;
   logic front_tail_q;
   logic front_parity_q;
+  weight_t front_weight_q;
   tag_t front_tag_q;
   logic [LengthWidth-1:0] front_length_q;
   logic [HullDistortionWidth-1:0] front_distortion_q;
@@ -199,6 +203,7 @@ module lmj_rate_alloc #(
       front_first_q <= 1'b0;
       front_tail_q <= 1'b0;
       front_parity_q <= 1'b0;
+      front_weight_q <= '0;
       front_tag_q <= '0;
       front_length_q <= '0;
       front_distortion_q <= '0;
@@ -208,6 +213,7 @@ module lmj_rate_alloc #(
         front_first_q <= !tail_pending_q && first_point_q;
         front_tail_q <= tail_pending_q;
         front_parity_q <= parity_q;
+        front_weight_q <= weight_q;
         front_tag_q <= beat.tag;
         front_length_q <= tail_pending_q ? stream_q : beat.length;
         front_distortion_q <= tail_pending_q ? '0 : beat.distortion;
@@ -226,6 +232,7 @@ module lmj_rate_alloc #(
       .in_tail_i      (front_tail_q),
       .in_length_i    (front_length_q),
       .in_distortion_i(front_distortion_q),
+      .in_weight_i    (front_weight_q),
       .in_user_i      ('{parity: front_parity_q}),
       .out_valid_o    (slope_valid),
       .out_bin_o      (slope_bin),
@@ -708,6 +715,12 @@ module lmj_rate_alloc #(
   assert_record_starts_with_header :
   assert property (@(posedge clk_i) disable iff (!rst_ni) take && !lock_q |-> beat.header)
   else $error("hull record did not start with its header beat");
+
+  // the header's priority holds for every point of its record
+  assert_weight_per_record :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    take && lock_q && !beat.header |-> beat.weight == weight_q)
+  else $error("hull point with a priority other than its header's");
 
   assert_one_stripe_per_parity :
   assert property (@(posedge clk_i) disable iff (!rst_ni || abort_i || aborting_q)

@@ -254,8 +254,9 @@ module lmj_rate_alloc_slope #(
     end
   end
 
-  // Stage 5, bin and running minimum. A cube of priority w moves its segments up 16w bins,
-  // clamped at the top bin, before the running minimum; the tail stays in bin 0.
+  // stage 5, shifted bin and running minimum
+  // The shift can lift a bin past the histogram, so the bin is clamped at the top bin
+  // before it enters the running minimum.
   localparam int unsigned WeightShift = $clog2(WeightBinStep);
 
   logic [  LogWidth:0] bin_wide;
@@ -314,7 +315,7 @@ module lmj_rate_alloc_slope #(
                          length_aligned[LengthWidth-1], length_aligned[LengthWidth-2-MantissaWidth:0]};
 
 `ifndef SYNTHESIS
-  // unshifted, a bin lies in the histogram; only the shift reaches the clamp
+  // only the priority's shift can reach the clamp
   assert_bin_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     s3_valid_q && !s3_first_q && !s3_tail_q
