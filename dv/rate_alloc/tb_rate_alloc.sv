@@ -8,6 +8,8 @@ module tb;
   localparam int unsigned Lanes = Cfg.num_lanes;
   localparam int unsigned Slots = Cfg.record_slots;
   localparam int unsigned Bins = 768;
+  localparam int unsigned TopBin = Bins - 1;
+  localparam int unsigned WeightStep = 16;
   localparam int unsigned ClearClocks = 384;
   localparam int unsigned QuietLatency = 400;
   localparam longint unsigned Timeout = 3_000_000;
@@ -20,7 +22,27 @@ module tb;
   typedef struct {
     point_t points[$];
     logic [31:0] stream;
+    int unsigned weight;
   } cube_t;
+
+  typedef longint unsigned histogram_t[Bins];
+
+  // priorities of a stripe's cubes
+  typedef enum int unsigned {
+    WeightsZero,
+    WeightsRandom,
+    WeightsTop
+  } weights_e;
+
+  // cube shapes, drawn at random unless a stripe asks for one
+  localparam int unsigned ShapeShort = 0;
+  localparam int unsigned ShapeSteep = 4;
+  localparam int unsigned ShapeAny = 5;
+
+  // budgets set from the stripe's own histogram
+  localparam int unsigned BudgetAtTop = 8;
+  localparam int unsigned BudgetBelowTop = 9;
+  localparam int unsigned BudgetAtOne = 10;
 
   typedef struct {
     int unsigned serial;
@@ -34,6 +56,9 @@ module tb;
     bit over_budget;
     int unsigned records_taken;
     longint unsigned last_taken;
+    int unsigned clamped;
+    longint unsigned top_bytes;
+    longint unsigned tail_bytes;
   } stripe_t;
 
   typedef struct {
@@ -96,16 +121,18 @@ module tb;
   endfunction
 
   generator rng;
+  generator weight_rng;
   int unsigned seed;
 
   // reference, straight from the rules of the algorithm chapter
-  function automatic void reference(input cube_t cubes[$], input logic [31:0] budget,
-                                    output int unsigned threshold, output logic [31:0] leftover,
-                                    output bit over_budget);
-    longint unsigned histogram[Bins];
-    longint unsigned headers;
-    longint unsigned total;
+  function automatic int unsigned shifted_bin(input int unsigned bin, input int unsigned weight);
+    return (bin + WeightStep * weight > TopBin) ? TopBin : bin + WeightStep * weight;
+  endfunction
+
+  function automatic void fill_histogram(input cube_t cubes[$], output histogram_t histogram,
+                                         output int unsigned clamped);
     foreach (histogram[bin]) histogram[bin] = 0;
+    clamped = 0;
     foreach (cubes[cube]) begin
       point_t points[$];
       int unsigned running;
@@ -113,7 +140,7 @@ module tb;
       if (cubes[cube].stream > points[$].length) begin
         points.push_back('{length: cubes[cube].stream, distortion: 0});
       end
-      running = Bins - 1;
+      running = TopBin;
       for (int unsigned index = 1; index < points.size(); index++) begin
         int unsigned bin;
         if (index == cubes[cube].points.size()) begin
@@ -121,6 +148,8 @@ module tb;
         end else begin
           bin = quantized_log(points[index].distortion - points[index-1].distortion) -
               quantized_log(64'(points[index].length - points[index-1].length)) + 256;
+          if (bin + WeightStep * cubes[cube].weight > TopBin) clamped++;
+          bin = shifted_bin(bin, cubes[cube].weight);
         end
         if (bin < running) running = bin;
         histogram[running] += padded(
@@ -130,23 +159,34 @@ module tb;
         );
       end
     end
+  endfunction
+
+  function automatic longint unsigned bytes_from(input histogram_t histogram,
+                                                 input int unsigned first);
+    longint unsigned total;
+    total = 0;
+    for (int unsigned bin = first; bin < Bins; bin++) total += histogram[bin];
+    return total;
+  endfunction
+
+  function automatic void reference(input cube_t cubes[$], input logic [31:0] budget,
+                                    output int unsigned threshold, output logic [31:0] leftover,
+                                    output bit over_budget);
+    histogram_t histogram;
+    int unsigned clamped;
+    longint unsigned headers;
+    fill_histogram(cubes, histogram, clamped);
     headers   = 48 * cubes.size();
     threshold = Bins;
     for (int unsigned bin = 0; bin <= Bins; bin++) begin
-      total = 0;
-      for (int unsigned above = bin; above < Bins; above++) total += histogram[above];
-      if (headers + total <= 64'(budget)) begin
+      if (headers + bytes_from(histogram, bin) <= 64'(budget)) begin
         threshold = bin;
         break;
       end
     end
     over_budget = headers > 64'(budget);
     leftover = 0;
-    if (!over_budget) begin
-      total = 0;
-      for (int unsigned above = threshold; above < Bins; above++) total += histogram[above];
-      leftover = 32'(64'(budget) - headers - total);
-    end
+    if (!over_budget) leftover = 32'(64'(budget) - headers - bytes_from(histogram, threshold));
   endfunction
 
   // random hull points, some shaped like coded cubes and some wild
@@ -156,14 +196,30 @@ module tb;
     logic [31:0] length;
     longint unsigned distortion;
     longint unsigned step;
+    int unsigned steep;
     count = 1 + rng.below(48);
-    if (shape == 0) count = 1 + rng.below(3);
+    if (shape == ShapeShort) count = 1 + rng.below(3);
+    if (shape == ShapeSteep) begin
+      count = 2 + rng.below(12);
+      steep = 1 + rng.below(8);
+    end
     cube.points.push_back('{length: 0, distortion: 0});
     length = 0;
     distortion = 0;
     step = 64'd1 << (20 + rng.below(30));
     for (int unsigned index = 1; index < count; index++) begin
       case (shape)
+        // The steep segments fall in bins 712 to 737, so a priority of 3 clamps most of them.
+        // Eight of them stay below 2^64 in distortion.
+        ShapeSteep: begin
+          if (index <= steep) begin
+            length += 1 + rng.below(2);
+            distortion += (64'd1 << (58 + rng.below(3))) + (rng.next64() >> 8);
+          end else begin
+            length += 1 + rng.below(300);
+            distortion += 64'(1 + rng.below(1 << rng.below(31)));
+          end
+        end
         1: begin
           length += 1 + rng.below(16) + index * rng.below(64);
           distortion += 1 + step;
@@ -235,6 +291,7 @@ module tb;
 
   // stripe bookkeeping
   stripe_t stripes[$];
+  int unsigned clamped_total = 0;
   int unsigned stripe_of_lane_beat[Lanes][$];
   int unsigned scheduled = 0;
   int unsigned checked = 0;
@@ -270,6 +327,7 @@ module tb;
     item.beat.tag = stripes[index].tag;
     item.beat.header = 1'b1;
     item.beat.length = cube.stream;
+    item.beat.weight = weight_t'(cube.weight);
     item.delay = delay;
     lane_queue[lane].push_back(item);
     stripe_of_lane_beat[lane].push_back(index);
@@ -279,6 +337,7 @@ module tb;
       item.beat.last = (point == cube.points.size() - 1);
       item.beat.length = cube.points[point].length;
       item.beat.distortion = cube.points[point].distortion;
+      item.beat.weight = weight_t'(cube.weight);
       item.delay = rng.chance(80) ? 0 : rng.below(4);
       lane_queue[lane].push_back(item);
       stripe_of_lane_beat[lane].push_back(index);
@@ -287,10 +346,13 @@ module tb;
 
   // one stripe: records, cubes to random lanes, the last cube held back
   task automatic start_stripe(input mode_e mode, input int unsigned bands,
-                              input int unsigned budget_kind, input int unsigned hold_last);
+                              input int unsigned budget_kind, input int unsigned hold_last,
+                              input weights_e weights = WeightsRandom,
+                              input int unsigned shape = ShapeAny);
     stripe_t stripe;
     cube_t cubes[$];
     stripe_rec_t record;
+    histogram_t histogram;
     longint unsigned content;
     int unsigned index;
     stripe.serial = scheduled++;
@@ -303,15 +365,27 @@ module tb;
     content = 0;
     for (int unsigned cube = 0; cube < bands; cube++) begin
       cube_t made;
-      made = make_cube(rng.below(4));
+      made = make_cube((shape == ShapeAny) ? rng.below(4) : shape);
+      case (weights)
+        WeightsZero: made.weight = 0;
+        WeightsTop: made.weight = Weights - 1;
+        default: made.weight = weight_rng.below(Weights);
+      endcase
       cubes.push_back(made);
       content += 48 + padded(64'(made.stream));
     end
+    fill_histogram(cubes, histogram, stripe.clamped);
+    stripe.top_bytes = histogram[TopBin];
+    stripe.tail_bytes = histogram[0];
+    clamped_total += stripe.clamped;
     case (budget_kind)
       0: stripe.budget = 32'(48 * bands - 1 - rng.below(48 * bands));
       1: stripe.budget = 32'(48 * bands);
       2: stripe.budget = 32'(content + rng.below(1000));
       3: stripe.budget = 32'(48 * bands + rng.below(200));
+      BudgetAtTop: stripe.budget = 32'(48 * bands + bytes_from(histogram, TopBin));
+      BudgetBelowTop: stripe.budget = 32'(48 * bands + bytes_from(histogram, TopBin) - 1);
+      BudgetAtOne: stripe.budget = 32'(48 * bands + bytes_from(histogram, 1));
       default:
       stripe.budget =
           32'(64'(48 * bands) + (content - 64'(48 * bands)) * 64'(5 + rng.below(95)) / 100);
@@ -417,16 +491,42 @@ module tb;
   endtask
 
   // a stripe of several cubes at a time, with no other traffic
-  task automatic quiet_stripe(input int unsigned budget_kind);
+  task automatic quiet_stripe(input int unsigned budget_kind, input weights_e weights = WeightsZero,
+                              input int unsigned shape = ShapeAny);
+    stripe_t sent;
     quiet_check = 1'b1;
-    start_stripe(ModeFixedRate, 16, budget_kind, 1500);
+    start_stripe(ModeFixedRate, 16, budget_kind, 1500, weights, shape);
     take_results(scheduled);
     quiet_check = 1'b0;
+    sent = stripes[scheduled-1];
     check(
         quiet_latency <= QuietLatency, $sformatf(
         "quiet stripe result %0d clocks after its last beat, limit %0d", quiet_latency, QuietLatency
         ));
-    $display("search latency: %0d clocks after the last beat of a stripe", quiet_latency);
+    $display("search latency: %0d clocks after the last beat of a stripe (%s, threshold %0d, leftover %0d)",
+             quiet_latency, weights.name(), sent.threshold, sent.leftover);
+  endtask
+
+  // Steep cubes of priority 3 reach the clamp. The budgets end exactly at bin 767 and one byte
+  // short of it, so a clamped segment in any other bin changes the result.
+  task automatic clamp_stripes();
+    for (int unsigned kind = BudgetAtTop; kind <= BudgetBelowTop; kind++) begin
+      stripe_t sent;
+      quiet_stripe(kind, WeightsTop, ShapeSteep);
+      sent = stripes[scheduled-1];
+      check(sent.clamped != 0 && sent.top_bytes != 0, $sformatf(
+            "clamp: %0d segments clamped, %0d bytes in bin 767", sent.clamped, sent.top_bytes));
+    end
+  endtask
+
+  // Cubes of priority 3 with tails and a budget that ends exactly at bin 1, so a tail moved up
+  // with its cube's segments raises the threshold.
+  task automatic tail_stripe();
+    stripe_t sent;
+    quiet_stripe(BudgetAtOne, WeightsTop);
+    sent = stripes[scheduled-1];
+    check(sent.tail_bytes != 0 && sent.threshold == 1, $sformatf(
+          "tail: %0d bytes in bin 0, threshold %0d", sent.tail_bytes, sent.threshold));
   endtask
 
   task automatic wait_idle(input string what);
@@ -663,6 +763,7 @@ module tb;
     rst_ni = 1'b0;
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng = new(seed);
+    weight_rng = new(seed ^ 32'h5a5a_0003);
     abort = 1'b0;
     records = '0;
     result_release = '0;
@@ -730,6 +831,14 @@ module tb;
     wait_idle("after reset");
     check(held_clocks > 0 && idle_held_clocks == 0, $sformatf(
           "idle in %0d of %0d clocks with a result held", idle_held_clocks, held_clocks));
+
+    // priorities on stripes sent alone, then the clamp and the tail
+    for (int unsigned kind = 0; kind < 3; kind++) quiet_stripe(kind, WeightsRandom);
+    quiet_stripe(7, WeightsRandom);
+    clamp_stripes();
+    tail_stripe();
+    wait_idle("after the priorities");
+    $display("segments clamped at bin 767: %0d", clamped_total);
 
     $display("run took %0d clocks", cycle);
     $display("%0d passed, %0d failed", passed, failed);
