@@ -53,7 +53,8 @@ Ports of lmj_lane_coder
    * - job_i
      - in
      - cube_job_t
-     - slot address and size, mode, cap, tag and cube, sampled at start_i
+     - slot address and size, mode, cap, priority, tag and cube, sampled
+       at start_i
    * - top_planes_i, load_error_i
      - in
      - logic
@@ -235,7 +236,10 @@ before the cube's done report is raised.
 
 Each beat also goes to the rate allocator as a ``hull_beat_t`` on
 hull_valid_o, with the stream length on the header beat and the point's
-length and distortion on the others. A beat is read out only when both the
+length and distortion on the others. Every beat of the record, the header
+included, carries the cube's priority w, which the lane coder samples from
+job_i at start_i and sets on the recorder's output. The record written to
+the slot does not contain w. A beat is read out only when both the
 record queue and this queue have room, and busy_o stays high until both
 are empty, so the next cube waits for a slow allocator instead of mixing
 its record into the previous one.

@@ -18,7 +18,8 @@ Each pass recorder offers a copy of its hull record on a side port
 (``hull_o``, a ``hull_beat_t``) while it hands the record to the stream
 writer: first the header beat, which carries the stream length S, then one
 beat per hull point with its length and distortion, the last one marked
-``last``, all with the stripe tag of the cube. The recorder pushes every beat
+``last``, all with the stripe tag of the cube. The lane coder adds the
+priority w of the cube's job to every beat. The recorder pushes every beat
 into both of its output queues at once and only when both have room, so the
 record written to the slot is the same as before, byte for byte. It stays
 busy until the side queue is empty, and the lane starts no cube meanwhile.
@@ -51,6 +52,9 @@ for thousands of clocks, so a stall on the side port costs a lane little.
    * - distortion
      - 64
      - point distortion D_h (zero on the header beat)
+   * - weight
+     - 2
+     - priority w of the cube, the same on every beat of the record
 
 .. list-table:: ``alloc_result_t``
    :header-rows: 1
@@ -84,9 +88,9 @@ Structure
    * - segment stage
      - a register after the arbiter, then five stages: differences to the
        previous point (the 64-bit one in two halves), leading-one positions
-       and three mantissa bits, bin b_h, running minimum a_h and padded byte
-       count, for every point and for a tail segment to S after the last
-       point
+       and three mantissa bits, bin b_h shifted by 16w and clamped at 767,
+       running minimum a_h and padded byte count, for every point and for a
+       tail segment to S after the last point
    * - histogram update
      - one segment per clock in three stages (read, fetch, add and write),
        with the two words written since a read forwarded to it
@@ -109,12 +113,19 @@ stripe s waits for its last cube. A histogram of one parity is used again
 only by stripe s + 2, which control dispatches only after the last packet of
 stripe s is published, and the scan has left that histogram at zero by then.
 
-The segment stage needs no division. Bins are at most 767 and the tail goes
-into bin 0, so no value is clamped. The tail segment is sent even when S
-equals the last hull length, and it then adds zero bytes, which leaves the
-histogram as the algorithm chapter defines it. A bin holds at most the
-padded bytes of 256 slots, which fits 32 bits for every slot size the LPDDR
-address space allows.
+The segment stage needs no division. The allocator takes w from the header
+beat and gives it to the segment stage with every point and with the tail.
+The shift by 16w is added to the constant offset 256 of the bin, so the
+stage that forms b_h also forms the shifted bin min(b_h + 16w, 767) and no
+stage is added. Unshifted bins lie between 1 and 767, so only the shift can
+reach the clamp, and the histogram keeps 768 bins. The running minimum is
+taken over the shifted bins. The tail segment goes into bin 0 whatever the
+priority. It is sent even when S equals the last hull length, and it then
+adds zero bytes, which leaves the histogram as the algorithm chapter defines
+it. A priority of zero leaves every bin as it was before priorities were
+added, so a table of zeros changes no result. A bin holds at most the padded
+bytes of 256 slots, which fits 32 bits for every slot size the LPDDR address
+space allows.
 
 Scan
 ----
@@ -131,13 +142,13 @@ over-budget stripe (48N > G) starts with a negative remainder, so it gives
 T = 768, and R is set to 0.
 
 The result of a stripe is valid 398 clocks after the last beat of its last
-record is taken from a lane, when no other record and no scan is in
-progress (``make test-rate-alloc``). The specification's limit is 400
-clocks. Records of other lanes that the arbiter takes first add up to 50
-clocks each, and a running scan of the other parity up to 400. The coding
-of one stripe takes millions of clocks at the flight rate, so the search is
-hidden behind the coding of the next stripe and only delays the first
-packet of its own stripe.
+record is taken from a lane, when no other record and no scan is in progress
+(``make test-rate-alloc``), whatever the priorities of its cubes. The
+specification's limit is 400 clocks. Records of other lanes that the arbiter
+takes first add up to 50 clocks each, and a running scan of the other parity
+up to 400. The coding of one stripe takes millions of clocks at the flight
+rate, so the search is hidden behind the coding of the next stripe and only
+delays the first packet of its own stripe.
 
 After reset the allocator writes zero into both histograms, which takes 384
 clocks, and keeps ``hull_ready_o`` low meanwhile. ABORT clears the counters,
@@ -209,12 +220,13 @@ Packetizer
 In fixed-rate mode the packetizer reader waits for the result of the
 stripe's parity before it sizes the stripe's first packet. For each cube it
 reads the whole hull record (the header beat and one beat per point), runs
-every point through the same segment logic (``lmj_rate_alloc_slope``), keeps l_c
-and E_c, and computes p_c from the running leftover R_c, which it keeps
-across the cubes of the stripe. The payload length is then bounded by the
-slot (control chapter), and the payload is read from the slot. The header's
-payload length and bit 4 follow, and the packet length is 48 + u(p_c). The
-reader releases the result after the last cube of the stripe.
+every point through the same segment logic (``lmj_rate_alloc_slope``) with
+the cube's priority from its stripe's copy of the table, keeps l_c and E_c,
+and computes p_c from the running leftover R_c, which it keeps across the
+cubes of the stripe. The payload length is then bounded by the slot (control
+chapter), and the payload is read from the slot. The header's payload length
+and bit 4 follow, and the packet length is 48 + u(p_c). The reader releases
+the result after the last cube of the stripe.
 
 Cube cap
 --------
@@ -245,7 +257,21 @@ result, that it arrives only after the stripe's last record, that it is
 held until released and that the release clears it. It also checks ABORT
 with records of two stripes in flight, a reset in mid-traffic, and that no
 beat is taken in reset or in the 384 clocks of clearing after it, from the
-first clock on, while the allocator reports idle. The search latency is measured on stripes sent alone.
+first clock on, while the allocator reports idle. The search latency is
+measured on stripes sent alone.
+
+Every cube of the random traffic, of the memory error stripes and of the
+abort has a random priority from a generator of its own, so the rest of the
+stimulus of a seed is the same as before priorities were added. The
+reference moves each segment's bin to min(b_h + 16w, 767) before the running
+minimum and keeps the tail in bin 0. The four stripes sent alone at the
+start have priority zero, so their thresholds and leftovers are those of the
+design without priorities, seed by seed. Four more stripes sent alone have
+random priorities. Two stripes of priority-3 cubes whose first segments lie
+in bins 712 to 737 reach the clamp, with budgets that end exactly at bin 767
+and one byte short of it. A stripe of priority-3 cubes with tails has a
+budget that ends exactly at bin 1, so a tail moved up with its cube would
+raise the threshold to 49.
 
 Memory errors are injected into the histogram macros while two stripes of
 48 cubes build. A data bit of every word of both histograms is flipped and
@@ -261,9 +287,11 @@ and every flipped word must be read or written by the end of both scans.
    * - Run
      - Result
    * - ``make test-rate-alloc``, six seeds, both simulators
-     - every check passed (8,653 to 14,620 per seed)
-   * - search latency of a stripe sent alone
+     - every check passed (8,792 to 14,757 per seed)
+   * - search latency of a stripe sent alone, with or without priorities
      - 398 clocks
+   * - segments clamped at bin 767 in one seed
+     - 118 to 138
    * - largest result latency with other records and scans in progress
      - 701 clocks
 

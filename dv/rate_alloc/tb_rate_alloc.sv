@@ -847,7 +847,7 @@ module tb;
   end
 
   // watchdogs
-  // Passing seeds end within 78,000 clocks and take a hull beat or release a result at least
+  // Passing seeds end within 97,000 clocks and take a hull beat or release a result at least
   // every 2,400 clocks.
   localparam longint unsigned RunClocks = 500_000;
   localparam longint unsigned StallClocks = 25_000;
