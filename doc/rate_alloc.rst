@@ -116,10 +116,11 @@ stripe s is published, and the scan has left that histogram at zero by then.
 The segment stage needs no division. The allocator takes w from the header
 beat and gives it to the segment stage with every point and with the tail.
 The shift by 16w is added to the constant offset 256 of the bin, so the
-stage that forms b_h also forms the shifted bin min(b_h + 16w, 767) and no
-stage is added. Unshifted bins lie between 1 and 767, so only the shift can
-reach the clamp, and the histogram keeps 768 bins. The running minimum is
-taken over the shifted bins. The tail segment goes into bin 0 whatever the
+stage that forms b_h + 16w and no stage is added. Unshifted bins lie
+between 1 and 767, so only the shift can pass bin 767. The running minimum
+starts every record at bin 767 and is taken over the shifted bins, so it
+also clamps them at 767, min(b_h + 16w, 767), and the histogram keeps 768
+bins. The tail segment goes into bin 0 whatever the
 priority. It is sent even when S equals the last hull length, and it then
 adds zero bytes, which leaves the histogram as the algorithm chapter defines
 it. A priority of zero leaves every bin as it was before priorities were

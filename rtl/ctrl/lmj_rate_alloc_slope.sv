@@ -254,23 +254,22 @@ module lmj_rate_alloc_slope #(
     end
   end
 
-  // stage 5, shifted bin and running minimum
-  // The shift can lift a bin past the histogram, so the bin is clamped at the top bin
-  // before it enters the running minimum.
+  // Stage 5, shifted bin and running minimum. The minimum starts every record at the top
+  // bin, so a bin that the shift lifts past the histogram is clamped there without a
+  // compare of its own.
   localparam int unsigned WeightShift = $clog2(WeightBinStep);
 
   logic [  LogWidth:0] bin_wide;
   logic [  LogWidth:0] weight_offset;
-  logic [BinWidth-1:0] bin;
+  logic [  LogWidth:0] bin;
   logic [BinWidth-1:0] min_q;
   logic [BinWidth-1:0] bin_min;
 
   assign weight_offset = Offset + ((LogWidth + 1)'(s3_weight_q) << WeightShift);
   assign bin_wide = (LogWidth + 1)'(s3_log_distortion_q) + weight_offset
                   - (LogWidth + 1)'(s3_log_length_q);
-  assign bin = s3_tail_q ? '0
-             : (bin_wide > (LogWidth + 1)'(TopBin)) ? TopBin : bin_wide[BinWidth-1:0];
-  assign bin_min = (bin < min_q) ? bin : min_q;
+  assign bin = s3_tail_q ? '0 : bin_wide;
+  assign bin_min = (bin < (LogWidth + 1)'(min_q)) ? bin[BinWidth-1:0] : min_q;
 
   logic out_valid_q;
   logic [BinWidth-1:0] out_bin_q;
@@ -310,12 +309,12 @@ module lmj_rate_alloc_slope #(
   assign busy_o = s0_valid_q || s1_valid_q || s2_valid_q || s3_valid_q || out_valid_q;
 
   logic unused_bits;
-  assign unused_bits = ^{bin_wide[LogWidth:BinWidth], distortion_aligned[DistWidth-1],
+  assign unused_bits = ^{bin[LogWidth:BinWidth], distortion_aligned[DistWidth-1],
                          distortion_aligned[DistWidth-2-MantissaWidth:0],
                          length_aligned[LengthWidth-1], length_aligned[LengthWidth-2-MantissaWidth:0]};
 
 `ifndef SYNTHESIS
-  // only the priority's shift can reach the clamp
+  // only the priority's shift lifts a bin past the histogram
   assert_bin_range :
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     s3_valid_q && !s3_first_q && !s3_tail_q
