@@ -42,6 +42,8 @@ module lmj_packetizer #(
     output logic                                               desc_error_o,
     output lmj_pkg::tag_t                                      desc_error_tag_o,
     output lmj_pkg::tag_event_t                                read_error_o,
+    output lmj_pkg::weight_query_t                             weight_query_o,
+    input  lmj_pkg::weight_t                                   weight_i,
     output logic                                               idle_o,
     output lmj_pkg::ecc_event_t                                ecc_o
 );
@@ -129,6 +131,8 @@ module lmj_packetizer #(
       .desc_valid_o   (desc_valid),
       .desc_ready_i   (desc_ready),
       .desc_o         (desc),
+      .weight_query_o (weight_query_o),
+      .weight_i       (weight_i),
       .reads_idle_o   (reads_idle),
       .idle_o         (reader_idle),
       .ecc_o          (report_ecc)

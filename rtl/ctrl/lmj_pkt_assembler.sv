@@ -82,7 +82,8 @@ module lmj_pkt_assembler #(
   end
 
   assign header_first = {
-    8'h00,
+    6'b00_0000,
+    info_q.weight,
     hull_passes,
     8'(info_q.top_planes),
     3'b000,

@@ -56,6 +56,7 @@ package lmj_pkt_pkg;
     mode_e mode;
     filter_e filter;
     logic [PlaneWidth-1:0] top_planes;
+    weight_t weight;
     logic [BandCountWidth-1:0] bands;
     logic [LengthWidth-1:0] payload_bytes;
     logic [LengthWidth-1:0] stream_bytes;

@@ -38,6 +38,8 @@ module lmj_pkt_reader #(
     output logic                                                        desc_valid_o,
     input  logic                                                        desc_ready_i,
     output lmj_pkt_pkg::packet_desc_t                                   desc_o,
+    output lmj_pkg::weight_query_t                                      weight_query_o,
+    input  lmj_pkg::weight_t                                            weight_i,
     output logic                                                        reads_idle_o,
     output logic                                                        idle_o,
     output lmj_pkg::ecc_event_t                                         ecc_o
@@ -126,6 +128,13 @@ module lmj_pkt_reader #(
   stripe_rec_t stripe_record;
   assign stripe_record = records_i[stripe_tag_q];
 
+  // Priority of the cube. The query comes from the tag and cube registers, and the report wait
+  // lasts at least one clock after either changes, so the answer at the report load is this
+  // cube's.
+  weight_t weight_q;
+
+  assign weight_query_o = '{tag: stripe_tag_q, cube: cube_q};
+
   // allocator result of the stripe, fixed rate only
   logic fixed_rate;
   logic parity_q;
@@ -171,6 +180,7 @@ module lmj_pkt_reader #(
       .in_tail_i      (tail_q),
       .in_length_i    (tail_q ? hull_stream_q : r_beat_i.data[31:0]),
       .in_distortion_i(tail_q ? '0 : r_beat_i.data[AxiDataWidth-1:64]),
+      .in_weight_i    (weight_q),
       .in_user_i      (1'b0),
       .out_valid_o    (cut_valid),
       .out_bin_o      (cut_bin),
@@ -342,6 +352,7 @@ module lmj_pkt_reader #(
       quota_q <= '0;
       taken_padded_q <= '0;
       record_error_q <= 1'b0;
+      weight_q <= '0;
     end else if (flush_i) begin
       state_q <= StateIdle;
       words_left_q <= '0;
@@ -387,6 +398,7 @@ module lmj_pkt_reader #(
           if (!discard_i) begin
             report_q <= report_stored_data;
             record_q <= stripe_record;
+            weight_q <= weight_i;
             base_q <= '0;
             extent_q <= '0;
             record_error_q <= 1'b0;
@@ -615,6 +627,7 @@ module lmj_pkt_reader #(
           mode: record_q.mode,
           filter: record_q.filter,
           top_planes: report_q.top_planes,
+          weight: weight_q,
           bands: record_q.bands,
           payload_bytes: payload_q,
           stream_bytes: report_q.stream_bytes,
@@ -702,6 +715,11 @@ module lmj_pkt_reader #(
   assert property (@(posedge clk_i) disable iff (!rst_ni)
     state_q == StateRecordPoints && receive_left_q == '0 |-> issue_left_q == '0)
   else $error("point read issued past the record");
+
+  assert_weight_query_held :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    state_q == StateReportLoad |-> $stable(weight_query_o))
+  else $error("priority taken in the clock its query changed");
 
   assert_no_read_when_stopped :
   assert property (@(posedge clk_i) disable iff (!rst_ni) stop_i |-> !ar_load)
