@@ -25,6 +25,7 @@ module tb;
     int unsigned job;
     int unsigned stripe;
     int unsigned cube;
+    int unsigned weight;
     bit stripe_end;
     bit job_end;
     bit error;
@@ -94,6 +95,8 @@ module tb;
   logic idle;
   ecc_event_t ecc_event;
   tag_event_t read_error_event;
+  weight_query_t weight_query;
+  weight_t weight;
 
   lmj_packetizer #(
       .Cfg(Cfg)
@@ -135,6 +138,8 @@ module tb;
       .desc_error_o        (desc_error),
       .desc_error_tag_o    (desc_error_tag),
       .read_error_o        (read_error_event),
+      .weight_query_o      (weight_query),
+      .weight_i            (weight),
       .idle_o              (idle),
       .ecc_o               (ecc_event)
   );
@@ -142,6 +147,7 @@ module tb;
   // results
   int unsigned passed = 0;
   int unsigned failed = 0;
+  longint unsigned longest_wait = 0;
 
   function automatic void check(input bit condition, input string what);
     if (condition) begin
@@ -151,6 +157,14 @@ module tb;
       $display("FAIL %0d: %s", cycle, what);
     end
   endfunction
+
+  // Priority bank of control, one table per record slot, answered a clock after the query. The
+  // priorities draw from a generator of their own, so stripes without them see the same stimulus
+  // as before.
+  bit [1:0] weight_bank[Slots][256];
+  generator weight_rng;
+
+  always @(posedge clk_i) weight <= weight_bank[weight_query.tag][weight_query.cube];
 
   // Each process draws from its own generator, so the sequences do not depend on the order in
   // which a simulator runs the processes of one clock edge.
@@ -363,6 +377,10 @@ module tb;
   always @(posedge clk_i) begin
     if (publish && publish_stripe_end) stripes_ended <= stripes_ended + 1;
   end
+
+  // packets seen with a priority, by mode, and a running crc over every packet consumed
+  int unsigned weighted_packets[4] = '{default: 0};
+  int unsigned packet_digest = 32'hffff_ffff;
 
   // truncated and overlong indications of each publish, in descriptor order
   bit [1:0] publish_flags[$];
@@ -913,6 +931,11 @@ module tb;
           if (got.size() > 28 && got[28][2]) saturated_packets++;
           else clean_packets++;
         end
+        check(got.size() > 15 && got[15] == want.bytes[15], $sformatf(
+              "packet %0d header byte 15 is %02x, expected %02x for priority %0d", consumed,
+              (got.size() > 15) ? got[15] : 8'hxx, want.bytes[15], want.weight));
+        if (got.size() > 15 && got[15] != 0) weighted_packets[got[12][1:0]]++;
+        foreach (got[index]) packet_digest = tb_crc_byte(packet_digest, got[index]);
         check(got == want.bytes, $sformatf("packet %0d bytes differ from the model", consumed));
         crc = crc_of(got, got.size() - 4);
         check({got[got.size()-1], got[got.size()-2], got[got.size()-3], got[got.size()-4]} == crc,
@@ -967,10 +990,12 @@ module tb;
     end
   end
 
-  // cube cut from the rules of the algorithm chapter
+  // Cube cut from the rules of the algorithm chapter, segments shifted by the priority and
+  // clamped at top_bin. A top bin past the histogram gives the cut without the clamp.
   function automatic int unsigned cut_payload(
       input int unsigned lengths[$], input longint unsigned distortions[$],
-      input int unsigned stream, input int unsigned threshold, inout longint unsigned leftover);
+      input int unsigned stream, input int unsigned threshold, inout longint unsigned leftover,
+      input int unsigned weight, input int top_bin, inout int unsigned clamped);
     int unsigned points;
     int running;
     int unsigned base;
@@ -981,14 +1006,18 @@ module tb;
     if (stream > lengths[points-1]) lengths.push_back(stream);
     base = 0;
     extent = 0;
-    running = 767;
+    running = top_bin;
     for (int unsigned index = 1; index < lengths.size(); index++) begin
       int bin;
       if (index == points) begin
         bin = 0;
       end else begin
         bin = quantized_log(distortions[index] - distortions[index-1]) -
-            quantized_log(64'(lengths[index] - lengths[index-1])) + 256;
+            quantized_log(64'(lengths[index] - lengths[index-1])) + 256 + 16 * int'(weight);
+        if (bin > top_bin) begin
+          bin = top_bin;
+          clamped++;
+        end
       end
       if (bin < running) running = bin;
       if (running >= int'(threshold)) base = lengths[index];
@@ -1050,6 +1079,16 @@ module tb;
   int forced_threshold = -1;
   int unsigned bounded_packets = 0;
 
+  // priority cases
+  bit random_weights = 1'b0;
+  int unsigned least_weight = 0;
+  bit steep_hulls = 1'b0;
+  bit graded_hulls = 1'b0;
+  int unsigned shifted_cuts = 0;
+  int unsigned clamped_segments = 0;
+  int unsigned clamped_cuts = 0;
+  int unsigned cleared_tables = 0;
+
   function automatic void put_bytes(ref bytes_t data, input int unsigned at,
                                     input logic [31:0] value, input int unsigned count);
     for (int unsigned index = 0; index < count; index++) data[at+index] = value[8*index+:8];
@@ -1067,6 +1106,7 @@ module tb;
     int unsigned threshold;
     longint unsigned leftover;
     int unsigned serial;
+    bit [1:0] weights[256];
 
     // shared testbench state is written between clock edges
     @(negedge clk_i);
@@ -1117,6 +1157,12 @@ module tb;
       alloc_due[area] = bands;
       alloc_pending[area] = 1'b1;
     end
+    weights = '{default: 2'd0};
+    if (random_weights) begin
+      for (int unsigned cube = 0; cube < bands; cube++) begin
+        weights[cube] = 2'(least_weight + weight_rng.below(4 - least_weight));
+      end
+    end
 
     for (int unsigned cube = 0; cube < bands; cube++) begin
       packet_t packet;
@@ -1142,6 +1188,7 @@ module tb;
       bit bounded;
       int unsigned record_stream;
       int unsigned slot_payload;
+      int unsigned graded_bin;
 
       slot = stream_base + (256 * area + cube) * slot_bytes;
       read_error_word.delete(slot / 16);
@@ -1170,6 +1217,10 @@ module tb;
       passes = rng.below(40);
       hull_flags = rng.chance(10) ? 8'(rng.below(8)) : 8'h00;
       points = 1 + rng.below(48);
+      if (graded_hulls) begin
+        points = 40;
+        graded_bin = 420 - rng.below(10);
+      end
       if (record_stream < points) points = (record_stream == 0) ? 1 : record_stream;
       lengths = {0};
       distortions = {0};
@@ -1180,8 +1231,25 @@ module tb;
         span = record_stream - (points - 1 - point) - lengths[$];
         step = 1 + rng.below(rng.chance(50) ? span : span / (points - point) + 1);
         if (point == points - 1 && rng.chance(50)) step = span;
+        // the first two segments of a steep hull lie in bins 728 to 755
+        if (steep_hulls && point <= 2 && span >= point) step = point;
         lengths.push_back(lengths[$] + ((step > span) ? span : step));
-        distortions.push_back(distortions[$] + 1 + (rng.next64() >> (8 + rng.below(56))));
+        if (steep_hulls && point <= 2) begin
+          distortions.push_back(distortions[$] + (64'd1 << (64 - 2 * point))
+                                + (rng.next64() >> (1 + 2 * point)));
+        end else if (graded_hulls) begin
+          // bins fall by 2 to 10 a segment, so every threshold from 290 to 410 has segments
+          // within 16 bins below it
+          int unsigned log_distortion;
+          int unsigned mantissa;
+          graded_bin -= 2 + rng.below(9);
+          if (graded_bin < 280) graded_bin = 280;
+          log_distortion = graded_bin - 256 + quantized_log(64'(lengths[$] - lengths[$-1]));
+          mantissa = 8 + log_distortion % 8;
+          distortions.push_back(distortions[$] + (64'(mantissa) << (log_distortion / 8 - 3)));
+        end else begin
+          distortions.push_back(distortions[$] + 1 + (rng.next64() >> (8 + rng.below(56))));
+        end
       end
       hull = {32'h0, record_stream, hull_flags, 8'(passes), 8'(top), 8'(points), HullMagic};
       lpddr_mem[slot>>4] = hull;
@@ -1203,9 +1271,25 @@ module tb;
       if (corrupt && mode != ModeFixedRate) begin
         report.stream_bytes = 32'h0010_0000 + rng.below(1 << 20);
       end
-      payload = (mode == ModeFixedRate) ?
-          cut_payload(lengths, distortions, record_stream, threshold, leftover) :
-          report.stream_bytes;
+      if (mode == ModeFixedRate) begin
+        longint unsigned plain_leftover;
+        longint unsigned open_leftover;
+        int unsigned uncounted;
+        plain_leftover = leftover;
+        open_leftover = leftover;
+        payload = cut_payload(lengths, distortions, record_stream, threshold, leftover,
+                              32'(weights[cube]), 767, clamped_segments);
+        if (cut_payload(lengths, distortions, record_stream, threshold, plain_leftover, 0, 767,
+                        uncounted) != payload) begin
+          shifted_cuts++;
+        end
+        if (cut_payload(lengths, distortions, record_stream, threshold, open_leftover,
+                        32'(weights[cube]), 1 << 20, uncounted) != payload) begin
+          clamped_cuts++;
+        end
+      end else begin
+        payload = report.stream_bytes;
+      end
       bounded = payload > slot_payload;
       if (bounded) begin
         payload = slot_payload;
@@ -1257,6 +1341,7 @@ module tb;
       put_bytes(packet.bytes, 12, {27'd0, 1'b0, 2'b00, mode}, 1);
       put_bytes(packet.bytes, 13, top, 1);
       put_bytes(packet.bytes, 14, passes, 1);
+      put_bytes(packet.bytes, 15, 32'(weights[cube]), 1);
       put_bytes(packet.bytes, 16, bands, 2);
       put_bytes(packet.bytes, 20, payload, 4);
       put_bytes(packet.bytes, 24, report.stream_bytes, 4);
@@ -1275,6 +1360,7 @@ module tb;
       packet.job = job;
       packet.stripe = stripe;
       packet.cube = cube;
+      packet.weight = 32'(weights[cube]);
       packet.stripe_end = (cube == bands - 1);
       packet.job_end = (cube == bands - 1) && last_stripe;
       packet.error = packet_error_inject.exists(key) || (trailer_flags != 0);
@@ -1287,6 +1373,13 @@ module tb;
       lane_queue[rng.below(Lanes)].push_back(item);
     end
 
+    for (int unsigned cube = 0; cube < 256; cube++) begin
+      if (weight_bank[tag][cube] != 2'd0 && !random_weights) begin
+        cleared_tables++;
+        break;
+      end
+    end
+    weight_bank[tag] = weights;
     records[tag] <= record;
     @(posedge clk_i);
     order_valid <= 1'b1;
@@ -1367,6 +1460,8 @@ module tb;
     mass_rng = new(seed ^ 32'h1b87_3593);
     alloc_rng = new(seed ^ 32'hcc9e_2d51);
     split_rng = new(seed ^ 32'he654_6b64);
+    weight_rng = new(seed ^ 32'h85eb_ca6b);
+    weight_bank = '{default: '{default: 2'd0}};
     abort = 1'b0;
     records = '0;
     order_valid = 1'b0;
@@ -1890,24 +1985,98 @@ module tb;
       wait_drained($sformatf("after an abort on a full %s", ring));
     end
 
+    // Priorities. Fixed-rate stripes with random priorities and thresholds are cut on the
+    // shifted bins, two of them with hulls whose bins fall through the threshold in small steps,
+    // so the shift moves their cuts. Packets of lossless and fixed-quality stripes differ only in
+    // header byte 15. Earlier cases run with zero tables and the stimulus of a bench without
+    // priorities, so the digest printed here can be compared with such a run.
+    $display("%0d packets before the priority cases, clock %0d, digest %08x", consumed, cycle,
+             ~packet_digest);
+    set_rings(32'h2000_0000, 32'h10_0000, 64);
+    consume_delay <= 0;
+    random_weights = 1'b1;
+    for (int unsigned stripe = 0; stripe < 6; stripe++) begin
+      make_stripe(40, stripe, (stripe == 1) ? 48 : 16, ModeFixedRate,
+                  (stripe == 5) ? 16 * 40 : 16 * (300 + 400 * stripe), 1'b0, '0, 0, 0, 0, 100);
+    end
+    graded_hulls = 1'b1;
+    min_stream = 1024;
+    for (int unsigned stripe = 6; stripe < 8; stripe++) begin
+      forced_threshold = 300 + weight_rng.below(100);
+      make_stripe(40, stripe, 16, ModeFixedRate, 16 * 1500, 1'b0, '0, 0, 0, 0, 100);
+    end
+    forced_threshold = -1;
+    min_stream = 0;
+    graded_hulls = 1'b0;
+    make_stripe(40, 8, 32, ModeLossless, 0, 1'b0, '0, 0, 0, 0, 50);
+    make_stripe(40, 9, 32, ModeFixedQuality, 0, 1'b1, '0, 0, 0, 0, 50);
+    random_weights = 1'b0;
+    wait_drained("random priorities");
+    check(shifted_cuts != 0, "the shift changed the cut of some fixed-rate cube");
+    check(weighted_packets[ModeLossless] != 0 && weighted_packets[ModeFixedQuality] != 0
+          && weighted_packets[ModeFixedRate] != 0, $sformatf(
+          "packets with a priority: %0d lossless, %0d fixed quality, %0d fixed rate",
+          weighted_packets[ModeLossless], weighted_packets[ModeFixedQuality],
+          weighted_packets[ModeFixedRate]));
+
+    // Steep hulls at priorities 1 to 3 reach the clamp at bin 767. At threshold 768 the clamped
+    // segments stay out of the base and only the grant reaches them, and an over-budget stripe
+    // stays empty.
+    begin
+      int unsigned shifted_before;
+      shifted_before = shifted_cuts;
+      random_weights = 1'b1;
+      least_weight = 1;
+      steep_hulls = 1'b1;
+      min_stream = 64;
+      forced_threshold = 768;
+      make_stripe(41, 0, 16, ModeFixedRate, 16 * 600, 1'b0, '0, 0, 0, 0, 50);
+      make_stripe(41, 1, 16, ModeFixedRate, 16 * 40, 1'b0, '0, 0, 0, 0, 50);
+      forced_threshold = 767;
+      make_stripe(41, 2, 16, ModeFixedRate, 16 * 600, 1'b1, '0, 0, 0, 0, 50);
+      forced_threshold = -1;
+      min_stream = 0;
+      steep_hulls = 1'b0;
+      least_weight = 0;
+      random_weights = 1'b0;
+      wait_drained("clamped bins");
+      check(clamped_segments != 0 && clamped_cuts != 0, $sformatf(
+            "%0d segments clamped, %0d cuts changed by the clamp", clamped_segments,
+            clamped_cuts));
+      check(shifted_cuts != shifted_before, "the shift changed the cut of some steep hull");
+    end
+
+    // All-zero tables on the record slots that just held priorities give the packets of a job
+    // without them.
+    cleared_tables = 0;
+    make_stripe(42, 0, 16, ModeFixedRate, 16 * 700, 1'b0, '0, 0, 0, 0, 50);
+    make_stripe(42, 1, 16, ModeLossless, 0, 1'b0, '0, 0, 0, 0, 50);
+    make_stripe(42, 2, 16, ModeFixedRate, 16 * 300, 1'b0, '0, 0, 0, 0, 50);
+    make_stripe(42, 3, 16, ModeFixedQuality, 0, 1'b1, '0, 0, 0, 0, 50);
+    wait_drained("zero priorities after nonzero ones");
+    check(cleared_tables != 0, "a zero table replaced one with priorities");
+    $display("priority cases: %0d cuts moved by the shift, %0d segments clamped, %0d cuts moved %s",
+             shifted_cuts, clamped_segments, clamped_cuts, "by the clamp");
+
     check(read_error_packets != 0 && read_error_events >= read_error_packets, $sformatf(
           "%0d lpddr read error events for %0d packets with a read error",
           read_error_events, read_error_packets));
 
-    $display("run took %0d clocks", cycle);
+    $display("run took %0d clocks, at most %0d between publishes", cycle, longest_wait);
     $display("%0d passed, %0d failed", passed, failed);
     if (failed != 0) $error("packetizer test failed");
     $finish;
   end
 
   // watchdogs
-  // Passing seeds end within 316,000 clocks and publish a packet at least every 4,600 clocks.
+  // Passing seeds end within 525,000 clocks and publish a packet at least every 4,600 clocks.
   localparam longint unsigned RunClocks = 1_000_000;
   localparam longint unsigned StallClocks = 50_000;
 
   longint unsigned last_publish = 0;
 
   always @(posedge clk_i) begin
+    if (publish && cycle - last_publish > longest_wait) longest_wait <= cycle - last_publish;
     if (publish) last_publish <= cycle;
     if (cycle >= RunClocks || cycle - last_publish >= StallClocks) begin
       if (cycle >= RunClocks) begin
