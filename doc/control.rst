@@ -339,6 +339,19 @@ the rate allocator chapter describes, carrying the leftover from cube to
 cube, and releases the result after the stripe's last cube. An error
 response on a record beat sets trailer bit 0.
 
+Each cube has a priority w from 0 to 3 in the bank that control keeps for
+the stripe's record slot. The reader asks for it on ``weight_query_o``,
+which holds the stripe's tag and the cube index straight from the reader's
+registers, and control answers on ``weight_i`` one clock later. The reader
+takes the answer at the report load. The report wait lasts at least one
+clock after the tag or the cube changes, so the answer belongs to the cube
+being loaded and no clock is added to the packet. In a fixed-rate stripe w
+goes into the slope logic with every beat of the cube's hull record, so the
+base length, the extent and the grant use the shifted and clamped bins of
+the algorithm chapter ("Region-of-interest priority"), the same bins that
+the rate allocator's histogram holds. A stripe whose table is all zero is
+cut as without priorities.
+
 In either case the reader then compares the payload length with
 SLOT_BYTES - 1,024, registered from the slot size in the stripe's record,
 and cuts a longer one to that value. This check takes one clock per cube.
@@ -360,8 +373,9 @@ and the payload reads in bursts of up to 16 beats on read ID 0. A read is
 issued only when the read buffer has room for its whole burst, counting
 beats in flight, so read data is always accepted.
 
-The assembler builds the two header words from the report, the record and
-the hull record header, copies the payload and clears the bytes past the
+The assembler builds the two header words from the report, the record, the
+hull record header and the priority, which goes into bits 1:0 of header
+byte 15 in every mode, copies the payload and clears the bytes past the
 payload length. With the packet's last word it hands the writer the trailer
 fields, the payload length and the trailer flags. A read error response on
 the hull record or payload sets trailer bit 0. Header bit 2 is the stripe
@@ -448,6 +462,14 @@ published, and the next packet starts at DRING_WR.
    * - order_valid_i, order_ready_o, order_tag_i
      - in
      - stripe tags in dispatch order
+   * - weight_query_o
+     - out
+     - ``weight_query_t``, the tag and cube index of the cube whose
+       priority the reader needs, from registers
+   * - weight_i
+     - in
+     - ``weight_t``, the priority from the stripe's bank, registered, the
+       answer to the query of the previous clock
    * - done_valid_i, done_ready_o, done_i
      - in
      - ``cube_done_t`` of each lane
