@@ -23,7 +23,8 @@ module lmj_apb_regs #(
   import lmj_ctrl_pkg::*;
 
   localparam reg_data_t EngineId = Cfg.engine_id;
-  localparam int unsigned RegWords = 32'(AddrBadpixData) / 4 + 1;
+  localparam int unsigned RegWords = 32'(AddrWeightLast) / 4 + 1;
+  localparam int unsigned WeightWordFirst = 32'(AddrWeightFirst) / 4;
 
   // read-write storage
   reg_data_t job_bands_q;
@@ -43,6 +44,7 @@ module lmj_apb_regs #(
   reg_data_t irq_enable_q;
   reg_data_t idle_timeout_q;
   logic [MapAddrWidth-1:0] badpix_index_q;
+  weight_table_t weights_q;
   irq_t irq_status_q;
 
   // one wait state, the access is decoded in its first clock
@@ -134,6 +136,13 @@ module lmj_apb_regs #(
             read_value = observed_i.stats[stat];
           end
         end
+        for (int unsigned segment = 0; segment < WeightRegs; segment++) begin
+          if (addr == AddrWeightFirst + reg_addr_t'(4 * segment)) begin
+            known = 1'b1;
+            writable = 1'b1;
+            read_value = weights_q[segment];
+          end
+        end
       end
     endcase
   end
@@ -215,6 +224,7 @@ module lmj_apb_regs #(
       irq_enable_q <= '0;
       idle_timeout_q <= '0;
       badpix_index_q <= '0;
+      weights_q <= '0;
     end else begin
       if (write_hit[AddrJobBands/4]) begin
         job_bands_q <= merge(job_bands_q, apb_req_i.pwdata, byte_mask, MaskJobBands);
@@ -270,6 +280,11 @@ module lmj_apb_regs #(
       end else if (map_done) begin
         badpix_index_q <= badpix_index_q + 1'b1;
       end
+      for (int unsigned segment = 0; segment < WeightRegs; segment++) begin
+        if (write_hit[WeightWordFirst+segment]) begin
+          weights_q[segment] <= merge(weights_q[segment], apb_req_i.pwdata, byte_mask, '1);
+        end
+      end
     end
   end
 
@@ -303,6 +318,7 @@ module lmj_apb_regs #(
           stripes: job_stripes_q[StripeNumWidth-1:0],
           budget: job_budget_q,
           job_id: job_id_q[JobWidth-1:0],
+          weights: weights_q,
           coef_base: coef_base_q,
           stream_base: stream_base_q,
           slot_bytes: slot_bytes_q,

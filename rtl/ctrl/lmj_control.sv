@@ -83,6 +83,8 @@ module lmj_control #(
     input  logic                                                 desc_error_i,
     input  lmj_pkg::tag_t                                        desc_error_tag_i,
     input  logic                                                 packetizer_idle_i,
+    input  lmj_pkg::weight_query_t                               weight_query_i,
+    output lmj_pkg::weight_t                                     weight_o,
     output map_req_t                                             map_req_o,
     input  map_rsp_t                                             map_rsp_i
 );
@@ -178,6 +180,8 @@ module lmj_control #(
   logic [JobCountWidth-1:0] jobs_q;
   logic refused_q;
   logic job_error_q;
+  weight_table_t weights_q;
+  logic weighted_q;
 
   assign start_accept = start_write && !abort_write && !aborting_q && regs_ok_q && ingest_idle_i
                       && dwt_idle_i;
@@ -196,6 +200,8 @@ module lmj_control #(
       stripes_q <= '0;
       refused_q <= 1'b0;
       job_error_q <= 1'b0;
+      weights_q <= '0;
+      weighted_q <= 1'b0;
     end else begin
       abort_q <= abort_write;
       job_start_q <= start_accept;
@@ -224,6 +230,8 @@ module lmj_control #(
             slot_bytes: regs.slot_bytes
         };
         stripes_q <= regs.stripes;
+        weights_q <= regs.weights;
+        weighted_q <= regs.weights != '0;
         refused_q <= 1'b0;
         job_error_q <= 1'b0;
       end else if (start_refuse) begin
@@ -234,6 +242,24 @@ module lmj_control #(
       end
     end
   end
+
+  // priority caps of the job
+  logic caps_busy;
+  logic caps_done;
+  weight_caps_t caps;
+
+  lmj_ctrl_weight_caps u_weight_caps (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(clear),
+      .start_i(start_accept),
+      .table_i(regs.weights),
+      .bands_i(regs.bands),
+      .cap_i  (regs.cube_cap),
+      .busy_o (caps_busy),
+      .done_o (caps_done),
+      .caps_o (caps)
+  );
 
   // records, tags, buffers and areas
   logic area_take;
@@ -247,6 +273,11 @@ module lmj_control #(
   logic [1:0] last_drop_ends;
   logic records_busy;
   stripe_rec_t [Slots-1:0] records;
+  logic [Slots-1:0] weighted;
+  logic [Slots-1:0] caps_missing;
+  tag_t weight_tag;
+  logic [CubeWidth-1:0] weight_cube;
+  weight_t weight;
   tag_event_t drop_tagged;
   tag_event_t stripe_end;
   tag_event_t [EccUnits-1:0] ecc_error;
@@ -297,6 +328,10 @@ module lmj_control #(
       .rec_write_i        (rec_write_i),
       .rec_tag_i          (rec_tag_i),
       .rec_i              (rec_i),
+      .weights_i          (weights_q),
+      .weighted_i         (weighted_q),
+      .caps_i             (caps),
+      .caps_done_i        (caps_done),
       .flag_valid_i       (flag_valid_i),
       .flag_tag_i         (flag_tag_i),
       .flag_set_i         (flag_set_i),
@@ -319,6 +354,13 @@ module lmj_control #(
       .ready_pop_i        (ready_pop),
       .dropped_free_o     (dropped_free),
       .last_drop_ends_o   (last_drop_ends),
+      .weighted_o         (weighted),
+      .caps_missing_o     (caps_missing),
+      .weight_tag_i       (weight_tag),
+      .weight_cube_i      (weight_cube),
+      .weight_o           (weight),
+      .query_i            (weight_query_i),
+      .query_weight_o     (weight_o),
       .busy_o             (records_busy)
   );
 
@@ -335,6 +377,10 @@ module lmj_control #(
       .ready_tag_i   (ready_tag),
       .ready_pop_o   (ready_pop),
       .records_i     (records),
+      .weighted_i    (weighted),
+      .weight_tag_o  (weight_tag),
+      .weight_cube_o (weight_cube),
+      .weight_i      (weight),
       .area_busy_i   (area_busy),
       .area_take_o   (area_take),
       .area_take_id_o(area_take_id),
@@ -570,7 +616,7 @@ module lmj_control #(
   assign desc_cons_o = regs.desc_cons;
 
   logic unused_signals;
-  assign unused_signals = ^{dropped_free, irq_status};
+  assign unused_signals = ^{dropped_free, irq_status, caps_busy};
 
 `ifndef SYNTHESIS
   assert_start_or_refuse :
@@ -584,6 +630,12 @@ module lmj_control #(
   assert_no_dispatch_in_abort :
   assert property (@(posedge clk_i) disable iff (!rst_ni) aborting_q |=> !job_valid_o)
   else $error("cube dispatched during abort");
+
+  // a stripe is dispatched only with its job's caps in its record
+  assert_caps_before_dispatch :
+  assert property (@(posedge clk_i) disable iff (!rst_ni)
+    order_valid_o |-> !caps_missing[order_tag_o])
+  else $error("stripe dispatched before its priority caps");
 
   assert_job_count :
   assert property (@(posedge clk_i) disable iff (!rst_ni) jobs_q != '1)

@@ -3,24 +3,28 @@ module lmj_ctrl_dispatch #(
     localparam int unsigned   Slots = Cfg.record_slots,
     localparam int unsigned   Lanes = Cfg.num_lanes
 ) (
-    input  logic                             clk_i,
-    input  logic                             rst_ni,
-    input  logic                             clear_i,
-    input  logic                             ready_valid_i,
-    input  lmj_pkg::tag_t                    ready_tag_i,
-    output logic                             ready_pop_o,
-    input  lmj_pkg::stripe_rec_t [Slots-1:0] records_i,
-    input  logic                 [      1:0] area_busy_i,
-    output logic                             area_take_o,
-    output logic                             area_take_id_o,
-    output logic                             order_valid_o,
-    input  logic                             order_ready_i,
-    output lmj_pkg::tag_t                    order_tag_o,
-    input  logic                 [Lanes-1:0] lane_free_i,
-    output logic                             job_valid_o,
-    input  logic                             job_ready_i,
-    output lmj_pkg::cube_job_t               job_o,
-    output logic                             idle_o
+    input  logic                                          clk_i,
+    input  logic                                          rst_ni,
+    input  logic                                          clear_i,
+    input  logic                                          ready_valid_i,
+    input  lmj_pkg::tag_t                                 ready_tag_i,
+    output logic                                          ready_pop_o,
+    input  lmj_pkg::stripe_rec_t [             Slots-1:0] records_i,
+    input  logic                 [             Slots-1:0] weighted_i,
+    output lmj_pkg::tag_t                                 weight_tag_o,
+    output logic                 [lmj_pkg::CubeWidth-1:0] weight_cube_o,
+    input  lmj_pkg::weight_t                              weight_i,
+    input  logic                 [                   1:0] area_busy_i,
+    output logic                                          area_take_o,
+    output logic                                          area_take_id_o,
+    output logic                                          order_valid_o,
+    input  logic                                          order_ready_i,
+    output lmj_pkg::tag_t                                 order_tag_o,
+    input  logic                 [             Lanes-1:0] lane_free_i,
+    output logic                                          job_valid_o,
+    input  logic                                          job_ready_i,
+    output lmj_pkg::cube_job_t                            job_o,
+    output logic                                          idle_o
 );
 
   import lmj_pkg::*;
@@ -44,7 +48,7 @@ module lmj_ctrl_dispatch #(
   logic [CubeWidth-1:0] cube_q;
   logic [AxiAddrWidth-1:0] coef_addr_q;
   logic [AxiAddrWidth-1:0] slot_addr_q;
-  logic [LengthWidth-1:0] cap_bytes_q;
+  logic [Weights-1:0][LengthWidth-1:0] cap_bytes_q;
   logic [Lanes-1:0] promised_q;
   logic [LaneIndexWidth-1:0] last_lane_q;
   logic job_valid_q;
@@ -52,23 +56,51 @@ module lmj_ctrl_dispatch #(
 
   assign record = records_i[tag_q];
 
-  // share and cap for fixed rate
+  // Share and caps for fixed rate, one cap for each priority. A stripe whose table is all zeros
+  // takes its record's cube_cap for every priority, which is what the caps unit gives for it.
   logic share_start;
   logic share_done;
   logic share_busy;
-  logic [LengthWidth-1:0] cap_bytes;
+  weight_caps_t share_caps;
+  logic [Weights-1:0][LengthWidth-1:0] cap_bytes;
 
-  lmj_ctrl_share u_share (
+  always_comb begin
+    for (int unsigned weight = 0; weight < Weights; weight++) begin
+      share_caps[weight] = weighted_i[ready_tag_i] ? records_i[ready_tag_i].weight_caps[weight]
+                         : WeightCapWidth'(records_i[ready_tag_i].cube_cap);
+    end
+  end
+
+  lmj_ctrl_share #(
+      .Caps    (Weights),
+      .CapWidth(WeightCapWidth)
+  ) u_share (
       .clk_i      (clk_i),
       .rst_ni     (rst_ni),
       .start_i    (share_start),
       .budget_i   (records_i[ready_tag_i].budget),
       .bands_i    (records_i[ready_tag_i].bands),
-      .cap_i      (records_i[ready_tag_i].cube_cap),
+      .cap_i      (share_caps),
       .busy_o     (share_busy),
       .done_o     (share_done),
       .cap_bytes_o(cap_bytes)
   );
+
+  // Priority of the cube to send, read from the bank a clock ahead: the next cube while one
+  // waits for its handshake, cube 0 before the stripe's first.
+  logic [PlaneWidth-1:0] quality_plane;
+
+  assign weight_tag_o = tag_q;
+  assign weight_cube_o = (state_q == StateSend) ? cube_q + 1'b1
+                       : (state_q == StatePick) ? cube_q : '0;
+
+  always_comb begin
+    quality_plane = record.quality_plane;
+    if (record.mode == ModeFixedQuality) begin
+      quality_plane = (record.quality_plane > PlaneWidth'(weight_i))
+                    ? record.quality_plane - PlaneWidth'(weight_i) : '0;
+    end
+  end
 
   // a stripe starts once its stream area is clear
   logic head_area;
@@ -133,7 +165,9 @@ module lmj_ctrl_dispatch #(
 
         StateShare: begin
           if (share_done) begin
-            cap_bytes_q <= (record.mode == ModeFixedRate) ? cap_bytes : '1;
+            for (int unsigned weight = 0; weight < Weights; weight++) begin
+              cap_bytes_q[weight] <= (record.mode == ModeFixedRate) ? cap_bytes[weight] : '1;
+            end
             state_q <= StateSetup;
           end
         end
@@ -158,8 +192,9 @@ module lmj_ctrl_dispatch #(
                 slot_addr: slot_addr_q,
                 slot_bytes: record.layout.slot_bytes,
                 mode: record.mode,
-                cap_bytes: cap_bytes_q,
-                quality_plane: record.quality_plane
+                cap_bytes: cap_bytes_q[weight_i],
+                quality_plane: quality_plane,
+                weight: weight_i
             };
             last_lane_q <= lane_pick;
             state_q <= StateSend;

@@ -16,6 +16,10 @@ module lmj_ctrl_records #(
     input  logic                               rec_write_i,
     input  lmj_pkg::tag_t                      rec_tag_i,
     input  lmj_pkg::stripe_rec_t               rec_i,
+    input  lmj_pkg::weight_table_t             weights_i,
+    input  logic                               weighted_i,
+    input  lmj_pkg::weight_caps_t              caps_i,
+    input  logic                               caps_done_i,
     input  logic                               flag_valid_i,
     input  lmj_pkg::tag_t                      flag_tag_i,
     input  lmj_pkg::stripe_flags_t             flag_set_i,
@@ -38,12 +42,20 @@ module lmj_ctrl_records #(
     input  logic                               ready_pop_i,
     output logic                               dropped_free_o,
     output logic                   [      1:0] last_drop_ends_o,
+    output logic                   [Slots-1:0] weighted_o,
+    output logic                   [Slots-1:0] caps_missing_o,
+    input  lmj_pkg::tag_t                      weight_tag_i,
+    input  logic    [lmj_pkg::CubeWidth-1:0]   weight_cube_i,
+    output lmj_pkg::weight_t                   weight_o,
+    input  lmj_pkg::weight_query_t             query_i,
+    output lmj_pkg::weight_t                   query_weight_o,
     output logic                               busy_o
 );
 
   import lmj_pkg::*;
 
   localparam int unsigned ReadyCountWidth = $clog2(Slots + 1);
+  localparam int unsigned Cubes = WeightRegs * 32 / WeightWidth;
 
   logic [Slots-1:0] tag_busy_q;
   logic [Buffers-1:0] buffer_busy_q;
@@ -58,6 +70,21 @@ module lmj_ctrl_records #(
   assign drop_done = coef_done_i.valid
                    && (done_record.flags.dropped || (drop_i.valid && drop_i.tag == coef_done_i.tag));
 
+  // Ingest's copy of the template may predate the caps, so the caps of every record come from
+  // here. A record written before the caps unit finishes takes them when it does.
+  logic caps_ready_q;
+  logic caps_ready;
+  logic [Slots-1:0] caps_waiting_q;
+  logic [Slots-1:0] caps_missing_q;
+  stripe_rec_t written_record;
+
+  assign caps_ready = caps_ready_q || caps_done_i;
+
+  always_comb begin
+    written_record = rec_i;
+    written_record.weight_caps = caps_ready ? caps_i : '0;
+  end
+
   // record table
   stripe_rec_t [Slots-1:0] records_d;
   logic [Slots-1:0] tag_free;
@@ -65,8 +92,11 @@ module lmj_ctrl_records #(
   always_comb begin
     for (int unsigned slot = 0; slot < Slots; slot++) begin
       records_d[slot] = records_q[slot];
+      if (caps_done_i && caps_waiting_q[slot]) begin
+        records_d[slot].weight_caps = caps_i;
+      end
       if (rec_write_i && rec_tag_i == tag_t'(slot)) begin
-        records_d[slot] = rec_i;
+        records_d[slot] = written_record;
       end
       if (flag_valid_i && flag_tag_i == tag_t'(slot)) begin
         records_d[slot].flags = records_d[slot].flags | flag_set_i;
@@ -146,6 +176,62 @@ module lmj_ctrl_records #(
       buffer_busy_q <= buffer_busy_d;
       area_busy_q <= area_busy_d;
       records_q <= records_d;
+    end
+  end
+
+  // caps of the job, and the records still waiting for them
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      caps_ready_q <= 1'b0;
+      caps_waiting_q <= '0;
+      caps_missing_q <= '0;
+    end else if (clear_i) begin
+      caps_ready_q <= caps_ready;
+      caps_waiting_q <= '0;
+      caps_missing_q <= '0;
+    end else begin
+      caps_ready_q <= caps_ready && !job_start_i;
+      for (int unsigned slot = 0; slot < Slots; slot++) begin
+        if (rec_write_i && rec_tag_i == tag_t'(slot)) begin
+          caps_waiting_q[slot] <= !caps_ready && !job_start_i;
+          caps_missing_q[slot] <= !caps_ready;
+        end else begin
+          caps_waiting_q[slot] <= caps_waiting_q[slot] && !caps_done_i && !job_start_i;
+          caps_missing_q[slot] <= caps_missing_q[slot] && !(caps_done_i && caps_waiting_q[slot]);
+        end
+      end
+    end
+  end
+
+  // Priority bank, one copy of the job's table per record slot. Flops rather than a RAM, because
+  // both read ports must answer in the next clock and the bank is only 4,096 bits.
+  typedef logic [Cubes-1:0][WeightWidth-1:0] bank_row_t;
+
+  bank_row_t [Slots-1:0] bank_q;
+  logic [Slots-1:0] weighted_q;
+  weight_t weight_q;
+  weight_t query_weight_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      bank_q <= '0;
+      weighted_q <= '0;
+    end else if (clear_i) begin
+      bank_q <= '0;
+      weighted_q <= '0;
+    end else if (rec_write_i) begin
+      bank_q[rec_tag_i] <= bank_row_t'(weights_i);
+      weighted_q[rec_tag_i] <= weighted_i;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      weight_q <= '0;
+      query_weight_q <= '0;
+    end else begin
+      weight_q <= bank_q[weight_tag_i][weight_cube_i];
+      query_weight_q <= bank_q[query_i.tag][query_i.cube];
     end
   end
 
@@ -294,13 +380,17 @@ module lmj_ctrl_records #(
   always_comb begin
     records_o = records_q;
     if (rec_write_i) begin
-      records_o[rec_tag_i] = rec_i;
+      records_o[rec_tag_i] = written_record;
     end
   end
   assign area_busy_o = area_busy_q;
   assign dropped_free_o = drop_done;
   assign last_drop_ends_o = last_drop_ends[1:0];
   assign busy_o = (tag_busy_q != '0) || (ready_count != '0);
+  assign weighted_o = weighted_q;
+  assign caps_missing_o = caps_missing_q;
+  assign weight_o = weight_q;
+  assign query_weight_o = query_weight_q;
 
   logic unused_record;
   assign unused_record = ^done_record;

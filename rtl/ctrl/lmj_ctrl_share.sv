@@ -1,13 +1,16 @@
-module lmj_ctrl_share (
-    input  logic                               clk_i,
-    input  logic                               rst_ni,
-    input  logic                               start_i,
-    input  logic [   lmj_pkg::LengthWidth-1:0] budget_i,
-    input  logic [lmj_pkg::BandCountWidth-1:0] bands_i,
-    input  logic [                        7:0] cap_i,
-    output logic                               busy_o,
-    output logic                               done_o,
-    output logic [   lmj_pkg::LengthWidth-1:0] cap_bytes_o
+module lmj_ctrl_share #(
+    parameter int unsigned Caps = 1,
+    parameter int unsigned CapWidth = 8
+) (
+    input  logic                                                         clk_i,
+    input  logic                                                         rst_ni,
+    input  logic                                                         start_i,
+    input  logic [   lmj_pkg::LengthWidth-1:0]                           budget_i,
+    input  logic [lmj_pkg::BandCountWidth-1:0]                           bands_i,
+    input  logic [                   Caps-1:0][            CapWidth-1:0] cap_i,
+    output logic                                                         busy_o,
+    output logic                                                         done_o,
+    output logic [                   Caps-1:0][lmj_pkg::LengthWidth-1:0] cap_bytes_o
 );
 
   import lmj_pkg::*;
@@ -16,7 +19,6 @@ module lmj_ctrl_share (
   localparam int unsigned DividendWidth = LengthWidth - SegmentShift;
   localparam int unsigned DivisorWidth = BandCountWidth - SegmentShift;
   localparam int unsigned RemainderWidth = DivisorWidth + 1;
-  localparam int unsigned CapWidth = 8;
   localparam int unsigned ProductWidth = LengthWidth + CapWidth;
   localparam int unsigned StepWidth = 5;
   localparam logic [LengthWidth-1:0] OverheadBytes = PacketOverheadBytes;
@@ -34,11 +36,11 @@ module lmj_ctrl_share (
   logic [DividendWidth-1:0] quotient_q;
   logic [RemainderWidth-1:0] remainder_q;
   logic [DivisorWidth-1:0] divisor_q;
-  logic [CapWidth-1:0] cap_q;
+  logic [Caps-1:0][CapWidth-1:0] cap_q;
   logic [LengthWidth-1:0] share;
   logic [LengthWidth-1:0] limit_q;
-  logic [ProductWidth-1:0] product_q;
-  logic [LengthWidth-1:0] cap_bytes_q;
+  logic [Caps-1:0][ProductWidth-1:0] product_q;
+  logic [Caps-1:0][LengthWidth-1:0] cap_bytes_q;
   logic done_q;
 
   // one quotient bit a clock, divisor B/16 from 1 to 16
@@ -49,10 +51,17 @@ module lmj_ctrl_share (
   assign trial_fits = (trial >= RemainderWidth'(divisor_q)) && (divisor_q != '0);
   assign share = LengthWidth'({quotient_q[DividendWidth-1:SegmentShift], {SegmentShift{1'b0}}});
 
-  // cap product, one cap bit a clock
-  logic [ProductWidth-1:0] addend;
+  // cap products, one bit of every cap a clock
+  logic [ProductWidth-1:0] shifted_limit;
+  logic [Caps-1:0][ProductWidth-1:0] addend;
 
-  assign addend = cap_q[0] ? (ProductWidth'(limit_q) << step_q) : '0;
+  assign shifted_limit = ProductWidth'(limit_q) << step_q;
+
+  always_comb begin
+    for (int unsigned index = 0; index < Caps; index++) begin
+      addend[index] = cap_q[index][0] ? shifted_limit : '0;
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -97,8 +106,10 @@ module lmj_ctrl_share (
         end
 
         StateMultiply: begin
-          product_q <= product_q + addend;
-          cap_q <= cap_q >> 1;
+          for (int unsigned index = 0; index < Caps; index++) begin
+            product_q[index] <= product_q[index] + addend[index];
+            cap_q[index] <= cap_q[index] >> 1;
+          end
           step_q <= step_q + 1'b1;
           if (step_q == StepWidth'(CapWidth - 1)) begin
             state_q <= StateCap;
@@ -106,9 +117,11 @@ module lmj_ctrl_share (
         end
 
         StateCap: begin
-          cap_bytes_q <= (product_q[ProductWidth-1:LengthWidth+2] != '0) ? '1
-                       : product_q[LengthWidth+1:2];
-          done_q <= 1'b1;
+          for (int unsigned index = 0; index < Caps; index++) begin
+            cap_bytes_q[index] <= (product_q[index][ProductWidth-1:LengthWidth+2] != '0) ? '1
+                                : product_q[index][LengthWidth+1:2];
+          end
+          done_q  <= 1'b1;
           state_q <= StateIdle;
         end
 
