@@ -87,6 +87,8 @@ module tb;
   logic sample_replaced;
   map_req_t map_req;
   map_rsp_t map_rsp = '0;
+  weight_query_t weight_query;
+  weight_t weight_answer;
 
   lmj_control #(
       .Cfg(Cfg)
@@ -168,7 +170,9 @@ module tb;
       .desc_error_tag_i     (desc_error_tag),
       .packetizer_idle_i    (packetizer_idle),
       .map_req_o            (map_req),
-      .map_rsp_i            (map_rsp)
+      .map_rsp_i            (map_rsp),
+      .weight_query_i       (weight_query),
+      .weight_o             (weight_answer)
   );
 
   // share unit alone, against the reference
@@ -307,7 +311,23 @@ module tb;
       '{12'h09c, 32'd0, 32'h0, 0},
       '{12'h0a0, 32'd0, 32'h0, 0},
       '{12'h0a4, 32'd0, 32'h0, 0},
-      '{12'h0a8, 32'd0, 32'h0000_0fff, 1}
+      '{12'h0a8, 32'd0, 32'h0000_0fff, 1},
+      '{12'h0b0, 32'd0, 32'hffff_ffff, 1},
+      '{12'h0b4, 32'd0, 32'hffff_ffff, 1},
+      '{12'h0b8, 32'd0, 32'hffff_ffff, 1},
+      '{12'h0bc, 32'd0, 32'hffff_ffff, 1},
+      '{12'h0c0, 32'd0, 32'hffff_ffff, 1},
+      '{12'h0c4, 32'd0, 32'hffff_ffff, 1},
+      '{12'h0c8, 32'd0, 32'hffff_ffff, 1},
+      '{12'h0cc, 32'd0, 32'hffff_ffff, 1},
+      '{12'h0d0, 32'd0, 32'hffff_ffff, 1},
+      '{12'h0d4, 32'd0, 32'hffff_ffff, 1},
+      '{12'h0d8, 32'd0, 32'hffff_ffff, 1},
+      '{12'h0dc, 32'd0, 32'hffff_ffff, 1},
+      '{12'h0e0, 32'd0, 32'hffff_ffff, 1},
+      '{12'h0e4, 32'd0, 32'hffff_ffff, 1},
+      '{12'h0e8, 32'd0, 32'hffff_ffff, 1},
+      '{12'h0ec, 32'd0, 32'hffff_ffff, 1}
   };
 
   task automatic expect_start(input bit accepted, input string what, input logic [7:0] reason = 8'd6);
@@ -524,7 +544,7 @@ module tb;
     logic [1:0] buffers[$];
     tag_t tag;
     logic [1:0] buffer;
-    static logic [11:0] holes[6] = '{12'h0b0, 12'h0b4, 12'h100, 12'hffc, 12'h002, 12'h011};
+    static logic [11:0] holes[6] = '{12'h0f0, 12'h0f4, 12'h100, 12'hffc, 12'h002, 12'h011};
 
     if (!$value$plusargs("seed=%d", seed)) seed = 1;
     rng = new(seed);
@@ -584,6 +604,7 @@ module tb;
     share_budget = '0;
     share_bands = '0;
     share_cap = '0;
+    weight_query = '0;
 
     // pready stays low in reset
     rst_ni = 1'b0;
