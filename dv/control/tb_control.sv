@@ -196,6 +196,53 @@ module tb;
       .cap_bytes_o  (share_cap_bytes)
   );
 
+  // priority caps unit alone
+  logic caps_clear;
+  logic caps_start;
+  weight_table_t caps_table;
+  logic [8:0] caps_bands;
+  logic [7:0] caps_cap;
+  logic caps_busy;
+  logic caps_done;
+  weight_caps_t caps_result;
+
+  lmj_ctrl_weight_caps u_caps (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .clear_i(caps_clear),
+      .start_i(caps_start),
+      .table_i(caps_table),
+      .bands_i(caps_bands),
+      .cap_i  (caps_cap),
+      .busy_o (caps_busy),
+      .done_o (caps_done),
+      .caps_o (caps_result)
+  );
+
+  // share unit with the four eleven-bit caps of dispatch
+  logic wide_start;
+  logic [31:0] wide_budget;
+  logic [8:0] wide_bands;
+  weight_caps_t wide_caps;
+  logic wide_busy;
+  logic wide_done;
+  logic [Weights-1:0][31:0] wide_cap_bytes;
+
+  lmj_ctrl_share #(
+      .Caps    (Weights),
+      .CapWidth(WeightCapWidth)
+  ) u_share_wide (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .start_i    (wide_start),
+      .budget_i   (wide_budget),
+      .bands_i    (wide_bands),
+      .cap_i      (wide_caps),
+      .busy_o     (wide_busy),
+      .done_o     (wide_done),
+      .cap_bytes_o(wide_cap_bytes)
+  );
+
   int unsigned passed = 0;
   int unsigned failed = 0;
   generator rng;
@@ -536,6 +583,201 @@ module tb;
     product = (longint'(cap) * longint'(limit)) / 4;
     return (product > 64'hffff_ffff) ? 64'hffff_ffff : product;
   endfunction
+
+  // priorities from the interface chapter: cube c = 16k + j in bits 2j+1:2j of register k
+  function automatic int unsigned table_weight(input weight_table_t table_value,
+                                               input int unsigned cube);
+    return int'(table_value[cube/16][2*(cube%16)+:2]);
+  endfunction
+
+  function automatic weight_caps_t reference_caps(input weight_table_t table_value,
+                                                  input int unsigned bands,
+                                                  input int unsigned cap);
+    int unsigned sum;
+    weight_caps_t caps;
+    sum = 0;
+    for (int unsigned cube = 0; cube < bands; cube++) sum += 1 << table_weight(table_value, cube);
+    for (int unsigned weight = 0; weight < Weights; weight++) begin
+      caps[weight] = 11'((cap * (1 << weight) * bands) / sum);
+    end
+    return caps;
+  endfunction
+
+  function automatic weight_table_t random_table(input int unsigned kind);
+    weight_table_t table_value;
+    int unsigned cube;
+    table_value = '0;
+    case (kind)
+      0: table_value = '0;
+      1: table_value = '1;
+      2: foreach (table_value[segment]) table_value[segment] = rng.next();
+      3: begin
+        cube = rng.below(256);
+        table_value[cube/16][2*(cube%16)+:2] = 2'd3;
+      end
+      default: begin
+        foreach (table_value[segment]) table_value[segment] = rng.next() & rng.next() & rng.next();
+      end
+    endcase
+    return table_value;
+  endfunction
+
+  task automatic write_table(input weight_table_t table_value);
+    for (int unsigned segment = 0; segment < 16; segment++) begin
+      write_reg(12'h0b0 + 12'(4 * segment), table_value[segment]);
+    end
+  endtask
+
+  // a stripe recorded from the job context, as ingest records it
+  task automatic start_job_stripe(input int unsigned stripe, input bit last, output tag_t tag,
+                                  output logic [1:0] buffer);
+    stripe_rec_t record;
+    while (!grant) @(posedge clk_i);
+    tag = grant_tag;
+    buffer = grant_buffer;
+    take <= 1'b1;
+    @(posedge clk_i);
+    take <= 1'b0;
+    record = job_rec;
+    record.stripe = 16'(stripe);
+    record.last_stripe = last;
+    record.coef_buffer = buffer;
+    record.stream_area = stripe[0];
+    rec_write <= 1'b1;
+    rec_tag <= tag;
+    rec <= record;
+    @(posedge clk_i);
+    rec_write <= 1'b0;
+  endtask
+
+  function automatic int unsigned jobs_of(input tag_t tag);
+    int unsigned count;
+    count = 0;
+    foreach (jobs_seen[index]) if (jobs_seen[index].tag == tag) count++;
+    return count;
+  endfunction
+
+  // A stripe's coefficients end, its cubes go out, and its last packet frees slot and area. The
+  // transform of a stripe takes far longer than the caps, so its end comes at least 30 clocks
+  // after its record.
+  task automatic dispatch_stripe(input tag_t tag, input logic [1:0] buffer,
+                                 input int unsigned bands, input bit job_end);
+    int unsigned clocks;
+    repeat (30) @(posedge clk_i);
+    finish_coefficients(tag);
+    clocks = 0;
+    while (jobs_of(tag) < bands && clocks < 20 * bands + 500) begin
+      @(posedge clk_i);
+      lane_free = (lane_free == 0) ? 4'b1111 : 4'b0000;
+      clocks++;
+    end
+    lane_free = 4'b1111;
+    release_coefficients(buffer);
+    publish <= 1'b1;
+    publish_tag <= tag;
+    publish_stripe_end <= 1'b1;
+    publish_job_end <= job_end;
+    @(posedge clk_i);
+    publish <= 1'b0;
+    publish_stripe_end <= 1'b0;
+    publish_job_end <= 1'b0;
+    @(posedge clk_i);
+  endtask
+
+  // every cube job of a stripe against its record, table and caps
+  task automatic check_cube_jobs(input tag_t tag, input stripe_rec_t record,
+                                 input weight_table_t table_value, input weight_caps_t caps,
+                                 input string what);
+    int unsigned count;
+    int unsigned order_errors;
+    int unsigned weight_errors;
+    int unsigned cap_errors;
+    int unsigned plane_errors;
+    string first_error;
+    count = 0;
+    order_errors = 0;
+    weight_errors = 0;
+    cap_errors = 0;
+    plane_errors = 0;
+    first_error = "";
+    foreach (jobs_seen[index]) begin
+      cube_job_t seen;
+      int unsigned weight;
+      logic [31:0] want_cap;
+      logic [4:0] want_plane;
+      seen = jobs_seen[index];
+      if (seen.tag != tag) continue;
+      if (32'(seen.cube) != count) order_errors++;
+      weight = table_weight(table_value, 32'(seen.cube));
+      want_cap = (record.mode == ModeFixedRate)
+               ? 32'(reference_cap(record.budget, record.bands, caps[weight])) : '1;
+      want_plane = record.quality_plane;
+      if (record.mode == ModeFixedQuality) begin
+        want_plane = (int'(record.quality_plane) > weight) ? record.quality_plane - 5'(weight) : '0;
+      end
+      if (seen.weight != 2'(weight)) weight_errors++;
+      if (seen.cap_bytes != want_cap) cap_errors++;
+      if (seen.quality_plane != want_plane) plane_errors++;
+      if (first_error == "" && (seen.weight != 2'(weight) || seen.cap_bytes != want_cap
+                                || seen.quality_plane != want_plane)) begin
+        first_error = $sformatf(
+            "cube %0d: weight %0d cap %0d plane %0d, expected %0d, %0d, %0d",
+            seen.cube,
+            seen.weight,
+            seen.cap_bytes,
+            seen.quality_plane,
+            weight,
+            want_cap,
+            want_plane
+        );
+      end
+      count++;
+    end
+    check(count == 32'(record.bands) && order_errors == 0, $sformatf(
+          "%s: %0d cube jobs in cube order, expected %0d", what, count, record.bands));
+    check(weight_errors == 0, $sformatf("%s: %0d cube jobs with another priority %s", what,
+                                        weight_errors, first_error));
+    check(cap_errors == 0, $sformatf("%s: %0d cube jobs with another cap %s", what, cap_errors,
+                                     first_error));
+    check(plane_errors == 0, $sformatf("%s: %0d cube jobs with another quality plane %s", what,
+                                       plane_errors, first_error));
+  endtask
+
+  // Packetizer queries, one a clock. The answer in the next clock must be the bank's w of the
+  // cube asked for.
+  task automatic check_queries(input tag_t tag, input weight_table_t table_value,
+                               input string what);
+    int unsigned errors;
+    int unsigned want;
+    string first_error;
+    errors = 0;
+    first_error = "";
+    @(negedge clk_i);
+    for (int unsigned cube = 0; cube <= 256; cube++) begin
+      if (cube > 0) begin
+        want = table_weight(table_value, cube - 1);
+        if (weight_answer !== 2'(want)) begin
+          if (errors == 0) first_error = $sformatf(
+              "cube %0d answered %0d, expected %0d", cube - 1, weight_answer, want);
+          errors++;
+        end
+      end
+      weight_query = '{tag: tag, cube: 8'(cube)};
+      @(negedge clk_i);
+    end
+    weight_query = '0;
+    caps_clear = 1'b0;
+    caps_start = 1'b0;
+    caps_table = '0;
+    caps_bands = '0;
+    caps_cap = '0;
+    wide_start = 1'b0;
+    wide_budget = '0;
+    wide_bands = '0;
+    wide_caps = '0;
+    check(errors == 0, $sformatf("%s: %0d of 256 priority queries answered wrong %s", what,
+                                 errors, first_error));
+  endtask
 
   initial begin
     logic [31:0] value;
@@ -1808,6 +2050,403 @@ module tb;
       check(!records[later_tag].badpix, "record of the later job without bit 24");
       check(records[badpix_tag].badpix, "earlier record keeps bit 24");
       pulse_abort_and_drain();
+    end
+
+    // priority caps unit against the rule, for tables, band counts and caps at their edges
+    begin
+      int unsigned band_choices[3];
+      int unsigned cap_choices[4];
+      int unsigned trial;
+      int unsigned clocks;
+      int unsigned done_pulses;
+      int unsigned first_clocks;
+      int unsigned clock_errors;
+      int unsigned sum_errors;
+      int unsigned bands;
+      int unsigned cap;
+      weight_table_t table_value;
+      weight_caps_t want;
+      weight_caps_t held;
+      first_clocks = 0;
+      clock_errors = 0;
+      sum_errors = 0;
+      trial = 0;
+      for (int unsigned kind = 0; kind < 5; kind++) begin
+        band_choices = '{16, 256, 16 * (1 + rng.below(16))};
+        foreach (band_choices[band_index]) begin
+          cap_choices = '{0, 1, 255, rng.below(256)};
+          foreach (cap_choices[cap_index]) begin
+            for (int unsigned repeat_index = 0; repeat_index < ((kind >= 2) ? 4 : 1);
+                 repeat_index++) begin
+              table_value = random_table(kind);
+              bands = band_choices[band_index];
+              cap = cap_choices[cap_index];
+              want = reference_caps(table_value, bands, cap);
+              @(negedge clk_i);
+              caps_table = table_value;
+              caps_bands = 9'(bands);
+              caps_cap = 8'(cap);
+              caps_start = 1'b1;
+              @(negedge clk_i);
+              caps_start = 1'b0;
+              caps_table = ~table_value;
+              caps_bands = 9'(rng.next());
+              caps_cap = 8'(rng.next());
+              clocks = 1;
+              done_pulses = 0;
+              while (!caps_done && clocks < 200) begin
+                @(negedge clk_i);
+                clocks++;
+              end
+              if (first_clocks == 0) first_clocks = clocks;
+              if (clocks != first_clocks) clock_errors++;
+              check(caps_done && caps_result == want, $sformatf(
+                    "caps of table kind %0d, %0d bands, cap %0d: %0d %0d %0d %0d, expected %0d %0d %0d %0d",
+                    kind, bands, cap, caps_result[0], caps_result[1], caps_result[2],
+                    caps_result[3], want[0], want[1], want[2], want[3]));
+              // the caps of a stripe's cubes never add up to more than B x cube_cap
+              begin
+                int unsigned total;
+                total = 0;
+                for (int unsigned cube = 0; cube < bands; cube++) begin
+                  total += 32'(caps_result[table_weight(table_value, cube)]);
+                end
+                if (total > bands * cap) sum_errors++;
+              end
+              held = caps_result;
+              repeat (3) begin
+                @(negedge clk_i);
+                if (caps_done) done_pulses++;
+              end
+              check(done_pulses == 0 && !caps_busy && caps_result == held,
+                    "caps done for one clock, the caps held after it");
+              trial++;
+            end
+          end
+        end
+      end
+      check(clock_errors == 0 && first_clocks == 23, $sformatf(
+            "caps done 23 clocks after start in every trial, first %0d, %0d other counts",
+            first_clocks, clock_errors));
+      check(sum_errors == 0, $sformatf("%0d tables whose caps add up past B x cube_cap",
+                                       sum_errors));
+      $display("priority caps: %0d trials, done %0d clocks after start", trial, first_clocks);
+
+      // a start while busy restarts the unit with the new table
+      table_value = random_table(2);
+      want = reference_caps(table_value, 128, 200);
+      @(negedge clk_i);
+      caps_table = random_table(1);
+      caps_bands = 9'd64;
+      caps_cap = 8'd17;
+      caps_start = 1'b1;
+      @(negedge clk_i);
+      caps_start = 1'b0;
+      repeat (7) @(negedge clk_i);
+      caps_table = table_value;
+      caps_bands = 9'd128;
+      caps_cap = 8'd200;
+      caps_start = 1'b1;
+      @(negedge clk_i);
+      caps_start = 1'b0;
+      clocks = 1;
+      done_pulses = 0;
+      repeat (40) begin
+        if (caps_done) begin
+          done_pulses++;
+          if (done_pulses == 1) first_clocks = clocks;
+          check(caps_result == want, "caps of the second start after a restart");
+        end
+        @(negedge clk_i);
+        clocks++;
+      end
+      check(done_pulses == 1 && first_clocks == 23, $sformatf(
+            "one done, 23 clocks after the second start: %0d pulses, first after %0d",
+            done_pulses, first_clocks));
+
+      // clear while busy: back to idle, no done, the caps held
+      held = caps_result;
+      caps_table = random_table(2);
+      caps_bands = 9'd256;
+      caps_cap = 8'd99;
+      caps_start = 1'b1;
+      @(negedge clk_i);
+      caps_start = 1'b0;
+      repeat (10) @(negedge clk_i);
+      check(caps_busy, "caps unit busy before the clear");
+      caps_clear = 1'b1;
+      @(negedge clk_i);
+      caps_clear = 1'b0;
+      done_pulses = 0;
+      repeat (40) begin
+        if (caps_done || caps_busy) done_pulses++;
+        @(negedge clk_i);
+      end
+      check(done_pulses == 0 && caps_result == held, "clear stops the caps unit, caps held");
+    end
+
+    // the share unit with four eleven-bit caps against the reference
+    for (int unsigned trial = 0; trial < 600; trial++) begin
+      int unsigned budget;
+      int unsigned bands;
+      weight_caps_t caps;
+      bit ok;
+      case (trial % 3)
+        0: budget = rng.next();
+        1: budget = 32'hffff_ffff - rng.below(1 << 12);
+        default: budget = rng.below(1 << 20);
+      endcase
+      bands = 16 * (1 + rng.below(16));
+      foreach (caps[index]) caps[index] = (trial % 5 == 0) ? 11'h7ff : 11'(rng.below(2048));
+      wide_budget <= budget;
+      wide_bands <= 9'(bands);
+      wide_caps <= caps;
+      wide_start <= 1'b1;
+      @(posedge clk_i);
+      wide_start <= 1'b0;
+      @(posedge clk_i);
+      while (!wide_done) @(posedge clk_i);
+      ok = 1'b1;
+      foreach (caps[index]) begin
+        if (wide_cap_bytes[index] != 32'(reference_cap(budget, bands, caps[index]))) ok = 1'b0;
+      end
+      check(ok, $sformatf("four caps of a share of %0d over %0d bands", budget, bands));
+    end
+
+    // Priorities through control. Job A starts, its first stripe is recorded before the caps are
+    // done, and the registers are rewritten for job B before that stripe and another of job A
+    // are dispatched. Job B starts while job A's first stripe waits for its coefficients.
+    begin
+      weight_table_t table_a;
+      weight_table_t table_b;
+      weight_caps_t caps_a;
+      weight_caps_t caps_b;
+      stripe_rec_t record_a;
+      stripe_rec_t record_b;
+      tag_t tag_a0;
+      tag_t tag_a1;
+      tag_t tag_b0;
+      logic [1:0] buffer_a0;
+      logic [1:0] buffer_a1;
+      logic [1:0] buffer_b0;
+      int unsigned write_clock;
+      int unsigned done_clock;
+      int unsigned clock_count;
+
+      lane_free = 4'b1111;
+      jobs_seen.delete();
+      table_a = random_table(2);
+      table_b = random_table(4);
+      write_reg(12'h010, 32'd64);
+      write_reg(12'h014, 32'h00c8_0001);
+      write_reg(12'h01c, 32'd64 * 3000);
+      write_reg(12'h018, 32'd2);
+      write_reg(12'h02c, 32'h0008_0000);
+      write_reg(12'h034, 32'h0010_0000);
+      write_reg(12'h044, 32'd64);
+      write_table(table_a);
+      caps_a = reference_caps(table_a, 64, 200);
+      caps_b = reference_caps(table_b, 64, 200);
+      clock_count = 0;
+      write_clock = 0;
+      done_clock = 0;
+      fork
+        write_reg(12'h008, 32'h1);
+        begin
+          while (!job_start) @(posedge clk_i);
+          start_job_stripe(0, 1'b0, tag_a0, buffer_a0);
+        end
+        begin
+          while (!job_start) @(posedge clk_i);
+          while (done_clock == 0 && clock_count < 100) begin
+            @(negedge clk_i);
+            clock_count++;
+            if (write_clock == 0 && records[tag_a0].valid && dut.u_records.rec_write_i == 1'b0
+                && dut.u_records.records_q[tag_a0].valid)
+              write_clock = clock_count;
+            if (dut.caps_done) done_clock = clock_count;
+          end
+        end
+      join
+      check(write_clock != 0 && done_clock > write_clock, $sformatf(
+            "first stripe recorded before the caps are done, clocks %0d and %0d", write_clock,
+            done_clock));
+      check(job_rec.mode == ModeFixedRate && job_rec.cube_cap == 200 && job_rec.bands == 64,
+            "job with priorities started");
+      repeat (2) @(posedge clk_i);
+      record_a = records[tag_a0];
+      check(record_a.weight_caps == caps_a && !dut.caps_missing[tag_a0], $sformatf(
+            "early record takes the caps when they are done: %0d %0d %0d %0d",
+            record_a.weight_caps[0], record_a.weight_caps[1], record_a.weight_caps[2],
+            record_a.weight_caps[3]));
+
+      // registers written after START leave job A alone
+      write_table(table_b);
+      start_job_stripe(1, 1'b1, tag_a1, buffer_a1);
+      check(records[tag_a1].weight_caps == caps_a && !dut.caps_missing[tag_a1],
+            "record written after the caps carries them at once");
+      check_queries(tag_a0, table_a, "job A, first stripe");
+      check_queries(tag_a1, table_a, "job A, second stripe after the registers changed");
+
+      // job B starts while both stripes of job A wait
+      write_reg(12'h014, 32'h00c8_0002 | 32'h0000_0400);
+      write_reg(12'h010, 32'd64);
+      expect_start(1'b1, "job B with another table and fixed quality");
+      repeat (30) @(posedge clk_i);
+      start_job_stripe(0, 1'b1, tag_b0, buffer_b0);
+      record_b = records[tag_b0];
+      check(record_b.weight_caps == caps_b, "job B's record carries job B's caps");
+      check_queries(tag_a0, table_a, "job A's first stripe after job B started");
+      check_queries(tag_b0, table_b, "job B's stripe");
+
+      dispatch_stripe(tag_a0, buffer_a0, 64, 1'b0);
+      check_cube_jobs(tag_a0, record_a, table_a, caps_a, "job A, fixed rate, first stripe");
+      dispatch_stripe(tag_a1, buffer_a1, 64, 1'b1);
+      check_cube_jobs(tag_a1, records[tag_a1], table_a, caps_a, "job A, second stripe");
+      dispatch_stripe(tag_b0, buffer_b0, 64, 1'b1);
+      check_cube_jobs(tag_b0, record_b, table_b, caps_b, "job B, fixed quality plane 4");
+      jobs_seen.delete();
+
+      // quality plane 2 with every priority, lossless, and a fixed rate cap at all ones
+      begin
+        weight_table_t table_c;
+        weight_caps_t caps_c;
+        stripe_rec_t record_c;
+        tag_t tag_c;
+        logic [1:0] buffer_c;
+        table_c = random_table(2);
+        table_c[0] = 32'he4e4_e4e4;
+        write_table(table_c);
+        write_reg(12'h010, 32'd256);
+        write_reg(12'h014, 32'h0008_0202);
+        expect_start(1'b1, "fixed quality plane 2, 256 bands");
+        start_job_stripe(0, 1'b1, tag_c, buffer_c);
+        record_c = records[tag_c];
+        dispatch_stripe(tag_c, buffer_c, 256, 1'b1);
+        check_cube_jobs(tag_c, record_c, table_c, reference_caps(table_c, 256, 8),
+                        "fixed quality plane 2, planes clamped at 0");
+        jobs_seen.delete();
+
+        write_reg(12'h010, 32'd16);
+        write_reg(12'h014, 32'h0008_0300);
+        write_reg(12'h02c, 32'd409_600);
+        expect_start(1'b1, "lossless with priorities");
+        start_job_stripe(0, 1'b1, tag_c, buffer_c);
+        record_c = records[tag_c];
+        dispatch_stripe(tag_c, buffer_c, 16, 1'b1);
+        check_cube_jobs(tag_c, record_c, table_c, reference_caps(table_c, 16, 8),
+                        "lossless, caps all ones, plane unchanged");
+        jobs_seen.delete();
+
+        write_reg(12'h014, 32'h00ff_0001);
+        write_reg(12'h01c, 32'hffff_fff0);
+        write_reg(12'h02c, 32'h0008_0000);
+        caps_c = reference_caps(table_c, 16, 255);
+        expect_start(1'b1, "fixed rate, caps past 32 bits");
+        start_job_stripe(0, 1'b1, tag_c, buffer_c);
+        repeat (30) @(posedge clk_i);
+        record_c = records[tag_c];
+        check(record_c.weight_caps == caps_c, "caps of a cube cap of 255");
+        dispatch_stripe(tag_c, buffer_c, 16, 1'b1);
+        check_cube_jobs(tag_c, record_c, table_c, caps_c, "fixed rate, cap bytes saturated");
+        jobs_seen.delete();
+      end
+
+      // An all-zero table gives the cube jobs of a job without priorities: every cube takes
+      // priority 0, the record's cube_cap and the plane of JOB_MODE.
+      begin
+        weight_table_t zero_table;
+        stripe_rec_t record_zero;
+        tag_t tag_zero;
+        logic [1:0] buffer_zero;
+        bit same;
+        zero_table = '0;
+        write_table(zero_table);
+        write_reg(12'h010, 32'd48);
+        write_reg(12'h014, 32'h0023_0001);
+        write_reg(12'h01c, 32'd48 * 777);
+        expect_start(1'b1, "fixed rate with an all-zero table");
+        start_job_stripe(0, 1'b1, tag_zero, buffer_zero);
+        record_zero = records[tag_zero];
+        dispatch_stripe(tag_zero, buffer_zero, 48, 1'b1);
+        same = (jobs_seen.size() == 48);
+        foreach (jobs_seen[index]) begin
+          if (jobs_seen[index].weight != 0 || jobs_seen[index].cap_bytes
+              != 32'(reference_cap(48 * 777, 48, 35)))
+            same = 1'b0;
+        end
+        check(same, "all-zero table: priority 0 and the cap of cube_cap 35 in every cube job");
+        jobs_seen.delete();
+        write_reg(12'h014, 32'h0008_0d02);
+        expect_start(1'b1, "fixed quality with an all-zero table");
+        start_job_stripe(0, 1'b1, tag_zero, buffer_zero);
+        dispatch_stripe(tag_zero, buffer_zero, 48, 1'b1);
+        same = (jobs_seen.size() == 48);
+        foreach (jobs_seen[index]) begin
+          if (jobs_seen[index].weight != 0 || jobs_seen[index].quality_plane != 5'd13
+              || jobs_seen[index].cap_bytes != '1)
+            same = 1'b0;
+        end
+        check(same, "all-zero table: quality plane 13 in every cube job");
+        jobs_seen.delete();
+      end
+
+      // ABORT while the caps of a new job are pending and its stripe is recorded
+      begin
+        weight_table_t table_d;
+        tag_t tag_d;
+        logic [1:0] buffer_d;
+        int unsigned done_after;
+        bit bank_clear;
+        table_d = random_table(1);
+        write_table(table_d);
+        write_reg(12'h010, 32'd256);
+        write_reg(12'h014, 32'h00c8_0001);
+        write_reg(12'h01c, 32'd256 * 3000);
+        fork
+          write_reg(12'h008, 32'h1);
+          begin
+            while (!job_start) @(posedge clk_i);
+            start_job_stripe(0, 1'b0, tag_d, buffer_d);
+          end
+        join
+        @(negedge clk_i);
+        check(dut.caps_missing[tag_d] && dut.u_weight_caps.busy_o,
+              "record held with its caps pending");
+        fork
+          write_reg(12'h008, 32'h2);
+          begin
+            done_after = 0;
+            while (!dut.clear) begin
+              @(posedge clk_i);
+            end
+            repeat (40) begin
+              @(posedge clk_i);
+              if (dut.caps_done || dut.u_weight_caps.busy_o) done_after++;
+            end
+          end
+        join
+        check(done_after == 0, "no caps computed after the abort cleared the unit");
+        check(records == '0 && dut.caps_missing == '0, "records and pending caps cleared");
+        bank_clear = 1'b1;
+        for (int unsigned slot = 0; slot < Slots; slot++) begin
+          if (dut.u_records.bank_q[slot] != '0 || dut.weighted[slot]) bank_clear = 1'b0;
+        end
+        check(bank_clear, "priority bank cleared by the abort");
+        check_queries(tag_d, '0, "query of the aborted stripe's slot");
+
+        // the next job takes its own table and caps
+        table_d = random_table(2);
+        write_table(table_d);
+        expect_start(1'b1, "job after the abort");
+        repeat (30) @(posedge clk_i);
+        start_job_stripe(0, 1'b1, tag_d, buffer_d);
+        check(records[tag_d].weight_caps == reference_caps(table_d, 256, 200),
+              "caps of the job after the abort");
+        check_queries(tag_d, table_d, "stripe of the job after the abort");
+        pulse_abort_and_drain();
+        write_table('0);
+      end
     end
 
     expect_reg(12'h084, stripes_published, "stripes counted at their last packet");
