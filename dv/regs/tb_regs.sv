@@ -23,6 +23,11 @@ module tb;
     input int unsigned value,
     input int which
   );
+  import "DPI-C" function int unsigned tb_regs_priority(
+    input int which,
+    input int unsigned a,
+    input int unsigned b
+  );
   import "DPI-C" function int tb_regs_packets(
     input int unsigned engine_id,
     input int unsigned job_id,
@@ -131,12 +136,13 @@ module tb;
   end
 
   task automatic apb(input bit write, input logic [11:0] address, input logic [31:0] wdata,
-                     output logic [31:0] rdata, output logic error);
+                     output logic [31:0] rdata, output logic error,
+                     input logic [3:0] strobe = 4'hF);
     int unsigned waits;
     apb_req.paddr <= address;
     apb_req.pwrite <= write;
     apb_req.pwdata <= wdata;
-    apb_req.pstrb <= write ? 4'hF : 4'h0;
+    apb_req.pstrb <= write ? strobe : 4'h0;
     apb_req.psel <= 1'b1;
     apb_req.penable <= 1'b0;
     @(posedge clk_i);
@@ -624,6 +630,99 @@ module tb;
     observed.status.engine_idle = 1'b0;
   endtask
 
+  // CUBE_PRIORITY_0 to _15: whole words, reset 0, byte strobes, priorities placed by the header
+  task automatic check_priority();
+    logic [31:0] rdata;
+    logic [31:0] address;
+    logic [31:0] value;
+    logic [31:0] written[WeightRegs];
+    logic error;
+    bit fields_ok;
+    bit table_ok;
+    weight_table_t table_value;
+
+    expect_macro("LMJ_CUBE_PRIORITY_REGS", WeightRegs);
+    expect_macro("LMJ_PRIORITY_MAX", Weights - 1);
+    expect_macro("LMJ_HEADER_PRIORITY", 15);
+    for (int unsigned segment = 0; segment < WeightRegs; segment++) begin
+      address = tb_regs_priority(0, segment, 0);
+      check(address == 32'(AddrWeightFirst) + 4 * segment, $sformatf(
+            "LMJ_CUBE_PRIORITY(%0d) is %03x", segment, address));
+      apb(1'b0, address[11:0], '0, rdata, error);
+      check(!error && rdata == '0, $sformatf(
+            "CUBE_PRIORITY_%0d resets to 0, read %08x", segment, rdata));
+    end
+    check(tb_regs_priority(0, WeightRegs - 1, 0) == 32'(AddrWeightLast),
+          "LMJ_CUBE_PRIORITY of the last segment");
+    check(regs.weights == '0, "priority table 0 after reset");
+
+    // every bit stored, the job register table follows the bus
+    for (int unsigned segment = 0; segment < WeightRegs; segment++) begin
+      written[segment] = (32'h9E37_79B9 * (segment + 1)) ^ (32'h85EB_CA6B >> segment);
+      address = tb_regs_priority(0, segment, 0);
+      apb(1'b1, address[11:0], written[segment], rdata, error);
+      check(!error, $sformatf("write of CUBE_PRIORITY_%0d accepted", segment));
+    end
+    table_ok = 1'b1;
+    for (int unsigned segment = 0; segment < WeightRegs; segment++) begin
+      address = tb_regs_priority(0, segment, 0);
+      apb(1'b0, address[11:0], '0, rdata, error);
+      check(!error && rdata == written[segment], $sformatf(
+            "CUBE_PRIORITY_%0d read %08x, written %08x", segment, rdata, written[segment]));
+      if (regs.weights[segment] != written[segment]) table_ok = 1'b0;
+    end
+    check(table_ok, "every CUBE_PRIORITY register in its place of the table");
+
+    // byte strobes on every register
+    for (int unsigned segment = 0; segment < WeightRegs; segment++) begin
+      address = tb_regs_priority(0, segment, 0);
+      for (int unsigned strobe = 0; strobe < 16; strobe++) begin
+        logic [31:0] mask;
+        for (int unsigned lane = 0; lane < 4; lane++) mask[8*lane+:8] = {8{strobe[lane]}};
+        apb(1'b1, address[11:0], 32'h0, rdata, error);
+        apb(1'b1, address[11:0], 32'hA5C3_96F0, rdata, error, 4'(strobe));
+        check(!error, $sformatf("CUBE_PRIORITY_%0d write with strobes %x accepted", segment, strobe
+              ));
+        apb(1'b0, address[11:0], '0, rdata, error);
+        check(!error && rdata == (32'hA5C3_96F0 & mask), $sformatf(
+              "CUBE_PRIORITY_%0d with strobes %x read %08x", segment, strobe, rdata));
+      end
+    end
+
+    // cube c = 16k + j takes bits 2j+1:2j of register k
+    fields_ok   = 1'b1;
+    table_value = '0;
+    for (int unsigned segment = 0; segment < WeightRegs; segment++) begin
+      value = '0;
+      for (int unsigned column = 0; column < 16; column++) begin
+        int unsigned weight;
+        weight = (segment + 3 * column) % Weights;
+        if (tb_regs_priority(1, column, 0) != 2 * column) fields_ok = 1'b0;
+        value |= tb_regs_priority(2, column, weight);
+        table_value[segment][2*column+:WeightWidth] = WeightWidth'(weight);
+      end
+      for (int unsigned column = 0; column < 16; column++) begin
+        if (tb_regs_priority(3, value, column) != (segment + 3 * column) % Weights) begin
+          fields_ok = 1'b0;
+        end
+      end
+      address = tb_regs_priority(0, segment, 0);
+      apb(1'b1, address[11:0], value, rdata, error);
+    end
+    check(fields_ok, "LMJ_PRIORITY_SHIFT, _FIELD and _OF place every column's priority");
+    check(regs.weights == table_value, "priorities written through the header macros");
+    check(tb_regs_priority(2, 5, 7) == tb_regs_priority(2, 5, 3),
+          "LMJ_PRIORITY_FIELD keeps two bits of the priority");
+
+    // the address past the last register is not in the map
+    apb(1'b1, 12'(AddrWeightLast + 4), '1, rdata, error);
+    check(error, "write past CUBE_PRIORITY_15 refused");
+    for (int unsigned segment = 0; segment < WeightRegs; segment++) begin
+      address = tb_regs_priority(0, segment, 0);
+      apb(1'b1, address[11:0], '0, rdata, error);
+    end
+  endtask
+
   initial begin
     apb_req  = '0;
     observed = '0;
@@ -641,6 +740,7 @@ module tb;
     check_control_bits();
     check_error_log();
     check_badpix_map();
+    check_priority();
     check_packets();
     check(tb_regs_unasked() == 0, "every header macro of the table checked");
 

@@ -145,6 +145,9 @@ Macro macros[] = {
     LMJ_ENTRY(LMJ_TRAILER_FLAG_ECC_ERROR),
     LMJ_ENTRY(LMJ_TRAILER_FLAG_CUBE_LPDDR_ERROR),
     LMJ_ENTRY(LMJ_DESCRIPTOR_BYTES),
+    LMJ_ENTRY(LMJ_CUBE_PRIORITY_REGS),
+    LMJ_ENTRY(LMJ_PRIORITY_MAX),
+    LMJ_ENTRY(LMJ_HEADER_PRIORITY),
 };
 
 // the job that the model runs for the packet checks
@@ -217,6 +220,20 @@ uint32_t tb_regs_job_mode(uint32_t mode, uint32_t filter, uint32_t plane, uint32
 // 0 map word, 1 bit within the word
 uint32_t tb_regs_badpix(uint32_t band, uint32_t pixel, int which) {
   return which == 0 ? LMJ_BADPIX_WORD(band, pixel) : LMJ_BADPIX_BIT(pixel);
+}
+
+// 0 LMJ_CUBE_PRIORITY(a), 1 LMJ_PRIORITY_SHIFT(a), 2 LMJ_PRIORITY_FIELD(a, b), 3 LMJ_PRIORITY_OF(a, b)
+uint32_t tb_regs_priority(int which, uint32_t a, uint32_t b) {
+  switch (which) {
+    case 0:
+      return LMJ_CUBE_PRIORITY(a);
+    case 1:
+      return LMJ_PRIORITY_SHIFT(a);
+    case 2:
+      return LMJ_PRIORITY_FIELD(a, b);
+    default:
+      return LMJ_PRIORITY_OF(a, b);
+  }
 }
 
 // 0 reason, 1 stripe, 2 job
@@ -324,6 +341,7 @@ int tb_regs_packets(uint32_t engine_id, uint32_t job_id, int *passed) {
     check(packet[LMJ_HEADER_TOP_PLANES] == top_planes[index], name + ": header top plane count");
     check(packet[LMJ_HEADER_TOP_PLANES] <= kMaxPlanes, name + ": header top plane count in range");
     check(payload == 0 || packet[LMJ_HEADER_PASSES] != 0, name + ": header passes of a payload");
+    check(packet[LMJ_HEADER_PRIORITY] == 0, name + ": header priority of a job without priorities");
     check(get16(packet + LMJ_HEADER_BANDS) == kBands, name + ": header band count");
     check(descriptor.length == LMJ_PACKET_OVERHEAD_BYTES + ((payload + 15u) & ~15u),
           name + ": packet length from the payload length");
