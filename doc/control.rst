@@ -90,7 +90,10 @@ the layout of its own job. JOB_MODE bit 24 goes into the template's
 ``badpix`` field in the same way. Dispatch, the cube writer and the packetizer read
 the layout from the record of the stripe they work on, never from the
 registers, because a later job can start with another layout while earlier
-stripes are still coded or cut. A refused START sets STATUS bit 3,
+stripes are still coded or cut. The CUBE_PRIORITY table is copied in the same
+clock into a 512-bit register of the job context, and the priority caps unit
+starts on it (see Priority caps). CUBE_PRIORITY writes after START therefore
+change only the next job. A refused START sets STATUS bit 3,
 IRQ_STATUS bit 5 and logs reason 9 for a lossless job with the 9/7 filter,
 reason 10 for a data ring smaller than SLOT_BYTES when every other check
 passes, or reason 6 for any other refusal, with the JOB_ID register as the
@@ -125,7 +128,10 @@ ABORT raises ``abort_o`` for one clock. Control stops granting stripes and
 dispatching cubes, clears the job count and logs reason 7. At least four
 clocks later, once ingest, the transform, the cube path and the packetizer
 are all idle, it frees every record slot, coefficient buffer, stream area
-and lane promise, and sets IRQ_STATUS bit 1.
+and lane promise, and sets IRQ_STATUS bit 1. The same clock stops the
+priority caps unit and clears the priority bank and the record slots'
+pending caps, so a computation cut short gives no caps. The job context,
+its table included, stays until the next START.
 
 Stripe records and buffers
 --------------------------
@@ -167,6 +173,96 @@ a marker beat. A stripe closed by an overflow before its first beat has no
 tag, and its drop must come without one, or a last stripe so dropped would
 not end its job.
 
+Priority caps
+-------------
+
+In a fixed-rate job each cube of priority w has its own cap in quarter
+shares, cap_w = floor(cube_cap x 2^w x B / S), where S is the sum of 2^w over
+the B cubes of a stripe (algorithm chapter, "Region-of-interest priority").
+The four values depend only on the job, so ``lmj_ctrl_weight_caps`` computes
+them once after each accepted START, from the CUBE_PRIORITY registers,
+JOB_BANDS and the cube cap of JOB_MODE.
+
+In the start clock the unit sums 2^w over the 16 cubes of each segment and
+keeps the 16 segment sums. In the next clock it adds the sums of the first
+B/16 segments into S and forms the dividend cube_cap x B x 8. A restoring
+divider then takes one quotient bit a clock, 20 bits in all, and no divide
+operator is used. The quotient is floor(cube_cap x 8 x B / S), and cap_w is
+that quotient shifted right by 3 - w, because floor(floor(x) / n) equals
+floor(x / n) for an integer n. S lies between B and 8B, so every cap fits
+eleven bits (at most 2,040). ``done_o`` is high for one clock 23 clocks after
+``start_i``, with ``caps_o`` final in that clock. ``caps_o`` is held until the
+end of the next computation. A ``start_i`` while the unit is busy restarts it
+with the new inputs, and ``clear_i`` returns it to idle without a done pulse
+and with ``caps_o`` unchanged.
+
+.. list-table:: Priority caps unit ports
+   :header-rows: 1
+
+   * - Port
+     - Direction
+     - Description
+   * - clk_i, rst_ni
+     - in
+     - clock and asynchronous reset, active low
+   * - clear_i
+     - in
+     - back to idle, from control's drain end after ABORT
+   * - start_i
+     - in
+     - accepted START, samples ``table_i``, ``bands_i`` and ``cap_i``
+   * - table_i
+     - in
+     - ``weight_table_t``, the 16 CUBE_PRIORITY registers
+   * - bands_i
+     - in
+     - band count B, 16 to 256 in steps of 16
+   * - cap_i
+     - in
+     - cube cap, 8 bits
+   * - busy_o
+     - out
+     - a computation is running
+   * - done_o
+     - out
+     - one clock, ``caps_o`` final
+   * - caps_o
+     - out
+     - ``weight_caps_t``, cap_w for w = 0 to 3
+
+Control fills the ``weight_caps`` field of every stripe record itself, and
+the field of ``rec_i`` is ignored, because ingest copies the record template
+at the job start, before the caps are known. A record written once the
+caps are done takes them with the write. The first stripe can be recorded
+within the 23 clocks, so a record written earlier is marked as waiting and
+takes the caps in the clock of ``done_o``. A START while records wait leaves
+those records without caps, since only a stripe that was dropped can have
+been recorded so shortly before ingest turned idle. An assertion requires
+that dispatch never starts a stripe whose record still lacks its caps.
+
+Priority bank
+-------------
+
+Each record slot has a copy of its job's CUBE_PRIORITY table, so a later
+START never changes the priorities of a stripe in flight. The bank holds 8
+slots of 512 bits. It is written from the job context in the clock that
+ingest writes the stripe's record (``rec_write_i``), together with one bit
+that tells whether the table holds any priority other than 0. Cube
+c = 16k + j of a slot is at bits 2c + 1:2c of its row, which are bits
+2j + 1:2j of CUBE_PRIORITY_k. Reset and the drain end after ABORT clear the
+bank.
+
+The bank is built from flip-flops, not from a RAM. It holds only 4,096 bits,
+it needs two read ports that answer in the next clock besides its write port,
+and the platform's macros have one read port at most. Being flip-flops, the
+bank carries no SECDED, which the specification asks only of RAMs.
+
+Both read ports are registered, so each wide multiplexer ends in a flop.
+The dispatch port gives the priority of the cube that dispatch will send
+next. The packetizer's port takes ``weight_query_i`` (tag and cube) and
+returns the priority on ``weight_o`` in the next clock. Queries may come
+every clock.
+
 Cube dispatch
 -------------
 
@@ -174,17 +270,24 @@ Complete stripes are dispatched in the order of their ``coef_done_i``. A
 stripe starts when its stream area is free, that is when the previous
 stripe of the same area has published its last packet. At the start its tag
 is passed to the packetizer (``order_valid_o``), the area is marked busy and
-the cap is computed. Lossless and fixed-quality cubes carry ``cap_bytes`` of
+the caps are computed. Lossless and fixed-quality cubes carry ``cap_bytes`` of
 all ones.
 
 The share unit (``lmj_ctrl_share``) divides the budget by B with a
 restoring divider, one quotient bit a clock. Because B is a multiple of 16,
 it divides budget/16 by B/16, which is 1 to 16, so the quotient is exactly
 floor(budget / B). The share is this quotient rounded down to a multiple of
-16. The limit is the share less 48, or 0 when the share is under 48. The cap in bytes is floor(cube_cap x limit / 4), formed
-by shift and add over the eight cap bits and saturated to 32 bits. A result
-takes 38 clocks. Only dispatch uses the share unit, for the cap. Payload
-lengths come from the rate allocator.
+16. The limit is the share less 48, or 0 when the share is under 48. The
+cap in bytes of each priority is floor(cap_w x limit / 4), formed by shift
+and add over the eleven bits of cap_w, four products side by side, and
+saturated to 32 bits. A result takes 41 clocks. The unit takes the number of
+caps and their width as parameters (``Caps``, ``CapWidth``), 1 and 8 by
+default. Dispatch gives it the four ``weight_caps`` of the stripe's record,
+or the record's ``cube_cap`` for every priority when the stripe's table is
+all zeros, which is the same value (cap_w equals cube_cap when every cube has
+the same priority). A job without priorities therefore gives the cube jobs
+of release 1.0 without waiting on the caps unit. Only dispatch uses the share
+unit, for the caps. Payload lengths come from the rate allocator.
 
 Each cube goes to the loader as a ``cube_job_t`` naming a lane whose idle
 buffer is free (``lane_free_i``) and not yet promised. Lanes are taken round
@@ -197,6 +300,29 @@ slots of stream area 1 at STREAM_BASE + 256 x SLOT_BYTES (area 0 at
 STREAM_BASE). The addresses then advance by 40,960 bytes (coefficients) and SLOT_BYTES
 (slots) from cube to cube, so no multiplier is used. Every ``cube_job_t``
 carries the SLOT_BYTES of its own record.
+
+Every ``cube_job_t`` carries the priority w of its cube from the bank, in
+every mode. The other fields that depend on w are set as follows.
+
+.. list-table:: Cube job fields by mode
+   :header-rows: 1
+
+   * - Mode
+     - cap_bytes
+     - quality_plane
+   * - lossless
+     - all ones
+     - the record's quality plane
+   * - fixed rate
+     - the cap in bytes of priority w
+     - the record's quality plane
+   * - fixed quality
+     - all ones
+     - max(0, q - w), with q the record's quality plane
+
+Dispatch reads the bank one clock ahead, for cube 0 while the caps are
+computed and for the next cube while a cube job waits for its handshake, so
+the priority costs no clock per cube.
 
 .. list-table:: Control ports besides APB and the packetizer
    :header-rows: 1
@@ -303,6 +429,10 @@ carries the SLOT_BYTES of its own record.
    * - map_req_o, map_rsp_i
      - out, in
      - bad-pixel map access for BADPIX_DATA (``map_req_t``, ``map_rsp_t``)
+   * - weight_query_i, weight_o
+     - in, out
+     - the packetizer's priority query (``weight_query_t``), answered with
+       the bank's w of that tag and cube in the next clock
 
 Packetizer
 ----------
@@ -508,8 +638,9 @@ buffer while an earlier job holds all three, and for two jobs ending in one
 clock), the job end after a dropped last stripe, the layout of two stripes recorded before a START with another
 layout, which must keep their own cube and slot addresses, LPDDR errors
 logged with the job and stripe of the record named by each unit's event
-(and not logged for an untagged error response alone), and 3,000 cap
-results of the share unit against a reference. The packetizer
+(and not logged for an untagged error response alone), 3,000 cap
+results of the share unit against a reference, and 600 results of the
+share unit with four eleven-bit caps, at budgets up to 2^32 - 1. The packetizer
 testbench runs four lane models that report out of order, an LPDDR model
 with 40 to 300 clocks of read latency, and a mass memory that is not ready
 in a quarter of the clocks. A software model consumes both rings and checks
@@ -639,3 +770,29 @@ Errors of both rate allocator histograms in one clock must flag both
 stripes and count twice, and the even histogram's stripe is logged. It then
 checks the three counters after STAT_MASS_ERRORS, and their
 saturation at 2^32 - 1 from a forced value near it.
+
+The control testbench checks the priority caps unit against the rule,
+computed with division in the testbench, for tables of zeros, of threes,
+of random priorities, of a single 3 among zeros and of sparse priorities,
+each at 16, 256 and a random band count and at cube caps of 0, 1, 255 and a
+random value. Every result must come 23 clocks after the start, stay for
+one clock of ``done_o``, and the caps of a stripe's cubes must not add up to
+more than B x cube_cap. A start while busy must give one done with the
+second table's caps, and a clear while busy no done at all. Through control,
+a fixed-rate job has its first stripe recorded before its caps are done,
+and the record must take them at ``done_o``. The CUBE_PRIORITY registers
+are then rewritten, a second stripe is recorded, and a second job with the
+new table and fixed quality starts while both stripes wait. Every cube job
+of the three stripes must carry its own job's priority, cap in bytes and
+quality plane, and 256 packetizer queries per slot, one a clock, must answer
+from the table of the stripe's job. Further stripes check fixed quality at
+plane 2 (planes clamped at 0), a lossless job with priorities, caps in bytes
+saturated at 2^32 - 1, and all-zero tables, whose cube jobs must carry
+priority 0, the cap of the record's ``cube_cap`` and the plane of JOB_MODE.
+An ABORT while a stripe is recorded and its caps are pending must stop the
+caps unit and clear the records, the pending caps and the bank, and the
+next job must take its own table and caps. The register testbench checks
+the reset value, every stored bit and every byte strobe pattern of
+CUBE_PRIORITY_0 to CUBE_PRIORITY_15, their place in the job register table,
+the header's priority macros, PSLVERR past the last of them, and header
+byte 15 of the model's packets of a job without priorities.
