@@ -91,9 +91,8 @@ the layout of its own job. JOB_MODE bit 24 goes into the template's
 the layout from the record of the stripe they work on, never from the
 registers, because a later job can start with another layout while earlier
 stripes are still coded or cut. The CUBE_PRIORITY table is copied in the same
-clock into a 512-bit register of the job context, and the priority caps unit
-starts on it (see Priority caps). CUBE_PRIORITY writes after START therefore
-change only the next job. A refused START sets STATUS bit 3,
+clock into a 512-bit register of the job context (see Priority caps).
+CUBE_PRIORITY writes after START therefore change only the next job. A refused START sets STATUS bit 3,
 IRQ_STATUS bit 5 and logs reason 9 for a lossless job with the 9/7 filter,
 reason 10 for a data ring smaller than SLOT_BYTES when every other check
 passes, or reason 6 for any other refusal, with the JOB_ID register as the
@@ -180,8 +179,9 @@ In a fixed-rate job each cube of priority w has its own cap in quarter
 shares, cap_w = floor(cube_cap x 2^w x B / S), where S is the sum of 2^w over
 the B cubes of a stripe (algorithm chapter, "Region-of-interest priority").
 The four values depend only on the job, so ``lmj_ctrl_weight_caps`` computes
-them once after each accepted START, from the CUBE_PRIORITY registers,
-JOB_BANDS and the cube cap of JOB_MODE.
+them once per job from the table, band count and cube cap of the job
+context. It starts with ``job_start_o``, one clock after the accepted START,
+so the decode of the APB write does not reach its registers.
 
 In the start clock the unit sums 2^w over the 16 cubes of each segment and
 keeps the 16 segment sums. In the next clock it adds the sums of the first
@@ -191,7 +191,8 @@ operator is used. The quotient is floor(cube_cap x 8 x B / S), and cap_w is
 that quotient shifted right by 3 - w, because floor(floor(x) / n) equals
 floor(x / n) for an integer n. S lies between B and 8B, so every cap fits
 eleven bits (at most 2,040). ``done_o`` is high for one clock 23 clocks after
-``start_i``, with ``caps_o`` final in that clock. ``caps_o`` is held until the
+``start_i`` (24 clocks after the accepted START), with ``caps_o`` final in
+that clock. ``caps_o`` is held until the
 end of the next computation. A ``start_i`` while the unit is busy restarts it
 with the new inputs, and ``clear_i`` returns it to idle without a done pulse
 and with ``caps_o`` unchanged.
@@ -210,7 +211,8 @@ and with ``caps_o`` unchanged.
      - back to idle, from control's drain end after ABORT
    * - start_i
      - in
-     - accepted START, samples ``table_i``, ``bands_i`` and ``cap_i``
+     - start of a computation, samples ``table_i``, ``bands_i`` and
+       ``cap_i``; control's ``job_start_o``
    * - table_i
      - in
      - ``weight_table_t``, the 16 CUBE_PRIORITY registers
@@ -234,8 +236,10 @@ Control fills the ``weight_caps`` field of every stripe record itself, and
 the field of ``rec_i`` is ignored, because ingest copies the record template
 at the job start, before the caps are known. A record written once the
 caps are done takes them with the write. The first stripe can be recorded
-within the 23 clocks, so a record written earlier is marked as waiting and
-takes the caps in the clock of ``done_o``. A START while records wait leaves
+within the 24 clocks, so a record written earlier is marked as waiting and
+takes the caps in the clock of ``done_o``. A record written in the clock of
+``job_start_o`` belongs to the new job and waits for its caps, and a
+``done_o`` in that clock still serves the records of the job before. A START while records wait leaves
 those records without caps, since only a stripe that was dropped can have
 been recorded so shortly before ingest turned idle. An assertion requires
 that dispatch never starts a stripe whose record still lacks its caps.
@@ -280,7 +284,8 @@ floor(budget / B). The share is this quotient rounded down to a multiple of
 16. The limit is the share less 48, or 0 when the share is under 48. The
 cap in bytes of each priority is floor(cap_w x limit / 4), formed by shift
 and add over the eleven bits of cap_w, four products side by side, and
-saturated to 32 bits. A result takes 41 clocks. The unit takes the number of
+saturated to 32 bits. The limit is shifted left one bit a clock, so no
+shifter sits ahead of the adders. A result takes 41 clocks. The unit takes the number of
 caps and their width as parameters (``Caps``, ``CapWidth``), 1 and 8 by
 default. Dispatch gives it the four ``weight_caps`` of the stripe's record,
 or the record's ``cube_cap`` for every priority when the stripe's table is
@@ -791,7 +796,8 @@ saturated at 2^32 - 1, and all-zero tables, whose cube jobs must carry
 priority 0, the cap of the record's ``cube_cap`` and the plane of JOB_MODE.
 An ABORT while a stripe is recorded and its caps are pending must stop the
 caps unit and clear the records, the pending caps and the bank, and the
-next job must take its own table and caps. The register testbench checks
+next job must take its own table and caps. A record written in the clock of
+``job_start_o`` must take the new job's table and caps. The register testbench checks
 the reset value, every stored bit and every byte strobe pattern of
 CUBE_PRIORITY_0 to CUBE_PRIORITY_15, their place in the job register table,
 the header's priority macros, PSLVERR past the last of them, and header

@@ -2444,6 +2444,42 @@ module tb;
         check(records[tag_d].weight_caps == reference_caps(table_d, 256, 200),
               "caps of the job after the abort");
         check_queries(tag_d, table_d, "stripe of the job after the abort");
+
+        // a record written in the clock of job_start_o belongs to the new job
+        begin
+          weight_table_t table_e;
+          tag_t tag_e;
+          logic [1:0] buffer_e;
+          stripe_rec_t record;
+          table_e = random_table(4);
+          write_table(table_e);
+          while (!grant) @(posedge clk_i);
+          tag_e = grant_tag;
+          buffer_e = grant_buffer;
+          take <= 1'b1;
+          @(posedge clk_i);
+          take <= 1'b0;
+          fork
+            write_reg(12'h008, 32'h1);
+            begin
+              while (!job_start) @(negedge clk_i);
+              record = job_rec;
+              record.stripe = 16'd0;
+              record.coef_buffer = buffer_e;
+              record.stream_area = 1'b0;
+              rec_write = 1'b1;
+              rec_tag = tag_e;
+              rec = record;
+              @(negedge clk_i);
+              rec_write = 1'b0;
+            end
+          join
+          check(dut.caps_missing[tag_e], "record of the start clock waits for the new caps");
+          repeat (30) @(posedge clk_i);
+          check(records[tag_e].weight_caps == reference_caps(table_e, 256, 200)
+                  && !dut.caps_missing[tag_e], "record of the start clock takes the new caps");
+          check_queries(tag_e, table_e, "record of the start clock");
+        end
         pulse_abort_and_drain();
         write_table('0);
       end

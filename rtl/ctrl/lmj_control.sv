@@ -248,14 +248,15 @@ module lmj_control #(
   logic caps_done;
   weight_caps_t caps;
 
+  // started from the job context a clock after START, off the APB decode path
   lmj_ctrl_weight_caps u_weight_caps (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
       .clear_i(clear),
-      .start_i(start_accept),
-      .table_i(regs.weights),
-      .bands_i(regs.bands),
-      .cap_i  (regs.cube_cap),
+      .start_i(job_start_q),
+      .table_i(weights_q),
+      .bands_i(context_q.bands),
+      .cap_i  (context_q.cube_cap),
       .busy_o (caps_busy),
       .done_o (caps_done),
       .caps_o (caps)
@@ -331,6 +332,7 @@ module lmj_control #(
       .weights_i          (weights_q),
       .weighted_i         (weighted_q),
       .caps_i             (caps),
+      .caps_start_i       (job_start_q),
       .caps_done_i        (caps_done),
       .flag_valid_i       (flag_valid_i),
       .flag_tag_i         (flag_tag_i),

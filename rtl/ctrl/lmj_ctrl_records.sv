@@ -19,6 +19,7 @@ module lmj_ctrl_records #(
     input  lmj_pkg::weight_table_t             weights_i,
     input  logic                               weighted_i,
     input  lmj_pkg::weight_caps_t              caps_i,
+    input  logic                               caps_start_i,
     input  logic                               caps_done_i,
     input  logic                               flag_valid_i,
     input  lmj_pkg::tag_t                      flag_tag_i,
@@ -71,14 +72,16 @@ module lmj_ctrl_records #(
                    && (done_record.flags.dropped || (drop_i.valid && drop_i.tag == coef_done_i.tag));
 
   // Ingest's copy of the template may predate the caps, so the caps of every record come from
-  // here. A record written before the caps unit finishes takes them when it does.
+  // here. A record written before the caps unit finishes takes them when it does. A record
+  // written with the caps start belongs to the new job, and a done in that clock is the old
+  // job's.
   logic caps_ready_q;
   logic caps_ready;
   logic [Slots-1:0] caps_waiting_q;
   logic [Slots-1:0] caps_missing_q;
   stripe_rec_t written_record;
 
-  assign caps_ready = caps_ready_q || caps_done_i;
+  assign caps_ready = (caps_ready_q || caps_done_i) && !caps_start_i;
 
   always_comb begin
     written_record = rec_i;
@@ -190,13 +193,13 @@ module lmj_ctrl_records #(
       caps_waiting_q <= '0;
       caps_missing_q <= '0;
     end else begin
-      caps_ready_q <= caps_ready && !job_start_i;
+      caps_ready_q <= caps_ready;
       for (int unsigned slot = 0; slot < Slots; slot++) begin
         if (rec_write_i && rec_tag_i == tag_t'(slot)) begin
-          caps_waiting_q[slot] <= !caps_ready && !job_start_i;
+          caps_waiting_q[slot] <= !caps_ready;
           caps_missing_q[slot] <= !caps_ready;
         end else begin
-          caps_waiting_q[slot] <= caps_waiting_q[slot] && !caps_done_i && !job_start_i;
+          caps_waiting_q[slot] <= caps_waiting_q[slot] && !caps_done_i && !caps_start_i;
           caps_missing_q[slot] <= caps_missing_q[slot] && !(caps_done_i && caps_waiting_q[slot]);
         end
       end

@@ -38,7 +38,8 @@ module lmj_ctrl_share #(
   logic [DivisorWidth-1:0] divisor_q;
   logic [Caps-1:0][CapWidth-1:0] cap_q;
   logic [LengthWidth-1:0] share;
-  logic [LengthWidth-1:0] limit_q;
+  logic [LengthWidth-1:0] limit;
+  logic [ProductWidth-1:0] limit_q;
   logic [Caps-1:0][ProductWidth-1:0] product_q;
   logic [Caps-1:0][LengthWidth-1:0] cap_bytes_q;
   logic done_q;
@@ -50,16 +51,15 @@ module lmj_ctrl_share #(
   assign trial = {remainder_q[RemainderWidth-2:0], quotient_q[DividendWidth-1]};
   assign trial_fits = (trial >= RemainderWidth'(divisor_q)) && (divisor_q != '0);
   assign share = LengthWidth'({quotient_q[DividendWidth-1:SegmentShift], {SegmentShift{1'b0}}});
+  assign limit = (share < OverheadBytes) ? '0 : share - OverheadBytes;
 
-  // cap products, one bit of every cap a clock
-  logic [ProductWidth-1:0] shifted_limit;
+  // Cap products, one bit of every cap a clock. The limit shifts left with each step, so no
+  // shifter sits ahead of the four adders.
   logic [Caps-1:0][ProductWidth-1:0] addend;
-
-  assign shifted_limit = ProductWidth'(limit_q) << step_q;
 
   always_comb begin
     for (int unsigned index = 0; index < Caps; index++) begin
-      addend[index] = cap_q[index][0] ? shifted_limit : '0;
+      addend[index] = cap_q[index][0] ? limit_q : '0;
     end
   end
 
@@ -99,7 +99,7 @@ module lmj_ctrl_share #(
         end
 
         StateLimit: begin
-          limit_q <= (share < OverheadBytes) ? '0 : share - OverheadBytes;
+          limit_q <= ProductWidth'(limit);
           product_q <= '0;
           step_q <= '0;
           state_q <= StateMultiply;
@@ -110,7 +110,8 @@ module lmj_ctrl_share #(
             product_q[index] <= product_q[index] + addend[index];
             cap_q[index] <= cap_q[index] >> 1;
           end
-          step_q <= step_q + 1'b1;
+          limit_q <= limit_q << 1;
+          step_q  <= step_q + 1'b1;
           if (step_q == StepWidth'(CapWidth - 1)) begin
             state_q <= StateCap;
           end
