@@ -46,7 +46,7 @@ module lmj_ctrl_records #(
     output logic                   [Slots-1:0] weighted_o,
     output logic                   [Slots-1:0] caps_missing_o,
     input  lmj_pkg::tag_t                      weight_tag_i,
-    input  logic    [lmj_pkg::CubeWidth-1:0]   weight_cube_i,
+    input  logic                   [lmj_pkg::CubeWidth-1:0] weight_cube_i,
     output lmj_pkg::weight_t                   weight_o,
     input  lmj_pkg::weight_query_t             query_i,
     output lmj_pkg::weight_t                   query_weight_o,
