@@ -192,10 +192,10 @@ that quotient shifted right by 3 - w, because floor(floor(x) / n) equals
 floor(x / n) for an integer n. S lies between B and 8B, so every cap fits
 eleven bits (at most 2,040). ``done_o`` is high for one clock 23 clocks after
 ``start_i`` (24 clocks after the accepted START), with ``caps_o`` final in
-that clock. ``caps_o`` is held until the
-end of the next computation. A ``start_i`` while the unit is busy restarts it
-with the new inputs, and ``clear_i`` returns it to idle without a done pulse
-and with ``caps_o`` unchanged.
+that clock. ``caps_o`` is held until the end of the next computation. A
+``start_i`` while the unit is busy restarts it with the new inputs, and
+``clear_i`` returns it to idle without a done pulse and with ``caps_o``
+unchanged.
 
 .. list-table:: Priority caps unit ports
    :header-rows: 1
@@ -239,10 +239,11 @@ caps are done takes them with the write. The first stripe can be recorded
 within the 24 clocks, so a record written earlier is marked as waiting and
 takes the caps in the clock of ``done_o``. A record written in the clock of
 ``job_start_o`` belongs to the new job and waits for its caps, and a
-``done_o`` in that clock still serves the records of the job before. A START while records wait leaves
-those records without caps, since only a stripe that was dropped can have
-been recorded so shortly before ingest turned idle. An assertion requires
-that dispatch never starts a stripe whose record still lacks its caps.
+``done_o`` in that clock still serves the records of the job before. A new
+job that starts while records wait leaves those records without caps, since
+only a stripe that was dropped can have been recorded so shortly before
+ingest turned idle. An assertion requires that dispatch never starts a
+stripe whose record still lacks its caps.
 
 Priority bank
 -------------
@@ -274,7 +275,7 @@ Complete stripes are dispatched in the order of their ``coef_done_i``. A
 stripe starts when its stream area is free, that is when the previous
 stripe of the same area has published its last packet. At the start its tag
 is passed to the packetizer (``order_valid_o``), the area is marked busy and
-the caps are computed. Lossless and fixed-quality cubes carry ``cap_bytes`` of
+the caps in bytes are computed. Lossless and fixed-quality cubes carry ``cap_bytes`` of
 all ones.
 
 The share unit (``lmj_ctrl_share``) divides the budget by B with a
@@ -285,9 +286,9 @@ floor(budget / B). The share is this quotient rounded down to a multiple of
 cap in bytes of each priority is floor(cap_w x limit / 4), formed by shift
 and add over the eleven bits of cap_w, four products side by side, and
 saturated to 32 bits. The limit is shifted left one bit a clock, so no
-shifter sits ahead of the adders. A result takes 41 clocks. The unit takes the number of
-caps and their width as parameters (``Caps``, ``CapWidth``), 1 and 8 by
-default. Dispatch gives it the four ``weight_caps`` of the stripe's record,
+shifter sits ahead of the adders. A result takes 41 clocks. The unit takes
+the number of caps and their width as parameters (``Caps``, ``CapWidth``),
+1 and 8 by default. Dispatch gives it the four ``weight_caps`` of the stripe's record,
 or the record's ``cube_cap`` for every priority when the stripe's table is
 all zeros, which is the same value (cap_w equals cube_cap when every cube has
 the same priority). A job without priorities therefore gives the cube jobs
