@@ -1410,7 +1410,8 @@ module tb;
   // sustained input rate over a long job at a target rate in Msamples/s at 333 MHz
   // With badpix set, the job uses a map of about 1% bad elements in clusters over its bands.
   task automatic test_rate(input int bands, input int mode, input int stripes,
-                           input int budget_per_band, input int target, input bit badpix = 1'b0);
+                           input int budget_per_band, input int target, input bit badpix = 1'b0,
+                           input int priorities = 0);
     job_t job;
     longint unsigned start_cycle;
     logic [31:0] dropped;
@@ -1419,6 +1420,7 @@ module tb;
     program_rings(32'h0100_0000, 1024);
     job = make_job(0, PatternScene, bands, stripes, mode, 71);
     job.budget = bands * budget_per_band;
+    if (priorities != 0) load_rate_priorities(priorities);
     if (badpix) begin
       write_clustered_map(bands);
       prepare_badpix(job, 1'b1);
@@ -1460,6 +1462,7 @@ module tb;
     if (mode == JobFixedRate) tb_budget_report(job.job_id, 1);
     if (mode == JobLossless) check_samples(job, job.stripes);
     if (badpix) expect_ingest_counts('{job.job_id}, "rate with the map");
+    if (priorities != 0) check_priority_headers(job, rate_table());
     report_rate(mode == JobLossless ? "lossless" : "fixed rate", job, start_cycle, target);
   endtask
 
@@ -1470,6 +1473,7 @@ module tb;
   `include "dv/top/tb_tests_abort.svh"
   `include "dv/top/tb_tests_jobend.svh"
   `include "dv/top/tb_tests_badpix.svh"
+  `include "dv/top/tb_tests_roi.svh"
 
   initial begin
     rst_n = 1'b1;
@@ -1570,7 +1574,8 @@ module tb;
       "overlap_layout": test_overlap_layout();
       "rate_fixed_half", "rate_fixed_one", "rate_fixed_two", "rate_lossless",
       "rate_badpix_fixed_half", "rate_badpix_fixed_one", "rate_badpix_fixed_two",
-      "rate_badpix_lossless",
+      "rate_badpix_lossless", "rate_roi_mixed_half", "rate_roi_mixed_one", "rate_roi_mixed_two",
+      "rate_roi_top_half", "rate_roi_top_one", "rate_roi_top_two",
       "rate192_fixed_half", "rate192_fixed_one", "rate192_fixed_two", "rate192_lossless": begin
         int budget_per_band;
         string rate;
@@ -1584,7 +1589,9 @@ module tb;
         wide = test_name.substr(0, 6) == "rate192";
         test_rate(wide ? 192 : 16, lossless ? JobLossless : JobFixedRate,
                   !wide ? 16 : rate == "_one" ? 4 : 2, budget_per_band, lossless ? 50 : 100,
-                  test_name.substr(0, 10) == "rate_badpix");
+                  test_name.substr(0, 10) == "rate_badpix",
+                  test_name.substr(0, 13) == "rate_roi_mixed" ? PriorityMixed :
+                  test_name.substr(0, 11) == "rate_roi_top" ? PriorityTop : PriorityNone);
       end
       "main16_97_rate", "main16_97_quality", "main192_97_rate", "quality192_97": begin
         test_main_97(test_name.substr(0, 5) == "main16" ? 16 : 192,
@@ -1600,6 +1607,9 @@ module tb;
       "badpix_back_to_back", "badpix_access", "badpix_reset", "badpix_random_start",
       "ecc_badpix_map":
       test_badpix(test_name);
+      "roi_mixed", "roi_all_top", "roi_single", "roi_clamp", "roi_quality_zero",
+      "roi_back_to_back", "roi_budget_edges", "roi_small_slot":
+      test_roi(test_name);
       default: tb_check(0, {"unknown test ", test_name});
     endcase
 

@@ -75,6 +75,8 @@ package tb_top_pkg;
   localparam logic [11:0] RegStatReplaced = 12'h0A4;
   localparam logic [11:0] RegBadpixIndex = 12'h0A8;
   localparam logic [11:0] RegBadpixData = 12'h0AC;
+  localparam logic [11:0] RegCubePriority = 12'h0B0;
+  localparam int PriorityRegs = 16;
 
   // status and interrupt bits
   localparam int StatusActive = 0;
