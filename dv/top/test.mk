@@ -52,11 +52,15 @@ TOP_CI_TESTS := registers main16_lossless main16_rate main64_lossless zero_regio
   main16_97_rate main16_97_quality filter_switch flush_cut overflow_last_stripe header_job \
   last_stripe_dropped_pending stats_truncated_overlong \
   badpix_edges badpix_fill badpix_random badpix_random64 badpix_back_to_back badpix_access \
-  badpix_reset badpix_random_start ecc_badpix_map
+  badpix_reset badpix_random_start ecc_badpix_map \
+  roi_mixed roi_all_top roi_single roi_clamp roi_quality_zero roi_back_to_back roi_budget_edges \
+  roi_small_slot
 TOP_LONG_TESTS := main192_lossless main192_rate quality192_middle missing96_192 missing191_192 \
   main192_97_rate quality192_97 badpix_random256
 TOP_RATE_TESTS := rate_fixed_half rate_fixed_one rate_fixed_two rate_lossless \
-  rate_badpix_fixed_half rate_badpix_fixed_one rate_badpix_fixed_two rate_badpix_lossless
+  rate_badpix_fixed_half rate_badpix_fixed_one rate_badpix_fixed_two rate_badpix_lossless \
+  rate_roi_mixed_half rate_roi_mixed_one rate_roi_mixed_two rate_roi_top_half rate_roi_top_one \
+  rate_roi_top_two
 TOP_RATE192_TESTS := rate192_fixed_one rate192_lossless rate192_fixed_half rate192_fixed_two
 TOP_SIM_TESTS := registers
 
@@ -81,11 +85,12 @@ $(TOP_BUILD)/files.f: $(TOP_FILELIST) $(TOP_MACROS) dv/top/tb.f
 # the runner starts tests in list order, so the longest go first and the short ones fill the
 # end; tests not named here start before them. The order is that of the run times in a
 # full CI run.
-TOP_LONGEST_FIRST := filter_switch back_to_back badpix_random64 badpix_back_to_back \
-  reset_packetizing abort_packetizing reset_descriptor main64_lossless badpix_random \
-  reset_coding reset_transform abort_coding abort_ingest \
-  ring_drop abort_transform reset_ingest main16_lossless quality_zero ecc_packet_buffer \
-  quality_top quality_middle main16_97_quality lpddr_error_later_stripes ecc_point_data \
+TOP_LONGEST_FIRST := filter_switch back_to_back roi_mixed badpix_random64 badpix_back_to_back \
+  reset_packetizing abort_packetizing reset_descriptor main64_lossless roi_back_to_back \
+  roi_budget_edges badpix_random reset_coding reset_transform abort_coding abort_ingest \
+  ring_drop abort_transform reset_ingest main16_lossless quality_zero roi_quality_zero \
+  ecc_packet_buffer quality_top quality_middle main16_97_quality roi_single roi_clamp \
+  roi_small_slot roi_all_top lpddr_error_later_stripes ecc_point_data \
   badpix_access badpix_fill badpix_edges ecc_badpix_map abort_lanes_busy long_line missing_bands \
   short_line badpix_reset \
   ecc_read_buffer overflow_last_stripe last_stripe_dropped_pending stats_truncated_overlong \
