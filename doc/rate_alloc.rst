@@ -233,8 +233,8 @@ Cube cap
 --------
 
 The lanes need a cap in bytes, which dispatch computes with the share unit
-(``lmj_ctrl_share``) in 41 clocks a stripe, one cap for each priority, as the control chapter
-describes. The share unit has no other output. The packetizer does not use
+(``lmj_ctrl_share``) in 41 clocks a stripe, one cap for each priority, as
+the control chapter describes. The share unit has no other output. The packetizer does not use
 it, because the allocator decides every fixed-rate payload.
 
 Verification
