@@ -454,7 +454,21 @@ module tb;
     for (logic [11:0] address = RegDescProd; address <= RegBadpixIndex; address += 4) begin
       if (address != RegDescCount) expect_reg(address, '1, 0, "reset");
     end
+    for (int segment = 0; segment < PriorityRegs; segment++) begin
+      expect_reg(RegCubePriority + 12'(4 * segment), '1, 0, $sformatf(
+                 "CUBE_PRIORITY_%0d reset", segment));
+    end
     tb_check(!irq, "irq_o high after reset");
+
+    // every bit of the priority table is held
+    for (int segment = 0; segment < PriorityRegs; segment++) begin
+      reg_write(RegCubePriority + 12'(4 * segment), 32'h9E37_79B9 ^ (32'(segment) << 7));
+    end
+    for (int segment = 0; segment < PriorityRegs; segment++) begin
+      expect_reg(RegCubePriority + 12'(4 * segment), '1, 32'h9E37_79B9 ^ (32'(segment) << 7),
+                 $sformatf("CUBE_PRIORITY_%0d", segment));
+      reg_write(RegCubePriority + 12'(4 * segment), 0);
+    end
 
     // reserved bits read 0, fields hold what was written
     reg_write(RegJobBands, '1);
@@ -521,7 +535,7 @@ module tb;
     end
     expect_reg(RegId, '1, 32'h4C4D_0001, "ID after a write");
     expect_reg(RegDescProd, '1, 0, "DESC_PROD after a write");
-    unlisted = '{12'h0AE, 12'h0B0, 12'h100, 12'h800, 12'hFFC};
+    unlisted = '{12'h0AE, 12'h0F0, 12'h100, 12'h800, 12'hFFC};
     foreach (unlisted[index]) begin
       u_apb.read(unlisted[index], data, slverr);
       tb_check(slverr, $sformatf("read of unlisted %03x without PSLVERR", unlisted[index]));
