@@ -890,8 +890,7 @@ earlier RTL, which the README's known issues list by commit, and
        takes the dropped flag.
 
 The later features (bad-pixel replacement, abort and job end) were reviewed
-once more before their design, with the specification at hand. The rows of
-region-of-interest priority join this table with that feature.
+once more before their design, with the specification at hand.
 
 .. list-table:: Review of the later features
    :header-rows: 1
@@ -961,3 +960,36 @@ region-of-interest priority join this table with that feature.
        the RAM port), an assertion in the stage, and the top-level
        ``badpix_random_start`` (a job without the bit from random initial
        state, STAT_ECC_UNCORRECTED 0 and IRQ_STATUS bit 4 clear)
+   * - FR-1
+     - At 192 bands, 2.0 bits per sample, a cube cap of 8 quarter shares
+       and SLOT_BYTES of 65,536 with every cube at priority 3, a cap scaled
+       by 2^w alone rose from 8,096 bytes to the slot room. No cube reached
+       it, every lane coded to plane 0 at about 52 Msamples/s, and with
+       slots sized for the unweighted caps, cubes of priority 1 and up
+       ended as slot overflows in a fault-free job.
+     - serious
+     - The cap of a cube of priority w is cube_cap x 2^w x N / S quarter
+       shares, with S the sum of 2^w over the stripe's cubes, so the
+       stripe's total cap stays N x cube_cap and a table of equal
+       priorities gives the unweighted cap. Control computes the four caps
+       once per job with a shift-and-subtract divider, 23 clocks after the
+       job starts.
+     - ``test-control`` (caps of tables of zeros, of threes, mixed and a
+       single 3, at 16 and 256 bands and caps 0, 1 and 255, against the
+       rule), the model's own cases, and the top-level ``roi_small_slot``
+       (a mixed table and a slot room between the largest weighted cap and
+       eight times the unweighted one, no slot overflow)
+   * - FR-6
+     - With bins shifted by up to 48 the histogram needed 816 bins, 408
+       words at two bins a clock, and its search about 422 clocks against
+       the specification's 400.
+     - minor
+     - Shifted bins are clamped at 767. The running minimum of a cube's
+       bins starts at bin 767, so it is the clamp, and the histogram, its
+       search and the packetizer's cut keep their size and time.
+     - ``test-rate-alloc`` (stripes of priority-3 cubes with bins 712 to
+       737, 118 to 138 segments at the clamp in each seed, result 398
+       clocks after the last beat), ``test-packetizer`` (cuts of clamped
+       hulls at thresholds 767 and 768) and the top-level ``roi_clamp``,
+       which fails: no cube that the engine codes has a segment steep
+       enough to reach the clamp (known issues)
