@@ -613,9 +613,9 @@
     run_priority_jobs(jobs, tables, 1'b0);
   endtask
 
-  // Slots of 12 KB, with the largest weighted cap below the 11,264 bytes of stream room and the
-  // unweighted cap above an eighth of it. A priority-3 cube that passes the unweighted cap must
-  // still end inside its slot.
+  // Slots of 24 KB, with room for twice the largest weighted cap and less than eight times the
+  // unweighted cap. A priority-3 cube that passes the unweighted cap must still end inside its
+  // slot.
   task automatic test_roi_small_slot();
     job_t job;
     priority_table_t tables[$];
@@ -627,7 +627,10 @@
     bit unwrapped;
     program_rings(32'h0100_0000, 1024);
     job = make_job(0, PatternScene, 32, 1, JobFixedRate, 181);
-    job.slot_bytes = 12288;
+    // A cube codes on to the first pass end at or above its cap, so its stream passes the cap
+    // by up to one pass. The room is sized at twice the largest cap for that, and stays below
+    // the eight times the unweighted cap that a cap scaled by 2^w alone would need.
+    job.slot_bytes = 24576;
     job.cap = 10;
     tables.push_back(mixed_priorities(0));
     room = job.slot_bytes - HullRecordBytes;
@@ -635,13 +638,14 @@
     unweighted = cap_bytes(job, job.cap);
     $display("stream room %0d bytes, largest weighted cap %0d bytes, unweighted cap %0d bytes",
              room, largest, unweighted);
-    tb_check(largest < room && room < 8 * unweighted, $sformatf(
-             "room %0d bytes not between the largest cap %0d and 8 times the unweighted cap %0d",
+    tb_check(2 * largest <= room && room < 8 * unweighted, $sformatf(
+             "room %0d bytes not between twice the largest cap %0d and 8 times the unweighted cap %0d",
              room,
              largest,
              unweighted
              ));
     prepare_priorities(job, tables[0]);
+    tb_check(tb_job_count(job.job_id, CountOverlong) == 0, "model: packets with slot overflow");
     run_priority_jobs('{job}, tables, 1'b0);
 
     // priority-3 cubes coded past the unweighted cap
