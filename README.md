@@ -93,13 +93,17 @@ as the row says.
 | engine at 3.0 ns, slow corner | default parameters, commit 05bc209 (RTL of this tree but for ingest's drop tag) | +24 ps in the estimate | `make synth` |
 | engine size | default parameters, commit 05bc209 | 436,927 cells, 114,960 registers | `make synth` |
 | macro bits by group against the specification's budget | default parameters, commit 05bc209 | along-track 24.5 of 28.4, lanes 8.7 of 7.7, other 1.5 of 0.5 Mbit | `make synth` |
-| layouts of ingest, control, lane and cube writer at 3.0 ns, WC and BC | commit 05bc209 (ingest's drop tag outputs came after it) | every net routed, no router DRC violation, worst setup +231.8 ps (lane, WC), worst hold +6.9 ps (lane, WC) | `make pnr` |
+| layouts of ingest, control, lane and cube writer at 3.0 ns, WC and BC | commit 05bc209 (ingest's drop tag outputs came after it; ingest again on this tree below) | every net routed, no router DRC violation, worst setup +231.8 ps (lane, WC), worst hold +6.9 ps (lane, WC) | `make pnr` |
 | routed netlists of those four layouts against their RTL | as laid out | equivalent, exit status 0 for each | `make equiv` |
 | cube writer throughput, 9/7 order | 2 to 81 clock write latency, 16 writes outstanding | 1,000 input samples per 1,000 clocks, no stall clock | `make test-cube-writer` |
 | cube writer throughput, 5/3 | levels mixed, 40 to 300 clock write latency | 838 input samples per 1,000 clocks (831 through the LPDDR port) | `make test-cube-writer` |
 | 9/7 fixed quality at one sample per clock (quality192_97) | 2 stripes of 192 bands, quality plane 7, commit 9acc6c1 (the cube writer's row store parts were renamed after it) | passes in 7,365,569 clocks, all 384 packets equal to the model's, coefficient SNR 20.38 dB for engine and model | `make test-top-long` |
 | bad-pixel stage passes every beat once and in order | the stage alone, full size | 5 proofs, unbounded (abc pdr) | `make formal` |
-| random job sequences (random_jobs_1 to random_jobs_10) | seeds 1 to 10, commit 9d7c3a9 (before ingest named a drop's tag in the drop's own clock) | all 10 pass, 78,562 checks | `make test-top-random` |
+| random job sequences (random_jobs_1 to random_jobs_10) | seeds 1 to 10, commit 9e51a3e (the RTL of this tree) | all 10 pass, 78,562 checks | `make test-top-random` |
+| fixed rate with the bad-pixel map (rate_badpix_fixed_half, _one, _two) | 16 stripes of 16 bands at 0.5, 1.0 and 2.0 bits per sample, 101 bad elements in clusters (1.2%), commit 2c56d50 | 101.9 Msamples/s sustained in each (101.0, 100.3 and 99.3 end to end), no stripe dropped, 100.0% of the budget in each of the 48 stripes, 51,712 samples replaced as the model replaces them | `make test-top-rate` |
+| lossless with the bad-pixel map (rate_badpix_lossless) | 16 stripes of 16 bands, sensor at 51.9 Msamples/s, the same map, commit 2c56d50 | 52.0 Msamples/s sustained (51.1 end to end), no stripe dropped, all 4,194,304 samples rebuilt exactly as replaced | `make test-top-rate` |
+| bad-pixel map at 256 bands (badpix_random256) | one fixed-quality stripe of 256 bands, 1,317 bad elements in clusters, commit 2c56d50 | passes, 16,039 checks, packets equal to the model's | `make test-top-long` |
+| layout of ingest at 3.0 ns, WC and BC | commit 9e51a3e (the RTL of this tree) | every net routed, no router DRC violation, worst setup +756.8 ps (WC), worst hold +26.3 ps (BC), routed netlist equivalent to its RTL | `make pnr-ingest`, `make equiv-ingest` |
 
 The layouts of the other 14 units and `make gates` and `make gates-test`
 were not run on this tree. The units they cover are unchanged since release
@@ -263,9 +267,6 @@ weakness found by reading.
   before it is logged, or two units report for one response, a later load
   error from a memory error alone can be logged as reason 3 for its stripe.
   Its packets are flagged either way.
-- random_jobs (`make test-top-random`, outside CI) passed with seeds 1 to
-  10 on commit 9d7c3a9, but was not run again after ingest's drop tag was
-  moved to the drop's own clock, which a tagged overflow drop reaches.
 - Mutation row 73 (control's ready queue) survives its test. It reads the
   same slot size as the design by the argument of its waiver, but its
   equivalence check did not finish, so it is listed as a survivor, not a
@@ -288,12 +289,6 @@ weakness found by reading.
   so they show the target is met but not the margin. back_to_back's drop
   depends on the lanes being slower than the sensor, so a much faster lane
   would make it fail.
-- Bad-pixel replacement has not been measured at the rate targets: the
-  runs of `make test-top-rate` with the map enabled at about 1% bad
-  elements do not exist yet, and badpix_random256 (one 256-band stripe) is
-  outside CI and was not run. The other figures of the feature (synthesis,
-  layout and equivalence of ingest and control, proofs) are in the table
-  above.
 - back_to_back fails with seed 2 (37 failures, the same on release 1.0):
   its second job's last stripe is dropped for want of a buffer, which the
   test's timing expects of the third job. CI runs seed 1, which passes.
