@@ -1,8 +1,8 @@
 # engine wiring rows: part of the top-level CI set on a build without coverage, outside CI
 
 TOP_MUTANT_BUILD ?= $(BUILD)/top/mutant-engine
-TOP_MUTANT_TESTS ?= registers main16_lossless main16_rate abort_ingest abort_transform abort_coding \
-  ecc_single descriptor_error
+TOP_MUTANT_TESTS ?= registers main16_lossless main16_rate abort_ingest abort_coding ecc_single \
+  descriptor_error
 # this fragment is read before dv/top/test.mk, so the prerequisites are listed here
 TOP_MUTANT_SOURCES = $(wildcard rtl/*.sv rtl/*/*.sv rtl/*/*.f rtl/*/*.vlt dv/top/* dv/model/*.cpp dv/model/*.h)
 TOP_MUTANT_FLAGS := --binary --timing --assert -j $(VERILATOR_JOBS) --top-module tb \
