@@ -99,6 +99,7 @@ as the row says.
 | cube writer throughput, 5/3 | levels mixed, 40 to 300 clock write latency | 838 input samples per 1,000 clocks (831 through the LPDDR port) | `make test-cube-writer` |
 | 9/7 fixed quality at one sample per clock (quality192_97) | 2 stripes of 192 bands, quality plane 7, commit 9acc6c1 (the cube writer's row store parts were renamed after it) | passes in 7,365,569 clocks, all 384 packets equal to the model's, coefficient SNR 20.38 dB for engine and model | `make test-top-long` |
 | bad-pixel stage passes every beat once and in order | the stage alone, full size | 5 proofs, unbounded (abc pdr) | `make formal` |
+| mutation rows over the engine's wiring, deliberate test bugs | rows 64 and 66, seven top-level tests each, commit 2c56d50 | row 64 killed, row 66 survived (known issues) | `make mutants MUTANT_UNITS=top` |
 | random job sequences (random_jobs_1 to random_jobs_10) | seeds 1 to 10, commit 9e51a3e (the RTL of this tree) | all 10 pass, 78,562 checks | `make test-top-random` |
 | fixed rate with the bad-pixel map (rate_badpix_fixed_half, _one, _two) | 16 stripes of 16 bands at 0.5, 1.0 and 2.0 bits per sample, 101 bad elements in clusters (1.2%), commit 2c56d50 | 101.9 Msamples/s sustained in each (101.0, 100.3 and 99.3 end to end), no stripe dropped, 100.0% of the budget in each of the 48 stripes, 51,712 samples replaced as the model replaces them | `make test-top-rate` |
 | lossless with the bad-pixel map (rate_badpix_lossless) | 16 stripes of 16 bands, sensor at 51.9 Msamples/s, the same map, commit 2c56d50 | 52.0 Msamples/s sustained (51.1 end to end), no stripe dropped, all 4,194,304 samples rebuilt exactly as replaced | `make test-top-rate` |
@@ -279,9 +280,12 @@ weakness found by reading.
   time), so it is listed as a survivor (`dv/mutants/known_survivors.txt`).
   No user effect is known.
 - The mutation rows over the engine's wiring (`make mutants
-  MUTANT_UNITS=top`) were not run on this tree (a run was started and
-  stopped when the engine's wiring changed again). Row 64 was killed in an
-  earlier run and row 66 by the check of the stripe records.
+  MUTANT_UNITS=top`, outside CI) ran on commit 2c56d50: row 64 was killed,
+  and row 66 survived. Row 66 sets the saturated flag of the coefficient
+  event of a stripe aborted in the transform, which goes only into a record
+  that is never published (the bullet on the saturated flag above), so no
+  test at the ports can kill it. It also survived abort_transform in a
+  second run, and is listed in `dv/mutants/known_survivors.txt`.
 - flush_cut reaches a cut inside a cube's flush only at a cube cap of one
   share. At the default cap every final pass falls below the threshold, and
   only two-byte flushes cut after their first byte were found.
