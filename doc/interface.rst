@@ -976,6 +976,14 @@ may read them back the same way. It then sets JOB_MODE bit 24 for every job
 that uses the map. The map keeps its contents through later jobs and
 through a reset, so it is written again only when it changes.
 
+A job with priorities writes CUBE_PRIORITY_0 to CUBE_PRIORITY_15 with the
+other job registers, and writes them again, to zero if need be, for a job
+without. In a fixed-rate job the largest cap of the table can reach nearly
+eight times the cap of a job without priorities, and a cube codes on to the
+first pass end at or above its cap, so SLOT_BYTES - 1,024 must hold the
+largest cap in bytes with a pass to spare (twice the cap is ample) to avoid
+slot overflows.
+
 For each job, software writes the job registers, writes START and reads
 STATUS. While bit 3 is set, START is written again a little later, or the
 registers are corrected. The sensor sends the job's first line only after

@@ -68,6 +68,14 @@ control: APB4 registers, job start and abort, stripe records, dispatch, statisti
   the nearest good samples within four pixels on each side of its
   band-line, or the fill value when there are none, and STAT_REPLACED
   counts the replaced samples.
+- Region-of-interest priority per cube: CUBE_PRIORITY_0 to _15 give each
+  cube of a stripe a priority w from 0 to 3, copied at START and kept for
+  each stripe in a bank in control. In fixed-rate jobs a cube's cap scales
+  with 2^w, normalized so that the stripe's total cap is unchanged, and its
+  slope bins move up 16w, clamped at 767, in the allocator's histogram and
+  the packetizer's cut alike. In fixed-quality jobs its coding ends w
+  planes earlier. Header byte 15 carries w, and a table of zeros codes as
+  before, byte for byte.
 - APB4 registers with a job context copied at START, stripe records carried
   with every stripe, statistics and an error log. ABORT stops every unit at
   once, lanes and cube writer included, and at most four reads and four
@@ -77,9 +85,12 @@ control: APB4 registers, job start and abort, stripe records, dispatch, statisti
 
 ## Since release 1.0
 
-This tree adds bad-pixel replacement, ABORT paths of their own in the lanes
-and the cube writer, the job end after a dropped last stripe, and one input
-sample per clock in the cube writer in the 9/7 mix. The figures below were
+This tree adds bad-pixel replacement, region-of-interest priority per cube,
+ABORT paths of their own in the lanes and the cube writer, the job end after
+a dropped last stripe, and one input sample per clock in the cube writer in
+the 9/7 mix. Priority changed control, the packetizer, the rate allocator
+and the lane coder, so rows that name an earlier commit predate it where
+they cover those units. The figures below were
 measured on it, each by the make target named with it. Where a row names a
 commit, the run was made on that commit, whose RTL differs from this tree's
 as the row says.
@@ -100,6 +111,10 @@ as the row says.
 | 9/7 fixed quality at one sample per clock (quality192_97) | 2 stripes of 192 bands, quality plane 7, commit 9acc6c1 (the cube writer's row store parts were renamed after it) | passes in 7,365,569 clocks, all 384 packets equal to the model's, coefficient SNR 20.38 dB for engine and model | `make test-top-long` |
 | bad-pixel stage passes every beat once and in order | the stage alone, full size | 5 proofs, unbounded (abc pdr) | `make formal` |
 | mutation rows over the engine's wiring, deliberate test bugs | rows 64 and 66, seven top-level tests each, commit 2c56d50 | row 64 killed, row 66 survived (known issues) | `make mutants MUTANT_UNITS=top` |
+| layouts of control, packetizer, rate allocator and lane at 3.0 ns, WC and BC | commit 3c61a4b (the RTL of this tree) | every net routed, no router DRC violation, worst setup +171.5 ps (packetizer, WC), worst hold +10.2 ps (lane, BC); control +260.8 and +28.7 ps, rate allocator +729.6 and +25.0 ps, lane +422.1 ps | `make pnr` |
+| routed netlists of those four layouts against their RTL | as laid out | equivalent, exit status 0 for each | `make equiv` |
+| rate allocator result with priorities | a stripe alone, random priorities and stripes at the clamp | 398 clocks after the last beat, as without priorities (specification: 400) | `make test-rate-alloc` |
+| priority caps of a job | any table, 16 to 256 bands | ready 23 clocks after the caps unit starts, 24 after START | `make test-control` |
 | random job sequences (random_jobs_1 to random_jobs_10) | seeds 1 to 10, commit 9e51a3e (the RTL of this tree) | all 10 pass, 78,562 checks | `make test-top-random` |
 | fixed rate with the bad-pixel map (rate_badpix_fixed_half, _one, _two) | 16 stripes of 16 bands at 0.5, 1.0 and 2.0 bits per sample, 101 bad elements in clusters (1.2%), commit 2c56d50 | 101.9 Msamples/s sustained in each (101.0, 100.3 and 99.3 end to end), no stripe dropped, 100.0% of the budget in each of the 48 stripes, 51,712 samples replaced as the model replaces them | `make test-top-rate` |
 | lossless with the bad-pixel map (rate_badpix_lossless) | 16 stripes of 16 bands, sensor at 51.9 Msamples/s, the same map, commit 2c56d50 | 52.0 Msamples/s sustained (51.1 end to end), no stripe dropped, all 4,194,304 samples rebuilt exactly as replaced | `make test-top-rate` |
@@ -330,6 +345,30 @@ weakness found by reading.
   | a line with 191 of 192 band-lines missing (missing191_192) | 2 stripes of 192 bands, flight rate | pass in 25,404,518 clocks | `make test-top-long` | e9d8f8c |
   | fixed rate at 1.0 bit per sample (rate192_fixed_one) | 4 stripes of 192 bands | 101.9 Msamples/s sustained (96.1 end to end), no stripe dropped, 100.0% of the budget in each stripe | `make test-top-rate192` | c8a5870 |
   | lossless (rate192_lossless) | 2 stripes of 192 bands | 52.0 Msamples/s sustained (46.8 end to end), no stripe dropped, all 6,291,456 samples rebuilt exactly | `make test-top-rate192` | c8a5870 |
+- roi_clamp fails (listed in `dv/top/known_failures.txt`). It asks for a
+  fixed-rate stripe whose priority-3 cubes have a segment that the shift
+  lifts past bin 767, and no cube that the engine codes has one: the test's
+  9/7 scene and every other priority test give 0 segments at the clamp in
+  the model (their stripes' thresholds lie between bins 422 and 446). The
+  clamp is shown in the rate
+  allocator's testbench (118 to 138 clamped segments a seed, result in 398
+  clocks) and the packetizer's (cuts of clamped hulls), so design review
+  row FR-6 rests on those.
+- A cube codes on to the first pass end at or above its cap, so its stream
+  can pass the cap by a whole pass, and with priorities the largest cap of a
+  stripe can reach nearly eight times the unweighted one (a single
+  priority-3 cube). SLOT_BYTES must hold the largest cap of the job's table
+  with that margin. A first version of roi_small_slot gave 764 bytes above
+  the largest cap and 7 of its 8 priority-3 cubes overflowed their slots, as
+  the model predicts. The test now gives twice the largest cap.
+- The draw of mutation rows over the priority lines found no changeable
+  operator in the packetizer's and the lane coder's new lines, so rows 94 to
+  99 cover control and the rate allocator only. Row 100 left the table
+  because it does not build.
+- `make synth`, the gate-level runs and the layouts of the units other than
+  control, packetizer, rate allocator, lane and ingest were not run on the
+  priority RTL (rows above name their commits).
+
 ## Building and testing
 
 The test command, which CI runs, is
