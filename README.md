@@ -350,9 +350,9 @@ weakness found by reading.
   lifts past bin 767, and no cube that the engine codes has one: the test's
   9/7 scene and every other priority test give 0 segments at the clamp in
   the model (their stripes' thresholds lie between bins 422 and 446). The
-  clamp is shown in the rate
-  allocator's testbench (118 to 138 clamped segments a seed, result in 398
-  clocks) and the packetizer's (cuts of clamped hulls), so design review
+  clamp is shown in the rate allocator's testbench (118 to 138 clamped
+  segments a seed, result in 398 clocks) and the packetizer's (cuts of
+  clamped hulls), so design review
   row FR-6 rests on those.
 - A cube codes on to the first pass end at or above its cap, so its stream
   can pass the cap by a whole pass, and with priorities the largest cap of a
