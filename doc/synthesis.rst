@@ -338,6 +338,23 @@ lane            502.28 x 502.28 82,266  42     85,001        +231.8, +6.9     +1
 cube_writer     229.86 x 229.86 90,247  32     91,826        +844.6, +44.0    +1415.6, +22.3
 =============== =============== ======= ====== ============= ================ ================
 
+With region-of-interest priority, ingest was laid out again on commit
+9e51a3e, and control, the packetizer, the rate allocator and the lane on
+commit 3c61a4b, the RTL of this tree for all five. Every net was routed with
+no router DRC violation, and each routed netlist was proved equivalent to
+its RTL (exit status 0). Control grew by the priority bank of 4,096
+flip-flops.
+
+=============== =============== ======= ====== ============= ================ ================
+Unit            Die (um)        Cells   Macros Routed nets   WC setup, hold   BC setup, hold
+=============== =============== ======= ====== ============= ================ ================
+ingest          299.91 x 299.91 17,737  10     18,323        +756.8, +61.7    +1340.1, +26.3
+control         127.18 x 127.18 52,836  0      54,748        +260.8, +69.8    +1243.1, +28.7
+packetizer      145.44 x 145.44 50,461  24     53,392        +171.5, +56.1    +1335.7, +12.9
+rate_alloc      114.72 x 114.72 16,623  12     18,099        +729.6, +59.1    +1644.0, +25.0
+lane            502.38 x 502.38 79,728  42     82,469        +422.1, +45.1    +1229.1, +10.2
+=============== =============== ======= ====== ============= ================ ================
+
 
 Every unit meets its targets. The lane has the least setup slack at WC, on
 the path from its fill input (``fill_i``) into a leaf store macro, and its
