@@ -3,7 +3,8 @@ Formal proofs
 
 The FIFOs, the round-robin arbiter, the memory error merge, the LPDDR port
 and the stream arbiter are proved with SymbiYosys at small sizes, and the SECDED code and the 5/3
-lifting step at their full sizes, as are the CRC-32 unit and the bad-pixel stage of ingest. Each unit has a folder in ``formal/``
+lifting step at their full sizes, as are the CRC-32 unit, the bad-pixel stage of ingest,
+the slope bins of the rate allocator and the priority caps unit. Each unit has a folder in ``formal/``
 with a wrapper module, ``lmj_<unit>_formal``, which instantiates the unit,
 drives it from client and controller models and holds the properties, and a
 ``.sby`` file with one task per proof. ``lmj_fifo_sram`` shares the FIFO
@@ -336,6 +337,86 @@ FAIL, because converting its trace to a witness file stops with an
 assertion error. Both count as failed, and the trace can be found with a
 bounded run of smtbmc instead.
 
+Slope bins under priority
+-------------------------
+
+``lmj_rate_alloc_slope_formal`` feeds free hull points (length, distortion,
+``first``, ``tail`` and gaps) with a free priority w to two instances of
+``lmj_rate_alloc_slope``: the unit under proof, and a reference with
+``in_weight_i`` tied to 0. Flush is free. A record must begin with its first
+point, after reset and after every flush, as the allocator sends it. The
+``user_t`` field carries the priority, whether the record's tail has been
+seen, and whether the segment is the first of its record. Every task is
+unbounded (PDR).
+
+====== ===================================================================
+Task   Property
+====== ===================================================================
+order  a segment's bin is never above the bin of the segment before it in
+       the same record
+tail   a tail segment leaves in bin 0
+range  every bin is at most 767 and at least the reference's bin for the
+       same segment, and both instances put out the same segments with the
+       same tail flags and user fields
+shift  every bin is 0 once the record's tail has been seen, and otherwise
+       min(b + 16w, 767) with b the reference's bin
+====== ===================================================================
+
+The shift task also assumes that a record keeps the priority of its first
+point, which the other tasks do not need.
+
+Priority caps
+-------------
+
+``lmj_ctrl_weight_caps_formal`` drives ``lmj_ctrl_weight_caps`` with a free
+table, band count and cube cap at each start, and with free clears. Band
+counts are 16 to 256 in steps of 16, and start and clear are never asserted
+together. A start during a run starts a new one. The wrapper samples the job
+at start and sums 2^w by segment to give S. It then divides cap x 8B by S by
+restoring division, one bit a clock, and takes cap_w as that quotient
+shifted right by 3 - w.
+
+Done must follow start by exactly 23 clocks unless a clear or a new start
+comes first, and ``busy_o`` must be high in each clock from the one after
+start up to the one before done. The cap tasks are unbounded by k-induction
+(k = 2), with three helpers that tie the unit's state to the clocks since
+start, its segment sums, segment count and cap to the job, and its divisor,
+quotient and remainder registers to the wrapper's division. The cap0 and
+cap1 tasks were not decided within ``FORMAL_TIMEOUT`` and count as failed.
+The other tasks are unbounded (PDR) without helpers.
+
+======== ==================================================================
+Task     Property
+======== ==================================================================
+cap0 to  when ``done_o`` is high, ``caps_o[w]`` equals the wrapper's cap_w,
+cap3     one task per w
+latency  ``done_o`` is high exactly 23 clocks after start, and ``busy_o``
+         from start to done
+clear    in the clock after a clear, ``busy_o`` and ``done_o`` are low
+hold     ``caps_o`` keeps its value from done to the next start
+======== ==================================================================
+
+That restoring division gives floor(cap x 2^w x B / S) is not proved. The
+testbench checks it for every cap, every band count and every S from B to
+8B, and checks that the quotient fits 11 bits. The simulation also checks
+each cap against the division operator and against the products cap_w x S
+and (cap_w + 1) x S. A direct proof of the floor, either against a division
+operator or by those products, was not decided by Yices or Bitwuzla in 10
+minutes, even without the unit.
+
+=============== =============================== ========= ==========
+Folder          Task                            Method    Run time
+=============== =============================== ========= ==========
+slope_weight    order                           PDR       4 s
+slope_weight    tail                            PDR       1 s
+slope_weight    range                           PDR       258 s
+slope_weight    shift                           PDR       117 s
+weight_caps     cap2, cap3                      k = 2     29 s each
+weight_caps     cap0, cap1                      k = 2     undecided
+                                                          in 900 s
+weight_caps     latency, clear, hold            PDR       under 5 s
+=============== =============================== ========= ==========
+
 Simulation of the wrappers
 --------------------------
 
@@ -374,4 +455,8 @@ lift             20,000 clocks of pairs at random and extreme values
 ingest_replace   16 bands, stripes of one line, map read in 1 or 2 clocks;
                  16 bands, stripes of two lines, map read in 1 to 3
                  clocks
+slope_weight     20,000 clocks of records of 1 to 12 points, a quarter
+                 of them steep enough to reach bin 767, with flushes
+weight_caps      2,000 jobs with clears and restarts, after the division
+                 check over every cap, band count and S
 ================ ==================================================

@@ -20,10 +20,12 @@ FORMAL_PROOFS := \
     aw_order b_one_client b_routed ar_hold aw_hold w_hold) \
   $(addprefix stream_arbiter:,aw_order w_after_aw b_routed b_payload aw_hold w_burst_order2) \
   lift:reconstruct crc32:steps crc32:unit \
-  $(addprefix ingest_replace:,order entered kinds latency drain)
+  $(addprefix ingest_replace:,order entered kinds latency drain) \
+  $(addprefix slope_weight:,range shift order tail) \
+  $(addprefix weight_caps:,cap3 cap2 cap1 cap0 latency clear hold)
 
 FORMAL_SIM_UNITS := fifo fifo_sram rr_arbiter ecc_merge lpddr_port stream_arbiter secded crc32 lift \
-  ingest_replace
+  ingest_replace slope_weight weight_caps
 FORMAL_WAIVERS := rtl/common/common.vlt formal/formal.vlt
 
 formal_status = $(FORMAL_BUILD)/$(subst :,/,$(1)).result
