@@ -990,6 +990,9 @@ once more before their design, with the specification at hand.
      - ``test-rate-alloc`` (stripes of priority-3 cubes with bins 712 to
        737, 118 to 138 segments at the clamp in each seed, result 398
        clocks after the last beat), ``test-packetizer`` (cuts of clamped
-       hulls at thresholds 767 and 768) and the top-level ``roi_clamp``,
+       hulls at thresholds 767 and 768), four unbounded proofs of the shared
+       slope stage (``make formal``, bins never rise along a record, stay
+       within 767, and equal min(b + 16w, 767)), and the top-level
+       ``roi_clamp``,
        which fails: no cube that the engine codes has a segment steep
        enough to reach the clamp (known issues)
