@@ -338,9 +338,10 @@ lane            502.28 x 502.28 82,266  42     85,001        +231.8, +6.9     +1
 cube_writer     229.86 x 229.86 90,247  32     91,826        +844.6, +44.0    +1415.6, +22.3
 =============== =============== ======= ====== ============= ================ ================
 
-With region-of-interest priority, ingest was laid out again on commit
-9e51a3e, and control, the packetizer, the rate allocator and the lane on
-commit 3c61a4b, the RTL of this tree for all five. Every net was routed with
+With region-of-interest priority, ingest, control, the packetizer, the rate
+allocator and the lane were laid out again on commit 3c61a4b, the RTL of
+this tree. Ingest changed only in the stripe record's width, which the
+priority caps widened. Every net was routed with
 no router DRC violation, and each routed netlist was proved equivalent to
 its RTL (exit status 0). Control grew by the priority bank of 4,096
 flip-flops.
@@ -348,7 +349,7 @@ flip-flops.
 =============== =============== ======= ====== ============= ================ ================
 Unit            Die (um)        Cells   Macros Routed nets   WC setup, hold   BC setup, hold
 =============== =============== ======= ====== ============= ================ ================
-ingest          299.91 x 299.91 17,737  10     18,323        +756.8, +61.7    +1340.1, +26.3
+ingest          300.08 x 300.08 18,538  10     19,168        +834.2, +51.8    +1373.8, +2.8
 control         127.18 x 127.18 52,836  0      54,748        +260.8, +69.8    +1243.1, +28.7
 packetizer      145.44 x 145.44 50,461  24     53,392        +171.5, +56.1    +1335.7, +12.9
 rate_alloc      114.72 x 114.72 16,623  12     18,099        +729.6, +59.1    +1644.0, +25.0

@@ -111,7 +111,7 @@ as the row says.
 | 9/7 fixed quality at one sample per clock (quality192_97) | 2 stripes of 192 bands, quality plane 7, commit 9acc6c1 (the cube writer's row store parts were renamed after it) | passes in 7,365,569 clocks, all 384 packets equal to the model's, coefficient SNR 20.38 dB for engine and model | `make test-top-long` |
 | bad-pixel stage passes every beat once and in order | the stage alone, full size | 5 proofs, unbounded (abc pdr) | `make formal` |
 | mutation rows over the engine's wiring, deliberate test bugs | rows 64 and 66, seven top-level tests each, commit 2c56d50 | row 64 killed, row 66 survived (known issues) | `make mutants MUTANT_UNITS=top` |
-| layouts of control, packetizer, rate allocator and lane at 3.0 ns, WC and BC | commit 3c61a4b (the RTL of this tree) | every net routed, no router DRC violation, worst setup +171.5 ps (packetizer, WC), worst hold +10.2 ps (lane, BC); control +260.8 and +28.7 ps, rate allocator +729.6 and +25.0 ps, lane +422.1 ps | `make pnr` |
+| layouts of control, packetizer, rate allocator and lane at 3.0 ns, WC and BC | commit 3c61a4b (the RTL of this tree) | every net routed, no router DRC violation, worst setup +171.5 ps (packetizer, WC), worst hold +10.2 ps (lane, BC), ingest's hold +2.8 ps (BC) in the row above; control +260.8 and +28.7 ps, rate allocator +729.6 and +25.0 ps, lane +422.1 ps | `make pnr` |
 | routed netlists of those four layouts against their RTL | as laid out | equivalent, exit status 0 for each | `make equiv` |
 | rate allocator result with priorities | a stripe alone, random priorities and stripes at the clamp | 398 clocks after the last beat, as without priorities (specification: 400) | `make test-rate-alloc` |
 | priority caps of a job | any table, 16 to 256 bands | ready 23 clocks after the caps unit starts, 24 after START | `make test-control` |
@@ -119,7 +119,7 @@ as the row says.
 | fixed rate with the bad-pixel map (rate_badpix_fixed_half, _one, _two) | 16 stripes of 16 bands at 0.5, 1.0 and 2.0 bits per sample, 101 bad elements in clusters (1.2%), commit 2c56d50 | 101.9 Msamples/s sustained in each (101.0, 100.3 and 99.3 end to end), no stripe dropped, 100.0% of the budget in each of the 48 stripes, 51,712 samples replaced as the model replaces them | `make test-top-rate` |
 | lossless with the bad-pixel map (rate_badpix_lossless) | 16 stripes of 16 bands, sensor at 51.9 Msamples/s, the same map, commit 2c56d50 | 52.0 Msamples/s sustained (51.1 end to end), no stripe dropped, all 4,194,304 samples rebuilt exactly as replaced | `make test-top-rate` |
 | bad-pixel map at 256 bands (badpix_random256) | one fixed-quality stripe of 256 bands, 1,317 bad elements in clusters, commit 2c56d50 | passes, 16,039 checks, packets equal to the model's | `make test-top-long` |
-| layout of ingest at 3.0 ns, WC and BC | commit 9e51a3e (the RTL of this tree) | every net routed, no router DRC violation, worst setup +756.8 ps (WC), worst hold +26.3 ps (BC), routed netlist equivalent to its RTL | `make pnr-ingest`, `make equiv-ingest` |
+| layout of ingest at 3.0 ns, WC and BC | commit 3c61a4b (the RTL of this tree) | every net routed, no router DRC violation, worst setup +834.2 ps (WC), worst hold +2.8 ps (BC), routed netlist equivalent to its RTL | `make pnr-ingest`, `make equiv-ingest` |
 
 The layouts of the other 14 units and `make gates` and `make gates-test`
 were not run on this tree. The units they cover are unchanged since release
