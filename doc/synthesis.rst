@@ -85,6 +85,16 @@ engine interval loop of the four lanes       +611.0 ps                        ``
 The latest path as written on that commit runs inside the level-1
 along-track datapath (``even_old_q`` to ``u_first.high_q``).
 
+On commit 3c61a4b, which adds region-of-interest priority, ``make synth``
+gave 462,529 cells and 120,746 registers, an area of 1,524,773.6 um² with
+the same 588 macros, and +11 ps in the estimate. The latest path as written
+then runs inside the level-3 spectral stage, from a held lane register to
+the high-band register of its first lifting step (``lane_q`` to
+``u_step0.high_q``), and misses the clock by 109.5 ps with an ideal clock
+and unbuffered nets. The stage is unchanged since release 1.0, and its own
+layout met the clock with +537.8 ps at WC. The interval loop of the four
+lanes has +716.9 ps on the netlist as written.
+
 The lane's latest path in the estimate runs from the read-valid register of
 an octree store in ``u_store`` to the fill response output (``fill_rsp_o``).
 The coder takes its decisions through a register of its own (Lane coder,

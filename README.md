@@ -101,9 +101,9 @@ as the row says.
 | formal proofs | as in CI | 64 proved | `make formal` |
 | mutation table, deliberate test bugs | rows of the CI units | 76 killed, 2 proved equivalent, 2 waived with reasons, rows 73 and 82 survived (known issues) | `make mutants` |
 | line and branch coverage | unit and top-level tests | 98.3% of lines, 99.1% of branches | `make coverage` |
-| engine at 3.0 ns, slow corner | default parameters, commit 05bc209 (RTL of this tree but for ingest's drop tag) | +24 ps in the estimate | `make synth` |
-| engine size | default parameters, commit 05bc209 | 436,927 cells, 114,960 registers | `make synth` |
-| macro bits by group against the specification's budget | default parameters, commit 05bc209 | along-track 24.5 of 28.4, lanes 8.7 of 7.7, other 1.5 of 0.5 Mbit | `make synth` |
+| engine at 3.0 ns, slow corner | default parameters, commit 3c61a4b (the RTL of this tree) | +11 ps in the estimate; latest path -109.5 ps on the netlist as written (known issues) | `make synth` |
+| engine size | default parameters, commit 3c61a4b | 462,529 cells, 120,746 registers | `make synth` |
+| macro bits by group against the specification's budget | default parameters, commit 3c61a4b | along-track 24.5 of 28.4, lanes 8.7 of 7.7, other 1.5 of 0.5 Mbit | `make synth` |
 | layouts of ingest, control, lane and cube writer at 3.0 ns, WC and BC | commit 05bc209 (ingest's drop tag outputs came after it; ingest again on this tree below) | every net routed, no router DRC violation, worst setup +231.8 ps (lane, WC), worst hold +6.9 ps (lane, WC) | `make pnr` |
 | routed netlists of those four layouts against their RTL | as laid out | equivalent, exit status 0 for each | `make equiv` |
 | cube writer throughput, 9/7 order | 2 to 81 clock write latency, 16 writes outstanding | 1,000 input samples per 1,000 clocks, no stall clock | `make test-cube-writer` |
@@ -197,11 +197,16 @@ gate-level runs.
 Each line is a missed target, a failing test, a feature not yet built or a
 weakness found by reading.
 
-- The engine meets 3.0 ns in the synthesis estimate by 24 ps only (`make
-  synth`), and the estimate moves with small changes far from its latest
-  path (+24 to +66 ps over the last four versions of the RTL). A user who
-  changes the RTL must run `make synth` and `make pnr` again before relying
-  on the clock.
+- The engine meets 3.0 ns in the synthesis estimate by 11 ps only (`make
+  synth` on the priority RTL), and the estimate moves with small changes far
+  from its latest path (+11 to +66 ps over the last five versions of the
+  RTL). On the netlist as written, with an ideal clock and unbuffered nets,
+  its latest path misses the clock by 109.5 ps inside the level-3 spectral
+  stage's first lifting step (``lane_q`` to ``u_step0.high_q``), a unit
+  that the later features did not change and whose own layout met the clock
+  with +537.8 ps at WC (release 1.0). That unit was not laid out again. A
+  user who changes the RTL must run `make synth` and `make pnr` again before
+  relying on the clock.
 - The lane's netlist as written, timed whole, misses the clock by 3,516.5 ps
   on the coder's stop net, which fans out unbuffered from the coder into the
   write data of the sequencer's queue RAMs. The estimate of `make
@@ -372,9 +377,9 @@ weakness found by reading.
   caps rest there on `make test-control`, against the rule, and on the
   wrapper's simulation, which checks the division for every cap, band count
   and S.
-- `make synth`, the gate-level runs and the layouts of the units other than
-  control, packetizer, rate allocator, lane and ingest were not run on the
-  priority RTL (rows above name their commits).
+- The gate-level runs and the layouts of the units other than control,
+  packetizer, rate allocator, lane and ingest were not run on the priority
+  RTL (rows above name their commits).
 
 ## Building and testing
 
