@@ -202,7 +202,7 @@ weakness found by reading.
   from its latest path (+11 to +66 ps over the last five versions of the
   RTL). On the netlist as written, with an ideal clock and unbuffered nets,
   its latest path misses the clock by 109.5 ps inside the level-3 spectral
-  stage's first lifting step (``lane_q`` to ``u_step0.high_q``), a unit
+  stage's first lifting step (`lane_q` to `u_step0.high_q`), a unit
   that the later features did not change and whose own layout met the clock
   with +537.8 ps at WC (release 1.0). That unit was not laid out again. A
   user who changes the RTL must run `make synth` and `make pnr` again before
