@@ -97,9 +97,9 @@ as the row says.
 
 | Figure | Configuration | Result | Target |
 |---|---|---|---|
-| unit and top-level tests, proofs, mutants and coverage | one `.ci/run` on a clean clone of commit 9502802, 83 top-level tests with seed 1 | 2,856,419 checks passed, 0 failed, in 3,516 s | `make test` and the rest of the CI command |
-| formal proofs | as in CI | 64 proved | `make formal` |
-| mutation table, deliberate test bugs | rows of the CI units | 76 killed, 2 proved equivalent, 2 waived with reasons, rows 73 and 82 survived (known issues) | `make mutants` |
+| unit and top-level tests, proofs, mutants and coverage | one `.ci/run` on a clean clone of commit e804596, 91 top-level tests with seed 1 | 2,949,505 checks passed, 0 failed, in 4,866 s; roi_clamp fails as a listed known issue | `make test` and the rest of the CI command |
+| formal proofs | as in CI | 73 proved | `make formal` |
+| mutation table, deliberate test bugs | rows of the CI units | 82 killed, 2 proved equivalent, 2 waived with reasons, rows 73 and 82 survived (known issues) | `make mutants` |
 | line and branch coverage | unit and top-level tests | 98.3% of lines, 99.1% of branches | `make coverage` |
 | engine at 3.0 ns, slow corner | default parameters, commit 3c61a4b (the RTL of this tree) | +11 ps in the estimate; latest path -109.5 ps on the netlist as written (known issues) | `make synth` |
 | engine size | default parameters, commit 3c61a4b | 462,529 cells, 120,746 registers | `make synth` |
@@ -113,6 +113,7 @@ as the row says.
 | mutation rows over the engine's wiring, deliberate test bugs | rows 64 and 66, seven top-level tests each, commit 2c56d50 | row 64 killed, row 66 survived (known issues) | `make mutants MUTANT_UNITS=top` |
 | layouts of control, packetizer, rate allocator and lane at 3.0 ns, WC and BC | commit 3c61a4b (the RTL of this tree) | every net routed, no router DRC violation, worst setup +171.5 ps (packetizer, WC), worst hold +10.2 ps (lane, BC), ingest's hold +2.8 ps (BC) in the row above; control +260.8 and +28.7 ps, rate allocator +729.6 and +25.0 ps, lane +422.1 ps | `make pnr` |
 | routed netlists of those four layouts against their RTL | as laid out | equivalent, exit status 0 for each | `make equiv` |
+| fixed rate with priorities at 1.0 bit per sample (rate_roi_mixed_one, rate_roi_top_one) | 16 stripes of 16 bands, a table mixing all four priorities, and every cube at priority 3; the RTL of commit 3c61a4b | 101.9 Msamples/s sustained in both (100.1 and 100.4 end to end), no stripe dropped, 100.0% of the budget in each of the 32 stripes, packets equal to the model's | `make test-top-rate` |
 | rate allocator result with priorities | a stripe alone, random priorities and stripes at the clamp | 398 clocks after the last beat, as without priorities (specification: 400) | `make test-rate-alloc` |
 | priority caps of a job | any table, 16 to 256 bands | ready 23 clocks after the caps unit starts, 24 after START | `make test-control` |
 | random job sequences (random_jobs_1 to random_jobs_10) | seeds 1 to 10, commit 9e51a3e (the RTL of this tree) | all 10 pass, 78,562 checks | `make test-top-random` |
@@ -327,9 +328,10 @@ weakness found by reading.
   ABORT from completing its stripe is reached by no testbench case. A
   variant of the writer without it passed the writer's testbench.
 - CI is above its aim of half an hour: `.ci/run` on a clean clone of commit
-  9502802 took 3,516 s (59 minutes) on eight cores, with every step passing
-  (2,856,419 passed, 0 failed, 83 top-level tests), while the machine also
-  ran other work at its start. Release 1.0's run took 2,617 s with 68
+  e804596 took 4,866 s (81 minutes) on eight cores, with every step passing
+  (2,949,505 passed, 0 failed, 91 top-level tests, roi_clamp a listed
+  failure), while two long simulations ran beside it on the same machine.
+  The run before the priority feature took 3,516 s with 83 top-level tests. Release 1.0's run took 2,617 s with 68
   top-level tests. The top-level tests on eight slots are most of the time.
 - The figures below were not measured again on this release's RTL. Each
   run takes 40 to 75 minutes on one core. The rows marked e9d8f8c ran on
@@ -377,6 +379,10 @@ weakness found by reading.
   caps rest there on `make test-control`, against the rule, and on the
   wrapper's simulation, which checks the division for every cap, band count
   and S.
+- The rate runs with priorities at 0.5 and 2.0 bits per sample
+  (rate_roi_mixed_half, rate_roi_mixed_two, rate_roi_top_half,
+  rate_roi_top_two in `make test-top-rate`) were not run. Only the two
+  runs at 1.0 bit per sample were.
 - The gate-level runs and the layouts of the units other than control,
   packetizer, rate allocator, lane and ingest were not run on the priority
   RTL (rows above name their commits).
