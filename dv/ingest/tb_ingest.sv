@@ -102,6 +102,33 @@ module tb;
   assert property (@(posedge clk) disable iff (!rst_n) single_allowed || ecc_event.single === 1'b0)
   else $error("corrected memory error reported");
 
+  // The map block alone, with a reset of its own. Control holds the map request in a register
+  // that the same reset clears through another branch of the reset tree, so the map block can be
+  // in reset while the request is still raised. The stage does not read while the engine is
+  // idle, so read_i is tied low. It stays in reset until its case.
+  logic rst_alone_n;
+  map_req_t map_req_alone;
+  map_rsp_t map_rsp_alone;
+  logic alone_word_valid;
+  logic [MapWordWidth-1:0] alone_word;
+  logic alone_word_double;
+  logic alone_ecc_single;
+  logic alone_ecc_double;
+
+  lmj_ingest_map u_map_alone (
+      .clk_i        (clk),
+      .rst_ni       (rst_alone_n),
+      .map_req_i    (map_req_alone),
+      .map_rsp_o    (map_rsp_alone),
+      .read_i       (1'b0),
+      .read_index_i ('0),
+      .word_valid_o (alone_word_valid),
+      .word_o       (alone_word),
+      .word_double_o(alone_word_double),
+      .ecc_single_o (alone_ecc_single),
+      .ecc_double_o (alone_ecc_double)
+  );
+
   initial begin
     clk = 1'b0;
     forever #5 clk = ~clk;
@@ -112,6 +139,7 @@ module tb;
     input fill_segments, fill_columns, out_valid, out_ready, out_beat, job_active, ingest_idle;
     input stat_discard, stat_fill, stat_drop, log_valid, log_reason, log_stripe, ecc_event;
     input map_rsp, stat_replaced, drop_tagged, drop_tag;
+    input rst_alone_n, map_rsp_alone, alone_ecc_single, alone_ecc_double;
   endclocking
 
   int unsigned passed;
@@ -920,32 +948,41 @@ module tb;
     if (rst_n && dut.u_map.u_ram.req_i && !dut.u_map.u_ram.we_i && !map_req.valid) stage_reads++;
   end
 
-  // One register access on the map port. The request is held until done and dropped in the
-  // clock after it, and done must not pulse again.
+  // One register access on the map port of ingest, or with alone on the port of the map block
+  // alone. The request is held until done and dropped in the clock after it, and done must not
+  // pulse again.
   int map_port_errors;
   int map_accesses;
 
   task automatic map_access(input bit write, input int index, input logic [31:0] data,
-                            output logic [31:0] read_data);
+                            output logic [31:0] read_data, input bit alone = 1'b0);
     map_req_t request;
+    map_rsp_t response;
     int clocks;
     request = '0;
     request.valid = 1'b1;
     request.write = write;
     request.index = MapAddrWidth'(index);
     request.data = data;
-    map_req <= request;
+    if (alone) map_req_alone <= request;
+    else map_req <= request;
     clocks = 0;
     do begin
       @(cb);
       clocks++;
-    end while (!cb.map_rsp.done && clocks < 20);
-    if (!cb.map_rsp.done) map_port_errors++;
-    read_data = cb.map_rsp.data;
-    map_req <= '0;
-    map_accesses++;
+      response = alone ? cb.map_rsp_alone : cb.map_rsp;
+    end while (!response.done && clocks < 20);
+    if (!response.done) map_port_errors++;
+    read_data = response.data;
+    if (alone) begin
+      map_req_alone <= '0;
+    end else begin
+      map_req <= '0;
+      map_accesses++;
+    end
     @(cb);
-    if (cb.map_rsp.done) map_port_errors++;
+    response = alone ? cb.map_rsp_alone : cb.map_rsp;
+    if (response.done) map_port_errors++;
   endtask
 
   task automatic write_map();
@@ -972,6 +1009,218 @@ module tb;
     check(wrong == 0 && map_port_errors == 0, $sformatf(
           "%s: %0d of %0d map words read back wrong, %0d accesses without one done pulse", name,
           wrong, words.size(), map_port_errors));
+  endtask
+
+  // The map block alone: the model of its words and its memory errors outside reset.
+  logic [31:0] alone_map[MapWords];
+  int alone_ecc_events;
+
+  always @(cb) begin
+    if (cb.rst_alone_n && (cb.alone_ecc_single || cb.alone_ecc_double)) alone_ecc_events++;
+  end
+
+  // Falling-edge steps of the map block alone, asked for at a rising edge by map_write_cut:
+  // assert its reset and show alone_reset_req if it is valid, or release the reset and drop the
+  // request. A static process keeps the falling edge out of the task: with @(negedge clk) and
+  // @(posedge clk) in a task, Verilator took about half as long again for every run of this
+  // testbench.
+  typedef enum int {
+    AloneIdle,
+    AloneResetOn,
+    AloneResetOff
+  } alone_step_e;
+
+  alone_step_e alone_step;
+  map_req_t alone_reset_req;
+  bit alone_done_at_reset;
+
+  always @(negedge clk) begin
+    case (alone_step)
+      AloneResetOn: begin
+        alone_done_at_reset = map_rsp_alone.done;
+        rst_alone_n = 1'b0;
+        if (alone_reset_req.valid) map_req_alone = alone_reset_req;
+      end
+      AloneResetOff: begin
+        rst_alone_n = 1'b1;
+        map_req_alone = '0;
+      end
+      default: ;
+    endcase
+    alone_step = AloneIdle;
+  end
+
+  // Where a reset of the map block alone landed in a write on its port.
+  typedef enum int {
+    CutAfterDone,    // done came first and the write ended normally
+    CutInDoneClock,  // in the clock of done, before control saw it
+    CutWaiting       // while the request waited for done
+  } cut_e;
+
+  // A write of data at index on the port of the map block alone, whose reset is asserted at the
+  // falling edge position clocks after the request rises, so that it spans one rising edge, and
+  // released at the next falling edge. Control clears its request register through another
+  // branch of the reset tree, so while the map block is in reset the request stays valid with
+  // index and data changing each clock, to junk_index[0] and junk_data[0] as the reset is
+  // asserted and to junk_index[1] and junk_data[1] at the rising edge, and it drops as the reset
+  // ends. A write whose done comes first ends normally, and the reset finds no request. Returns
+  // at the first rising edge after the reset.
+  task automatic map_write_cut(input int position, input int index, input logic [31:0] data,
+                               input int junk_index[2], input logic [31:0] junk_data[2],
+                               output cut_e outcome);
+    map_req_t request;
+    bit raised;
+    request = '0;
+    request.valid = 1'b1;
+    request.write = 1'b1;
+    request.index = MapAddrWidth'(index);
+    request.data = data;
+    map_req_alone <= request;
+    raised = 1'b1;
+    for (int clock = 0; clock < position; clock++) begin
+      @(cb);
+      if (cb.map_rsp_alone.done) begin
+        if (!raised) map_port_errors++;
+        raised = 1'b0;
+        map_req_alone <= '0;
+      end
+    end
+    request.index = MapAddrWidth'(junk_index[0]);
+    request.data = junk_data[0];
+    alone_reset_req = raised ? request : '0;
+    alone_step = AloneResetOn;
+    @(cb);
+    if (!raised) outcome = CutAfterDone;
+    else if (alone_done_at_reset) outcome = CutInDoneClock;
+    else outcome = CutWaiting;
+    if (raised) begin
+      request.index = MapAddrWidth'(junk_index[1]);
+      request.data = junk_data[1];
+      map_req_alone <= request;
+    end
+    alone_step = AloneResetOff;
+    @(cb);
+  endtask
+
+  // Reads every word of the map block alone through its port against the model. Returns the
+  // number of words that differ and the first of them; the model takes the words read, so that
+  // a later readback reports only its own changes.
+  task automatic alone_map_readback(output int wrong, output string shown);
+    logic [31:0] data;
+    wrong = 0;
+    shown = "";
+    for (int word = 0; word < MapWords; word++) begin
+      map_access(1'b0, word, '0, data, 1'b1);
+      if (data !== alone_map[word]) begin
+        if (wrong < 8) begin
+          shown = {shown, $sformatf(", word %0d read %h, model %h", word, data, alone_map[word])};
+        end
+        wrong++;
+        alone_map[word] = data;
+      end
+    end
+  endtask
+
+  function automatic bit in_list(input int value, input int list[$]);
+    foreach (list[index]) if (list[index] == value) return 1'b1;
+    return 1'b0;
+  endfunction
+
+  // The map keeps its contents through a reset of the map block alone in a write on its port.
+  // The whole map is filled with random words, then for each position k = 0 to 5 a random word
+  // D is written at a random index I, and the map block is reset k clocks after the request
+  // rises while control's request, not yet reset, shows other indices and words. The first
+  // access after the reset reads word I, which must hold D, or its old word if the reset came
+  // before done, and then the whole map is read back against the model.
+  localparam int MapResetPositions = 6;
+
+  task automatic map_reset_case();
+    int cut_index[$];
+    int junk_index[2];
+    logic [31:0] junk_data[2];
+    logic [31:0] cut_data;
+    logic [31:0] old_data;
+    logic [31:0] data;
+    cut_e outcome;
+    int hits;
+    int waiting;
+    int wrong;
+    string shown;
+    string where;
+    rst_alone_n <= 1'b1;
+    @(cb);
+    alone_ecc_events = 0;
+    map_port_errors = 0;
+    foreach (alone_map[word]) alone_map[word] = rng.next();
+    for (int word = 0; word < MapWords; word++) begin
+      map_access(1'b1, word, alone_map[word], data, 1'b1);
+    end
+    alone_map_readback(wrong, shown);
+    check(wrong == 0 && map_port_errors == 0, $sformatf(
+          "map alone filled: %0d words read back wrong%s, %0d accesses without one done pulse",
+          wrong, shown, map_port_errors));
+
+    while (cut_index.size() < MapResetPositions) begin
+      int index;
+      index = rng.below(MapWords);
+      if (!in_list(index, cut_index)) cut_index.push_back(index);
+    end
+    hits = 0;
+    waiting = 0;
+    for (int position = 0; position < MapResetPositions; position++) begin
+      old_data = alone_map[cut_index[position]];
+      do cut_data = rng.next(); while (cut_data == old_data);
+      for (int step = 0; step < 2; step++) begin
+        do junk_index[step] = rng.below(MapWords);
+        while (in_list(junk_index[step], cut_index)
+               || (step == 1 && junk_index[1] == junk_index[0]));
+        do junk_data[step] = rng.next();
+        while (junk_data[step] == cut_data || junk_data[step] == alone_map[junk_index[step]]);
+      end
+      map_port_errors = 0;
+      map_write_cut(position, cut_index[position], cut_data, junk_index, junk_data, outcome);
+      case (outcome)
+        CutWaiting: begin
+          where = "landed while the request waited for done";
+          hits++;
+          waiting++;
+        end
+        CutInDoneClock: begin
+          where = "landed in the clock of done";
+          hits++;
+        end
+        default: where = "came after done, the write ended normally";
+      endcase
+      if (outcome != CutAfterDone) begin
+        where = $sformatf("%s, the request in reset showing %h at %0d, then %h at %0d", where,
+                          junk_data[0], junk_index[0], junk_data[1], junk_index[1]);
+      end
+      $display("map reset at clock %0d of a write of %h at %0d: %s", position, cut_data,
+               cut_index[position], where);
+
+      // no done out of reset before the next request, which rises in the first clock after it
+      if (cb.map_rsp_alone.done) map_port_errors++;
+      map_access(1'b0, cut_index[position], '0, data, 1'b1);
+      check(map_port_errors == 0 && (data === cut_data || (outcome != CutAfterDone
+                                                             && data === old_data)), $sformatf(
+            "map reset at clock %0d: first access after the reset read word %0d as %h, written %h over %h, %0d accesses without one done pulse",
+            position, cut_index[position], data, cut_data, old_data, map_port_errors));
+      if (data === cut_data || data === old_data) alone_map[cut_index[position]] = data;
+
+      map_port_errors = 0;
+      alone_map_readback(wrong, shown);
+      check(wrong == 0 && map_port_errors == 0, $sformatf(
+            "map reset at clock %0d: %0d map words differ from the model%s, %0d accesses without one done pulse",
+            position, wrong, shown, map_port_errors));
+    end
+    // which positions land in flight depends on the clocks to done, so only one is required
+    $display("%0d of %0d map resets landed in a write in flight, %0d while it waited for done",
+             hits, MapResetPositions, waiting);
+    check(waiting != 0, $sformatf(
+          "%0d of %0d map resets landed while the request waited for done", waiting,
+          MapResetPositions));
+    check(alone_ecc_events == 0, $sformatf(
+          "%0d memory errors reported by the map block alone", alone_ecc_events));
   endtask
 
   function automatic void clear_map();
@@ -1146,6 +1395,9 @@ module tb;
     job_start = 1'b0;
     job_rec = '0;
     map_req = '0;
+    map_req_alone = '0;
+    alone_step = AloneIdle;
+    alone_reset_req = '0;
     job_stripes = '0;
     abort = 1'b0;
     idle_timeout = '0;
@@ -1162,6 +1414,7 @@ module tb;
     map_done_pulses = 0;
     map_accesses = 0;
     rst_n = 1'b0;
+    rst_alone_n = 1'b0;
     repeat (3) @(cb);
     check(!cb.sensor_rsp.tready, "tready low in reset");
     rst_n <= 1'b1;
@@ -1585,6 +1838,8 @@ module tb;
       check_map_words("first access after reset in mid-traffic", '{16 * 3 + 1});
       check(cb.ingest_idle && !cb.job_active, "idle after reset");
       badpix_job("replacement after reset", 16, 1, 1'b1);
+
+      map_reset_case();
     end
 
     if (run == 0 || run == 7) begin
@@ -1641,7 +1896,7 @@ module tb;
   always @(posedge clk) begin
     clocks <= clocks + 1;
     if (sensor_req.tvalid || (out_valid && out_ready) || rec_write || log_valid || stripe_take
-        || job_start || map_req.valid) begin
+        || job_start || map_req.valid || map_req_alone.valid) begin
       last_progress <= clocks;
     end
     if (clocks - last_progress >= StallClocks) begin

@@ -9,7 +9,8 @@ INGEST_FILES = dv/ingest/files.f
 # run 4: uncorrectable fifo word read as another kind, one case for each kind
 # run 5: abort entry of three and of four stripes dropped in a row read as another kind
 # run 6: bad-pixel map port, directed map with line faults, replacement off and on, drops,
-#        uncorrectable and corrected map words, abort and reset in mid-traffic
+#        uncorrectable and corrected map words, abort and reset in mid-traffic, the map block
+#        alone reset 0 to 5 clocks into a write on its port, its words kept
 # run 7: random clustered bad-pixel maps at 16 and 64 bands
 INGEST_RUNS = 1 2 3 4 5 6 7
 INGEST_SIM_RUNS = 1 3 4 5 6 7
