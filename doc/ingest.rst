@@ -37,7 +37,7 @@ Ports
      - clock, active-low asynchronous reset
    * - sensor_req_i, sensor_rsp_o
      - in, out
-     - AXI4-Stream slave, tready low only in reset
+     - AXI4-Stream slave, tready low in reset and in the clock after it
    * - job_start_i
      - in
      - pulse when control accepts START

@@ -74,8 +74,10 @@ stream, the APB bus and both AXI4 slaves, so no transfer survives it on either
 side. While the engine is in reset, tready and every AXI4 valid and ready
 output are low, and pready is low, so an APB transfer started in the first
 clock after ``rst_ni`` rises completes, with its normal result, once the
-internal reset has been released. After reset all registers hold their reset
-values, no job is active and both rings are empty.
+internal reset has been released. tready rises one clock after the internal
+reset is released, at the third clock edge after ``rst_ni`` rises. After
+reset all registers hold their reset values, no job is active and both rings
+are empty.
 
 Sensor stream
 -------------
@@ -84,7 +86,8 @@ One sample per beat, 14 bits in tdata[13:0] (tdata[15:14] are ignored), in
 band-interleaved-by-line order: a line is B band-lines, band 0 first, each of
 512 samples, pixel 0 first. tuser is 1 on the first sample of every line
 (band 0, pixel 0), and tlast is 1 on the last sample of every band-line.
-tready is 1 at all times except in reset, so the sensor is never stalled.
+tready rises after reset as given under Reset and is 1 from then until the
+next reset, so the sensor is never stalled.
 
 A job starts at the first beat with tuser = 1 after START is accepted. Beats
 before it, and beats after the job's last stripe, are accepted, discarded and
@@ -331,7 +334,7 @@ are empty.
      - STAT_DROPPED
      - RO
      - 0
-     - stripes dropped
+     - stripes dropped with reason 1 or 2, not those ended by ABORT
    * - 0x06C
      - STAT_PACKETS
      - RO
@@ -546,8 +549,10 @@ ABORT completes, the LPDDR master starts at most four read bursts and four
 write bursts (AR and AW handshakes), and the mass-memory master at most one
 write burst. Every burst that starts completes with all its beats and its
 response. No burst starts on either master after STATUS bit 2 is set until
-the next START. A packet whose descriptor write is already issued completes. START
-is refused while the abort drains, and IRQ_STATUS bit 1 is set when it
+the next START. A packet whose descriptor write is already issued
+completes. If its response is an error, DESC_PROD is held, STATUS bit 4 and
+IRQ_STATUS bit 2 are set and reason 5 is logged, and the drain still ends.
+START is refused while the abort drains, and IRQ_STATUS bit 1 is set when it
 ends. Descriptors published up to then are consumed as usual. DRING_WR and
 DESC_PROD are cleared by reset only, and DRING_WR also counts the bytes of
 packets that were written but never published. The next packet starts at
@@ -627,7 +632,8 @@ slot. A longer payload length can only be read from a lane report or hull
 record that was corrupted, for example by an uncorrectable error in the
 report store or an error response on the hull record. The payload then ends
 at the slot end, and header bit 3 is set, so the packet is counted as
-overlong. The stream length field keeps the value read.
+overlong. The stream length field (bytes 24 to 27) is the lane report's
+value, also when the hull record holds another.
 
 .. list-table:: Header
    :header-rows: 1
@@ -919,8 +925,10 @@ Interrupt
 ---------
 
 ``irq_o`` is the OR of IRQ_STATUS AND IRQ_ENABLE, registered, so it follows
-a change of either register by one clock. A cause that arises in the clock
-of a write that clears its bit leaves the bit set.
+a change of either register by one clock. A write of IRQ_ENABLE or
+IRQ_STATUS takes effect at the end of the first clock of its access phase,
+so ``irq_o`` shows it from the clock after the write completes. A cause
+that arises in the clock of a write that clears its bit leaves the bit set.
 
 .. list-table::
    :header-rows: 1
