@@ -958,9 +958,10 @@ Its bit 1 is set in the clock DESC_PROD advances past the last packet of its
 other stripes, or in the clock of the drop when no packet of the job is
 still to be published. This holds for either drop reason, and for an
 overflow that closes the last stripe before its first beat. DESC_PROD does
-not move for a job after its bit 1. A descriptor error ends its job without bit
-1, which is set only by the ABORT that follows. An ABORT written while no
-job is active also sets bit 1 when its drain ends.
+not move for a job after its bit 1. A descriptor error ends its job without
+bit 1, which is set only when the drain of an ABORT ends, whether that ABORT
+follows the error or was already draining. An ABORT written while no job is
+active also sets bit 1 when its drain ends.
 
 Software sequence
 -----------------
