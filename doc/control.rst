@@ -64,9 +64,9 @@ decode, with ``write`` from PWRITE, ``index`` from BADPIX_INDEX and
 ``map_rsp_i.done``. The request is dropped in the clock after done, and
 PREADY is high in that clock, with ``map_rsp_i.data`` on PRDATA for a read
 and 0 for a write. An access therefore takes two wait states more than the
-number of clocks from the request to done. BADPIX_INDEX steps by one,
-modulo 4,096, in the same clock. PSTRB is ignored, because the map takes
-whole words.
+number of clocks from the request to done, which is three with ingest's map.
+BADPIX_INDEX steps by one, modulo 4,096, in the same clock. PSTRB is ignored,
+because the map takes whole words.
 
 Job control
 -----------

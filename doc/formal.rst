@@ -283,7 +283,7 @@ markers, stripe starts and ends, with free sample values), job start with a
 free band count and ``badpix`` bit, abort, and the output's ready. The map
 read port is answered by a model that returns a free word with a free
 uncorrectable mark one to three clocks after each read (the map RAM answers
-in two). The map only steers replacement, so the proofs hold for every map.
+in three). The map only steers replacement, so the proofs hold for every map.
 The input order is not constrained either, so the proofs also cover streams
 that the assembly never sends. The stage's own assertions on that order are
 checked in simulation only.

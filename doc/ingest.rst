@@ -285,12 +285,13 @@ of the next beat has not arrived.
 Map words are read ahead. Band b uses words 16b to 16b + 15 in pixel order,
 so every line reads words 0 to 16B - 1 in order. The stage keeps two words,
 that of the next input beat and the one after it, and reads a new word when
-the beat at pixel 32k + 31 has used up the first. A read takes two clocks
+the beat at pixel 32k + 31 has used up the first. A read takes three clocks
 and a word lasts at least 32, so a stripe never waits for the map. At job
 start and after every marker the stage starts again at word 0, and the first
-beat after a marker can wait up to three clocks for it. A job of L lines
-without drops reads the map 16 x B x L + 2 times, because the two words after
-the job's last band-line are read ahead as well.
+beat after a marker can wait up to six clocks for it, when a read was in
+flight at the marker. A job of L lines without drops reads the map
+16 x B x L + 2 times, because the two words after the job's last band-line
+are read ahead as well.
 
 Stripe starts, drops and markers pass through the stage in order. A marker
 ends the band-line it cuts, so the beats held ahead of it are replaced from
@@ -303,11 +304,20 @@ The map is 4,096 words of 32 bits in a single-port RAM behind
 ``lmj_ram_sp``, with SECDED check bits, 39 bits a word, which the wrapper
 places in two 2,048 x 39 macros. Element (b, p) is bit p mod 32 of word
 16b + p / 32. The stage reads it, and control writes and reads it for
-BADPIX_DATA through map_req_i and map_rsp_o. The request is held until done,
-and done pulses once, two clocks after the access is made. The stage's reads
-take the RAM first, and a register access waits for a clock without one.
-Control raises requests only while the engine is idle, so the two never
-meet, and an assertion checks this. The map is not reset.
+BADPIX_DATA through map_req_i and map_rsp_o. The request is held until done.
+It is taken in the first clock in which the stage does not read, the RAM
+access is made in the next clock, and done pulses once, two clocks after the
+access, so three clocks after the request when the engine is idle. The
+stage's reads take the RAM first. Control raises requests only while the
+engine is idle, so the two never meet, and an assertion checks this.
+
+The map is not reset. The RAM's request and write enable come from flops of
+the map block, and its address and write data from flops without reset that
+are loaded when a request or a stage read is taken. A reset can therefore
+only clear the request and write enable. A write that it cuts can spoil the
+word being written and no other, whatever order the reset reaches the map
+block and control's request register in, provided the two see it less than
+one clock period apart.
 
 .. list-table:: Map access
    :header-rows: 1

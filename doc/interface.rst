@@ -127,9 +127,10 @@ bit p mod 32 of word 16b + p / 32. Software accesses it through
 BADPIX_INDEX and BADPIX_DATA. A read of BADPIX_DATA returns the word at the
 index, a write replaces it, and either steps the index, so the whole map is
 written or read by setting the index once and making 4,096 data accesses.
-A write replaces the whole word whatever PSTRB selects. BADPIX_DATA accesses
-take more wait states than other registers. The map is not reset, so
-software writes it whole before the first job that uses it.
+A write replaces the whole word whatever PSTRB selects. A BADPIX_DATA access
+that reaches the map takes five wait states, against one for other
+registers. The map is not reset, so software writes it whole before the
+first job that uses it.
 
 A BADPIX_INDEX or BADPIX_DATA access while STATUS bit 2 (engine idle) is 0
 completes with PSLVERR = 1 and changes neither the map nor the index. The
@@ -983,7 +984,11 @@ set, software writes 0 to BADPIX_INDEX and then the 4,096 map words, word
 16b + p / 32 holding pixels p to p + 31 of band b, through BADPIX_DATA, and
 may read them back the same way. It then sets JOB_MODE bit 24 for every job
 that uses the map. The map keeps its contents through later jobs and
-through a reset, so it is written again only when it changes.
+through a reset, so it is written again only when it changes. A reset during
+a BADPIX_DATA write can leave the word at the index with its old value, the
+new one or a mixture of the two, which may read with a memory error, so
+software writes that word again after such a reset. Every other word keeps
+its value.
 
 A job with priorities writes CUBE_PRIORITY_0 to CUBE_PRIORITY_15 with the
 other job registers, and writes them again, to zero if need be, for a job
