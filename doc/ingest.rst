@@ -582,7 +582,11 @@ counters, the error log and the return to idle.
        event and log entry per line, then read through the port as read and
        logged without a tag; a word with one flipped bit, replaced as
        written and counted once a line; ABORT and reset while the stage
-       holds beats, each followed by a job with the bit set
+       holds beats, each followed by a job with the bit set; a second map
+       block alone, filled with random words and reset for one clock edge
+       0 to 5 clocks into a write on its port while the request stays
+       raised with other indices and data, then read back whole, every word
+       but the one written unchanged and that one old or new
    * - 7
      - random maps with about one element in a hundred bad, in clusters of
        one to four pixels over one or two bands: three stripes of 16 bands
