@@ -95,6 +95,19 @@ and unbuffered nets. The stage is unchanged since release 1.0, and its own
 layout met the clock with +537.8 ps at WC. The interval loop of the four
 lanes has +716.9 ps on the netlist as written.
 
+On commit 1a12bc4, whose only RTL change is ingest's map block, ``make
+synth`` gave 461,677 cells and 120,794 registers, an area of 1,524,727.0 um²
+with the same 588 macros, and +7 ps in the estimate. The latest path as
+written moved to the level-3 cross-track stage, from a held lane register
+through a net of fanout 51 and a ripple carry chain to the high-band
+register of its lifting step (``lane_q`` to ``u_lift.high_q``), and misses
+the clock by 585.6 ps with an ideal clock and unbuffered nets. The stage is
+unchanged, and its own layout on the same commit met the clock with +502.6 ps
+at WC. The previous commit, synthesized again beside it, gave the figures of
+commit 3c61a4b, so the move comes from the synthesizer's choices on
+the changed netlist, not from the run. The interval loop of the four lanes
+has +716.8 ps.
+
 The lane's latest path in the estimate runs from the read-valid register of
 an octree store in ``u_store`` to the fill response output (``fill_rsp_o``).
 The coder takes its decisions through a register of its own (Lane coder,
@@ -364,6 +377,23 @@ control         127.18 x 127.18 52,836  0      54,748        +260.8, +69.8    +1
 packetizer      145.44 x 145.44 50,461  24     53,392        +171.5, +56.1    +1335.7, +12.9
 rate_alloc      114.72 x 114.72 16,623  12     18,099        +729.6, +59.1    +1644.0, +25.0
 lane            502.38 x 502.38 79,728  42     82,469        +422.1, +45.1    +1229.1, +10.2
+=============== =============== ======= ====== ============= ================ ================
+
+Ingest was laid out again on commit 1a12bc4, whose map block drives the
+map RAM's request, write enable, address and write data from its own flops.
+The level-3 spectral and cross-track stages were laid out on the same
+commit, because the engine's latest path as written lies in the second
+(below). The cross-track stage is laid out at 30% utilization, because its
+2,247 ports need more die perimeter than 40% gives. Every net was routed
+with no router DRC violation, and each routed netlist was proved equivalent
+to its RTL (exit status 0).
+
+=============== =============== ======= ====== ============= ================ ================
+Unit            Die (um)        Cells   Macros Routed nets   WC setup, hold   BC setup, hold
+=============== =============== ======= ====== ============= ================ ================
+ingest          300.17 x 300.17 17,654  10     18,284        +1091.9, +72.4   +1471.1, +27.5
+dwt_spectral3   98.55 x 98.55   16,649  19     18,185        +440.3, +53.4    +1368.5, +14.3
+dwt_cross3      55.82 x 55.82   6,020   0      6,771         +502.6, +60.0    +1361.4, +25.2
 =============== =============== ======= ====== ============= ================ ================
 
 

@@ -90,7 +90,10 @@ ABORT paths of their own in the lanes and the cube writer, the job end after
 a dropped last stripe, and one input sample per clock in the cube writer in
 the 9/7 mix. Priority changed control, the packetizer, the rate allocator
 and the lane coder, so rows that name an earlier commit predate it where
-they cover those units. The figures below were
+they cover those units. The bad-pixel map block's RAM port was registered
+after that (commit 1a12bc4), so that a reset can spoil only the map word
+being written, and rows of commit 3c61a4b differ from this tree's RTL in
+that block alone. The figures below were
 measured on it, each by the make target named with it. Where a row names a
 commit, the run was made on that commit, whose RTL differs from this tree's
 as the row says.
@@ -101,9 +104,9 @@ as the row says.
 | formal proofs | as in CI | 73 proved | `make formal` |
 | mutation table, deliberate test bugs | rows of the CI units | 82 killed, 2 proved equivalent, 2 waived with reasons, rows 73 and 82 survived (known issues) | `make mutants` |
 | line and branch coverage | unit and top-level tests | 98.3% of lines, 99.1% of branches | `make coverage` |
-| engine at 3.0 ns, slow corner | default parameters, commit 3c61a4b (the RTL of this tree) | +11 ps in the estimate; latest path -109.5 ps on the netlist as written (known issues) | `make synth` |
-| engine size | default parameters, commit 3c61a4b | 462,529 cells, 120,746 registers | `make synth` |
-| macro bits by group against the specification's budget | default parameters, commit 3c61a4b | along-track 24.5 of 28.4, lanes 8.7 of 7.7, other 1.5 of 0.5 Mbit | `make synth` |
+| engine at 3.0 ns, slow corner | default parameters, commit 1a12bc4 (the RTL of this tree) | +7 ps in the estimate; latest path -585.6 ps on the netlist as written (known issues) | `make synth` |
+| engine size | default parameters, commit 1a12bc4 | 461,677 cells, 120,794 registers | `make synth` |
+| macro bits by group against the specification's budget | default parameters, commit 1a12bc4 | along-track 24.5 of 28.4, lanes 8.7 of 7.7, other 1.5 of 0.5 Mbit | `make synth` |
 | layouts of ingest, control, lane and cube writer at 3.0 ns, WC and BC | commit 05bc209 (ingest's drop tag outputs came after it; ingest again on this tree below) | every net routed, no router DRC violation, worst setup +231.8 ps (lane, WC), worst hold +6.9 ps (lane, WC) | `make pnr` |
 | routed netlists of those four layouts against their RTL | as laid out | equivalent, exit status 0 for each | `make equiv` |
 | cube writer throughput, 9/7 order | 2 to 81 clock write latency, 16 writes outstanding | 1,000 input samples per 1,000 clocks, no stall clock | `make test-cube-writer` |
@@ -111,7 +114,7 @@ as the row says.
 | 9/7 fixed quality at one sample per clock (quality192_97) | 2 stripes of 192 bands, quality plane 7, commit 9acc6c1 (the cube writer's row store parts were renamed after it) | passes in 7,365,569 clocks, all 384 packets equal to the model's, coefficient SNR 20.38 dB for engine and model | `make test-top-long` |
 | bad-pixel stage passes every beat once and in order | the stage alone, full size | 5 proofs, unbounded (abc pdr) | `make formal` |
 | mutation rows over the engine's wiring, deliberate test bugs | rows 64 and 66, seven top-level tests each, commit 2c56d50 | row 64 killed, row 66 survived (known issues) | `make mutants MUTANT_UNITS=top` |
-| layouts of control, packetizer, rate allocator and lane at 3.0 ns, WC and BC | commit 3c61a4b (the RTL of this tree) | every net routed, no router DRC violation, worst setup +171.5 ps (packetizer, WC), worst hold +10.2 ps (lane, BC), ingest's hold +2.8 ps (BC) in the row above; control +260.8 and +28.7 ps, rate allocator +729.6 and +25.0 ps, lane +422.1 ps | `make pnr` |
+| layouts of control, packetizer, rate allocator and lane at 3.0 ns, WC and BC | commit 3c61a4b (the RTL of this tree in those units) | every net routed, no router DRC violation, worst setup +171.5 ps (packetizer, WC), worst hold +10.2 ps (lane, BC); control +260.8 and +28.7 ps, rate allocator +729.6 and +25.0 ps, lane +422.1 ps | `make pnr` |
 | routed netlists of those four layouts against their RTL | as laid out | equivalent, exit status 0 for each | `make equiv` |
 | fixed rate with priorities at 1.0 bit per sample (rate_roi_mixed_one, rate_roi_top_one) | 16 stripes of 16 bands, a table mixing all four priorities, and every cube at priority 3; the RTL of commit 3c61a4b | 101.9 Msamples/s sustained in both (100.1 and 100.4 end to end), no stripe dropped, 100.0% of the budget in each of the 32 stripes, packets equal to the model's | `make test-top-rate` |
 | rate allocator result with priorities | a stripe alone, random priorities and stripes at the clamp | 398 clocks after the last beat, as without priorities (specification: 400) | `make test-rate-alloc` |
@@ -120,9 +123,10 @@ as the row says.
 | fixed rate with the bad-pixel map (rate_badpix_fixed_half, _one, _two) | 16 stripes of 16 bands at 0.5, 1.0 and 2.0 bits per sample, 101 bad elements in clusters (1.2%), commit 2c56d50 | 101.9 Msamples/s sustained in each (101.0, 100.3 and 99.3 end to end), no stripe dropped, 100.0% of the budget in each of the 48 stripes, 51,712 samples replaced as the model replaces them | `make test-top-rate` |
 | lossless with the bad-pixel map (rate_badpix_lossless) | 16 stripes of 16 bands, sensor at 51.9 Msamples/s, the same map, commit 2c56d50 | 52.0 Msamples/s sustained (51.1 end to end), no stripe dropped, all 4,194,304 samples rebuilt exactly as replaced | `make test-top-rate` |
 | bad-pixel map at 256 bands (badpix_random256) | one fixed-quality stripe of 256 bands, 1,317 bad elements in clusters, commit 2c56d50 | passes, 16,039 checks, packets equal to the model's | `make test-top-long` |
-| layout of ingest at 3.0 ns, WC and BC | commit 3c61a4b (the RTL of this tree) | every net routed, no router DRC violation, worst setup +834.2 ps (WC), worst hold +2.8 ps (BC), routed netlist equivalent to its RTL | `make pnr-ingest`, `make equiv-ingest` |
+| layout of ingest at 3.0 ns, WC and BC | commit 1a12bc4 (the RTL of this tree) | every net routed, no router DRC violation, worst setup +1091.9 ps (WC), worst hold +27.5 ps (BC), routed netlist equivalent to its RTL | `make pnr-ingest`, `make equiv-ingest` |
+| layouts of the level-3 spectral and cross-track stages at 3.0 ns, WC and BC | commit 1a12bc4, the cross-track stage at 30% utilization | every net routed, no router DRC violation, spectral +440.3 ps setup (WC) and +14.3 ps hold (BC), cross-track +502.6 ps and +25.2 ps, routed netlists equivalent to their RTL | `make pnr-dwt_spectral3`, `make pnr-dwt_cross3`, `make equiv-dwt_spectral3`, `make equiv-dwt_cross3` |
 
-The layouts of the other 14 units and `make gates` and `make gates-test`
+The layouts of the other 12 units and `make gates` and `make gates-test`
 were not run on this tree. The units they cover are unchanged since release
 1.0, except that the engine's netlist now holds the new ingest, control,
 lane and cube writer logic, so the gate-level figures below are of release
@@ -198,16 +202,19 @@ gate-level runs.
 Each line is a missed target, a failing test, a feature not yet built or a
 weakness found by reading.
 
-- The engine meets 3.0 ns in the synthesis estimate by 11 ps only (`make
-  synth` on the priority RTL), and the estimate moves with small changes far
-  from its latest path (+11 to +66 ps over the last five versions of the
+- The engine meets 3.0 ns in the synthesis estimate by 7 ps only (`make
+  synth` on this tree's RTL), and the estimate moves with small changes far
+  from its latest path (+7 to +66 ps over the last six versions of the
   RTL). On the netlist as written, with an ideal clock and unbuffered nets,
-  its latest path misses the clock by 109.5 ps inside the level-3 spectral
-  stage's first lifting step (`lane_q` to `u_step0.high_q`), a unit
-  that the later features did not change and whose own layout met the clock
-  with +537.8 ps at WC (release 1.0). That unit was not laid out again. A
-  user who changes the RTL must run `make synth` and `make pnr` again before
-  relying on the clock.
+  its latest path misses the clock by 585.6 ps inside the level-3
+  cross-track stage's lifting step (`lane_q` to `u_lift.high_q`, through a
+  net of fanout 51 and a ripple carry chain). That stage is unchanged, and
+  its own layout on this tree's RTL meets the clock with +502.6 ps at WC.
+  On the RTL before the map block's change the same run gave -109.5 ps in
+  the level-3 spectral stage, so the path moves with the synthesizer's
+  choices. No layout of the whole engine was made. A user who changes the
+  RTL must run `make synth` and `make pnr` again before relying on the
+  clock.
 - The lane's netlist as written, timed whole, misses the clock by 3,516.5 ps
   on the coder's stop net, which fans out unbuffered from the coder into the
   write data of the sequencer's queue RAMs. The estimate of `make
@@ -384,8 +391,15 @@ weakness found by reading.
   rate_roi_top_two in `make test-top-rate`) were not run. Only the two
   runs at 1.0 bit per sample were.
 - The gate-level runs and the layouts of the units other than control,
-  packetizer, rate allocator, lane and ingest were not run on the priority
-  RTL (rows above name their commits).
+  packetizer, rate allocator, lane, ingest and the level-3 spectral and
+  cross-track stages were not run on the priority RTL (rows above name
+  their commits).
+- The bad-pixel map keeps every word but the one being written through a
+  reset only while the reset reaches the map block and control's request
+  register less than one clock period apart (the ingest chapter, Bad-pixel
+  map). The reset tree's recovery timing bounds that skew, but no check
+  times it against the map block's clock-to-output and the macro's enable
+  setup, and the zero-delay simulations cannot show a skew.
 
 ## Building and testing
 
