@@ -179,9 +179,11 @@
         end
         if (fault.kind == FaultTruncated && band == fault.band) break;
       end
+      // the sensor drives on a falling edge, and the pause ends on a rising one
       if (fault.kind == FaultTruncated) begin
         u_sensor.idle();
         wait_cycles(pause);
+        @(negedge clk);
       end
     end
     u_sensor.idle();
