@@ -100,7 +100,7 @@ as the row says.
 
 | Figure | Configuration | Result | Target |
 |---|---|---|---|
-| unit and top-level tests, proofs, mutants and coverage | one `.ci/run` on a clean clone of commit e804596, 91 top-level tests with seed 1 | 2,949,505 checks passed, 0 failed, in 4,866 s; roi_clamp fails as a listed known issue | `make test` and the rest of the CI command |
+| unit and top-level tests, proofs, mutants and coverage | one `.ci/run` on a clean clone of commit 02cc3c7, 91 top-level tests with seed 1 | 2,949,535 checks passed, 0 failed, in 4,258 s; roi_clamp fails as a listed known issue | `make test` and the rest of the CI command |
 | formal proofs | as in CI | 73 proved | `make formal` |
 | mutation table, deliberate test bugs | rows of the CI units | 82 killed, 2 proved equivalent, 2 waived with reasons, rows 73 and 82 survived (known issues) | `make mutants` |
 | line and branch coverage | unit and top-level tests | 98.3% of lines, 99.1% of branches | `make coverage` |
@@ -335,11 +335,11 @@ weakness found by reading.
   ABORT from completing its stripe is reached by no testbench case. A
   variant of the writer without it passed the writer's testbench.
 - CI is above its aim of half an hour: `.ci/run` on a clean clone of commit
-  e804596 took 4,866 s (81 minutes) on eight cores, with every step passing
-  (2,949,505 passed, 0 failed, 91 top-level tests, roi_clamp a listed
-  failure), while two long simulations ran beside it on the same machine.
-  The run before the priority feature took 3,516 s with 83 top-level tests. Release 1.0's run took 2,617 s with 68
-  top-level tests. The top-level tests on eight slots are most of the time.
+  02cc3c7 took 4,258 s (71 minutes) on eight cores, with every step passing
+  (2,949,535 passed, 0 failed, 91 top-level tests, roi_clamp a listed
+  failure). The run before the priority feature took 3,516 s with 83
+  top-level tests, and release 1.0's run took 2,617 s with 68 top-level
+  tests. The top-level tests on eight slots are most of the time.
 - The figures below were not measured again on this release's RTL. Each
   run takes 40 to 75 minutes on one core. The rows marked e9d8f8c ran on
   that commit, whose RTL differs from this release's only in the
