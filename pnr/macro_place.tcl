@@ -6,10 +6,14 @@
 #
 # Each macro is also moved by less than a track. Its pins then lie on the
 # tracks of their own layer, and halfway between the tracks of the layer
-# above, because vias dropped onto the pins from that layer break the spacing
-# to the rail ends. The macro placer that runs next leaves placed macros
-# where they are.
+# above. A via dropped from that layer onto a pin, or onto the macro next to
+# it, puts metal of the pin layer against the rail ends, which the router may
+# then fail to mend (shorts to a rail end were left at the cube writer's
+# pins). The layer above is therefore blocked over a strip along the pin edge,
+# so that every wire reaches a pin along its own layer from outside the macro.
+# The macro placer that runs next leaves placed macros where they are.
 set channel 16.0
+set pin_strip 0.2
 set halo [lindex $::env(MACRO_PLACE_HALO) 1]
 
 set block [ord::get_db_block]
@@ -111,6 +115,8 @@ foreach entry $macros {
     -orientation $orientation -exact
   $inst setPlacementStatus FIRM
   set box [$inst getBBox]
+  odb::dbObstruction_create $block $above \
+    [expr { [$box xMax] - [ord::microns_to_dbu $pin_strip] }] [$box yMin] [$box xMax] [$box yMax]
   set x [expr { [ord::dbu_to_microns [$box xMax]] + $channel }]
   set row_top [expr { max($row_top, [ord::dbu_to_microns [$box yMax]]) }]
 }

@@ -55,9 +55,9 @@ $(foreach level,$(PNR_LEVELS),$(foreach stage,spectral cross along, \
   $(eval PNR_PARAMS_dwt_$(stage)$(level) := Level=$(level))))
 $(foreach unit,$(PNR_LEVEL_UNITS),$(eval PNR_LISTS_$(unit) := rtl/common/common.f rtl/dwt/dwt.f))
 $(foreach unit,$(PNR_LEVEL_UNITS),$(eval PNR_UTILIZATION_$(unit) := 40))
-# the level-3 cross-track stage has the fewest cells and 2,247 ports, whose pins need
-# about 10% more die perimeter than 40% gives
-PNR_UTILIZATION_dwt_cross3 := 30
+# the cross-track stage has 2,247 ports at every level, whose pins need about 10%
+# more die perimeter than 40% gives
+$(foreach level,$(PNR_LEVELS),$(eval PNR_UTILIZATION_dwt_cross$(level) := 30))
 
 # At the default 256 bands the along-track stage of level 1 needs 16,384 words
 # in each of its six stores. It is laid out at 32 bands, which leaves 2,048
