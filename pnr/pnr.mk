@@ -7,7 +7,8 @@ PNR_HOOKS := pnr/time_reset.tcl pnr/signoff_report.tcl pnr/macro_place.tcl
 PNR_CORES ?= 3
 EQUIV_WALL_S ?= 1800
 
-PNR_UNITS ?= ingest cube_loader cube_writer lpddr_port rate_alloc lane stream_arbiter control packetizer
+PNR_UNITS ?= ingest cube_loader cube_writer lpddr_port rate_alloc lane stream_arbiter control rst_sync ecc_merge \
+  packetizer
 
 # top, file lists and core utilization of each unit
 PNR_TOP_ingest := lmj_ingest
@@ -41,6 +42,14 @@ PNR_UTILIZATION_control := 40
 PNR_TOP_packetizer := lmj_packetizer
 PNR_LISTS_packetizer := rtl/common/common.f rtl/ctrl/ctrl.f
 PNR_UTILIZATION_packetizer := 40
+PNR_TOP_rst_sync := lmj_rst_sync
+PNR_LISTS_rst_sync := rtl/common/common.f
+# at 40% the core of its five cells is four rows (1.08 um) high, too low for a pair of M6 power straps
+PNR_UTILIZATION_rst_sync := 30
+PNR_TOP_ecc_merge := lmj_ecc_merge
+PNR_LISTS_ecc_merge := rtl/common/common.f
+PNR_PARAMS_ecc_merge := Count=3
+PNR_UTILIZATION_ecc_merge := 40
 
 # units whose register-file macros are placed in rows by pnr/macro_place.tcl
 PNR_MACRO_ROWS := cube_loader cube_writer rate_alloc packetizer
