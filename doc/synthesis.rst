@@ -207,6 +207,9 @@ Unit               Top                    File lists                            
                                           ``rtl/lane/lane.f``
 ``control``        ``lmj_control``        ``rtl/common/common.f``,                  40%
                                           ``rtl/ctrl/ctrl.f``
+``rst_sync``       ``lmj_rst_sync``       ``rtl/common/common.f``                   30%
+``ecc_merge``      ``lmj_ecc_merge``      ``rtl/common/common.f``, with             40%
+                                          ``Count=3``
 ``packetizer``     ``lmj_packetizer``     ``rtl/common/common.f``,                  40%
                                           ``rtl/ctrl/ctrl.f``
 ``dwt_*N``         ``lmj_dwt_spectral``,  ``rtl/common/common.f``,                  40%
@@ -221,6 +224,16 @@ room for only 844 pins, so it is laid out at 5%, which gives a die of 54 um
 on a side. The memory macros and their views are those of
 ``syn/asap7_macros.mk``, with a halo of 2 um. The control unit is laid out
 with its APB register file, which is built of flip-flops.
+
+Two blocks of the engine's top are laid out as units of their own: the reset
+synchronizer (``u_rst_sync``) and the memory-error merge of the spectral and
+the along-track stages (``u_spectral_ecc`` and ``u_along_ecc``). Both merges
+take three sources (``Count=3``), so one layout stands for both. The rest of
+``lmj_engine.sv`` is combinational logic between the units, and it still has
+no layout of its own. The reset synchronizer has five cells after synthesis.
+At 40% its core would be four rows (1.08 um) high, too low for the pair of
+M6 straps of the power grid, and the flow stopped when it built the grid. At
+30% the core has five rows (1.35 um) and the flow runs.
 
 Each transform stage is laid out on its own at each of the three levels
 (``dwt_spectral1`` to ``dwt_along3``). At the default 256 bands each of the
@@ -316,9 +329,12 @@ out by ``make pnr`` with ``PNR_CORES=2``. The three along-track stages and the
 packetizer were laid out from the RTL of this tree, and the other 14 units
 from the RTL of commit e9d8f8c, which differs from it only in
 ``lmj_dwt_along.sv`` and ``lmj_pkt_reader.sv``, files that none of them
-contains. A first layout of the along-track stages with a tail-read fix one
-clock short had their worst WC setup at +218.8 ps (level 1), +457.3 ps and
-+547.9 ps.
+contains. The reset synchronizer and the memory-error merge were laid out
+by ``make pnr-rst_sync`` and ``make pnr-ecc_merge`` on commit cf4c11d, which
+adds them, and checked by ``make equiv-rst_sync`` and ``make
+equiv-ecc_merge``. A first layout of the along-track stages with a tail-read
+fix one clock short had their worst WC setup at +218.8 ps (level 1),
++457.3 ps and +547.9 ps.
 Slacks are the worst at each corner in ps, and every total negative slack was
 0. Cells exclude fillers and taps. In the equivalence column, passed means
 that ``make equiv-UNIT`` proved the same routed netlist equal to its RTL
@@ -335,6 +351,8 @@ Unit               Die (um)        Cells   Macros Routed nets     DRC WC setup, 
 ``lane``           502.25 x 502.25 61,220  42     63,955/63,955   0   +169.8, +33.4  +1387.2, +19.6 passed
 ``stream_arbiter`` 54.12 x 54.12   2,788   0      3,620/3,620     0   +1515.1, +18.2 +1664.1, +9.6  passed
 ``control``        77.41 x 77.41   21,954  0      22,630/22,630   0   +673.9, +70.3  +1352.7, +28.4 passed
+``rst_sync``       5.72 x 5.72     12      0      14/14           0   +2255.3, +22.8 +2333.7, +9.6  passed
+``ecc_merge``      10.08 x 10.08   162     0      183/183         0   +1372.2, +37.0 +1912.7, +12.0 passed
 ``packetizer``     145.50 x 145.50 51,280  24     54,200/54,200   0   +222.7, +55.7  +1357.3, +11.4 passed
 ``dwt_spectral1``  143.83 x 143.83 16,963  2      18,543/18,543   0   +329.2, +54.2  +1377.8, +12.9 passed
 ``dwt_cross1``     49.51 x 49.51   6,123   0      6,885/6,885     0   +413.7, +58.8  +1426.0, +26.8 passed
@@ -405,7 +423,8 @@ setup path at WC runs from its ``abort_i`` input to the reader's slot
 address register (``slot_addr_q``), which the stripe record's slot size
 feeds (+222.7 ps). A layout before the reader gathered the record's flags
 until the packet starts had +71.8 ps on the same path. The stream arbiter
-has the least hold slack, at BC.
+and the reset synchronizer have the least hold slack, +9.6 ps at BC. In the
+synchronizer it is the removal check of ``rst_ni`` at the first flip-flop.
 
 At 40% utilization the cube writer's router left eight violations at two
 row-buffer macro pins (two shorts of a signal wire to a power rail end on
@@ -444,7 +463,8 @@ passed from the bus port to the lanes through buffers only.
 
 Layouts of the 18 units took from 46 s (``stream_arbiter``) to 735 s
 (``cube_writer``) each, with up to three layouts at a time on a shared
-machine.
+machine. The reset synchronizer and the memory-error merge took 43 s and
+41 s.
 
 Gate-level simulation
 ~~~~~~~~~~~~~~~~~~~~~
