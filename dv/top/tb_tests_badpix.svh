@@ -51,9 +51,9 @@
   int unsigned badpix_flip_word = 0;
   int unsigned badpix_flips = 0;
 
+`ifndef TB_NETLIST
   `define TB_BADPIX_MAP_TILES u_dut.u_ingest.u_map.u_ram.gen_macros
 
-`ifndef TB_NETLIST
   // Hamming bits 0 and 1 of one word, so the data read stays correct
   for (genvar row = 0; row < BadpixMapRows; row++) begin : g_flip_badpix_map
     always @(flip_badpix_map) begin
@@ -66,9 +66,9 @@
       end
     end
   end
-`endif
 
   `undef TB_BADPIX_MAP_TILES
+`endif
 
   // The whole map from word 0, as software writes it. PSLVERR is counted over the map, so that
   // a refused map takes one check.
