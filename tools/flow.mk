@@ -53,10 +53,12 @@ elab_check = ( out=$$($(GATESYN) lint --top $(2) --rules chip --no-latches \
 synth_run = $(GATESYN) --top $(2) $(foreach lib,$(ASAP7_SLOW_LIBS) $(ASAP7_MACRO_LIBS),--lib $(lib)) \
   --sdc $(3) --same-polarity --threads $(NPROC) -o $(4) -f $(1) $(5)
 
-# pnr_run: layout config, netlist, constraints, extra make arguments
+# pnr_run: layout config, netlist, constraints, extra make arguments. The
+# sign-off report counts wiring faults through the proc of PNR_WIRING_HOOK.
+PNR_WIRING_HOOK := tools/wiring_faults.tcl
 pnr_run = $(MAKE) -f $(FLOW_HOME)/Makefile DESIGN_CONFIG=$(abspath $(1)) \
   OPENROAD_EXE=$(shell command -v $(LAYPNR)) SYNTH_NETLIST_FILES=$(abspath $(2)) \
-  SDC_FILE=$(abspath $(3)) NUM_CORES=$(NPROC) $(4)
+  SDC_FILE=$(abspath $(3)) NUM_CORES=$(NPROC) WIRING_CHECK_TCL=$(abspath $(PNR_WIRING_HOOK)) $(4)
 
 # equiv_run: job file, run in its own folder
 equiv_run = cd $(dir $(1)) && $(EQCHECK) --config $(notdir $(1))
