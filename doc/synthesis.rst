@@ -283,18 +283,61 @@ synthesis stages in ``synth/``, the flow's results, logs and reports in
 Sign-off figures
 ~~~~~~~~~~~~~~~~
 
-At the end of the flow ``pnr/signoff_report.tcl`` runs the router's rule
-check on the finished layout and writes ``signoff.rpt`` beside the flow's
-reports. It gives the die size, counts standard cells (without fillers and
-taps), macros, signal nets of two or more pins and those of them that have
-wires, and gives the worst and total negative setup and hold slack at each
-corner. Recovery and removal at the flip-flops count as setup and hold.
-``pnr/check_reports.sh`` reads that file and the rule-check report, prints
-the figures and fails when a figure is missing, a line is not understood, a
-net is unrouted, a rule is violated or a slack at either corner is negative.
-``make pnr`` lays out and checks every unit of the tables above, the
-packetizer last, and ``make pnr-UNIT`` one of them. ``PNR_CORES`` sets the
-threads of each layout.
+At the end of the flow ``pnr/signoff_report.tcl`` writes ``signoff.rpt``
+beside the flow's reports, one figure a line, from the finished layout and
+the final constraints. ``pnr/check_reports.sh`` reads that file and the two
+reports it names, prints the figures and fails the unit on any of the misses
+below. A missing line or report, and a line that it does not understand,
+fail as well. ``make pnr`` lays out and checks every unit of the tables
+above, the packetizer last, and ``make pnr-UNIT`` one of them. ``PNR_CORES``
+sets the threads of each layout.
+
+===================== ============================================ ==========================================
+Line                  Source                                       Fails when
+===================== ============================================ ==========================================
+die, cells, macros    the layout, cells without fillers and taps   never, printed only
+nets, routed nets     signal nets of two or more pins, and those   a net has no wire
+                      of them that have wires
+wiring faults         the router's check of the routed metal       any open, dead end, ring or joint
+drc report            the router's rule check,                     any violation
+                      ``signoff_drc.rpt``
+setup, hold           worst and total negative slack at WC and BC  a worst slack below zero, or no timed path
+clock                 each clock of the final constraints          a period other than 3,000 ps
+constraint check,     ``check_setup`` on the final constraints,    any gap
+constraint report     ``signoff_constraints.rpt``
+===================== ============================================ ==========================================
+
+A net that has a wire counts as routed even when the wire misses one of its
+pins, so the router's own wiring check is run as well. It is called through
+the hook ``tools/wiring_faults.tcl``, which the layout's make call passes in
+``WIRING_CHECK_TCL``, and a flow without the hook stops in its final report.
+
+The constraint check runs every check of ``check_setup``. It finds input
+ports other than the clock that lack a minimum or a maximum delay, output
+ports likewise, register clock pins that no clock or more than one clock
+reaches, untimed endpoints, combinational loops, generated clocks without a
+master and unchecked clock gating. A port held constant, such as an output
+driven by a tie cell, is left out of the port checks, because no path
+through it is timed.
+
+Recovery and removal at the flip-flops count as setup and hold. Slacks are
+written to 0.1 ps, and one written as -0.0 fails as negative. Where no path
+is timed at a corner, its worst slack is the timer's infinity (1e42 ps as
+written), which fails as well.
+
+Note that no check counts path exceptions. ``check_setup`` takes an end
+behind a false path as constrained, and the worst slack leaves out the paths
+that the exception covers, so a false path left on the reset or on a port
+would pass unnoticed. The flow's final constraints (``6_final.sdc``) hold
+none, because the unit's constraints set only the reset's false path and
+``pnr/time_reset.tcl`` takes it back before the clock tree is built.
+
+The wiring, clock and constraint checks are newer than the layouts listed
+under the results below. On the commit that added them, ``make pnr-UNIT`` with
+``PNR_CORES=2`` passed every check for ``stream_arbiter``, ``lpddr_port``,
+``rate_alloc``, ``dwt_spectral3``, ``cube_loader``, ``control``, ``lane`` and
+``cube_writer``, each with no wiring fault and no constraint gap. The other
+units have not been laid out with these checks.
 
 Equivalence
 ~~~~~~~~~~~

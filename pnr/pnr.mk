@@ -86,7 +86,7 @@ $(PNR_BUILD)/$(1)/synth/$(PNR_TOP_$(1)).v: $(LMJ_RTL) $(PNR_SDC)
 	@mv $$@.tmp $$@
 
 # the flow's steps must run one at a time, hence -j1 under a parallel make
-$(PNR_BUILD)/$(1)/flow.done: $(PNR_BUILD)/$(1)/synth/$(PNR_TOP_$(1)).v $(PNR_CONFIG) $(PNR_HOOKS) pnr/pnr.mk syn/asap7_macros.mk
+$(PNR_BUILD)/$(1)/flow.done: $(PNR_BUILD)/$(1)/synth/$(PNR_TOP_$(1)).v $(PNR_CONFIG) $(PNR_HOOKS) $(PNR_WIRING_HOOK) pnr/pnr.mk syn/asap7_macros.mk
 	@rm -rf $(PNR_BUILD)/$(1)/flow $$@
 	@mkdir -p $(PNR_BUILD)/$(1)/flow
 	@echo "layout of $(PNR_TOP_$(1)) in $(PNR_BUILD)/$(1)/flow"

@@ -3,6 +3,7 @@
 # reader checks, one per line.
 set report_file [file join $::env(REPORTS_DIR) signoff.rpt]
 set drc_file [file join $::env(REPORTS_DIR) signoff_drc.rpt]
+set constraint_file [file join $::env(REPORTS_DIR) signoff_constraints.rpt]
 set block [ord::get_db_block]
 
 # die size in um
@@ -38,6 +39,10 @@ foreach net [$block getNets] {
   }
 }
 
+# opens and dangling wires, which a net with a wire can still have
+source $::env(WIRING_CHECK_TCL)
+set wiring_faults [wiring_faults]
+
 # the router's own rule check of the finished layout
 file delete -force $drc_file
 drt::check_drc -output_file $drc_file
@@ -49,6 +54,7 @@ puts $out "cells $cell_count"
 puts $out "macros $macro_count"
 puts $out "nets $net_count"
 puts $out "routed nets $routed_count"
+puts $out "wiring faults $wiring_faults"
 puts $out "drc report $drc_file"
 foreach corner $::env(CORNERS) {
   set scene [sta::find_scene $corner]
@@ -58,6 +64,19 @@ foreach corner $::env(CORNERS) {
     puts $out [format "%s %s wns %.1f tns %.1f" $check $corner $wns $tns]
   }
 }
+
+# clocks of the final constraints, period in ps
+foreach clock [all_clocks] {
+  puts $out [format "clock %s period %.1f" [get_property $clock name] [get_property $clock period]]
+}
+
+# Gaps in the final constraints are checked after the slacks, so that the
+# warnings of the timing update stay out of the file. check_setup returns 1
+# when it finds none.
+file delete -force $constraint_file
+set constraints_clean [check_setup -verbose > $constraint_file]
+puts $out "constraint check [expr { $constraints_clean ? "clean" : "gaps" }]"
+puts $out "constraint report $constraint_file"
 close $out
 
 # the worst path of each kind and corner, for the reader of the log
