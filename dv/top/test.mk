@@ -31,9 +31,13 @@ TOP_VERILATOR_FLAGS := --binary --timing --assert -j $(TOP_BUILD_JOBS) --top-mod
 # The long runs have a build of their own, without coverage, compiled at -O2 and on one
 # thread. Several threads of one run spin on each other once the machine is loaded, and a
 # single-threaded run at -O2 took about 11,000 clocks a second, so runs go side by side.
+# Its files are compiled one by one, as in the CI build, so that the testbench's main
+# coroutine also takes -O0 from $(TOP_OBJECT_RULES). At -O2 that one file was still in
+# the compiler after 40 minutes, and the engine's files stay at -O2.
 TOP_LONG_FLAGS := --binary --timing --assert -j $(TOP_BUILD_JOBS) \
   --top-module tb --x-assign unique --x-initial unique --output-split-cfuncs 1000 \
-  -CFLAGS -std=c++17 -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 -o tb
+  --output-groups 0 -CFLAGS -std=c++17 -MAKEFLAGS OPT_FAST=-O2 -MAKEFLAGS OPT_GLOBAL=-O2 \
+  -MAKEFLAGS -f -MAKEFLAGS $(abspath $(TOP_OBJECT_RULES)) -o tb
 
 TOP_CI_TESTS := registers main16_lossless main16_rate main64_lossless zero_region hot_pixel \
   tiny_budget back_to_back random_start slow_response payload_error descriptor_error ring_full \
@@ -73,7 +77,8 @@ $(TOP_BUILD)/engine/tb: $(TOP_TB_FILES) $(TOP_TB_INCLUDES) $(TOP_CXX_SOURCES) $(
 	$(VERILATOR) $(TOP_VERILATOR_FLAGS) $(TOP_WAIVERS) \
 	  -f $(TOP_FILELIST) -f $(TOP_MACROS) -f dv/top/tb.f $(TOP_CXX_SOURCES) -Mdir $(@D)
 
-$(TOP_BUILD)/long-engine/tb: $(TOP_TB_FILES) $(TOP_TB_INCLUDES) $(TOP_CXX_SOURCES) $(TOP_WAIVERS) $(TOP_FILELIST) $(TOP_RTL)
+$(TOP_BUILD)/long-engine/tb: $(TOP_TB_FILES) $(TOP_TB_INCLUDES) $(TOP_CXX_SOURCES) $(TOP_WAIVERS) $(TOP_FILELIST) $(TOP_RTL) \
+  $(TOP_OBJECT_RULES)
 	@mkdir -p $(@D)
 	$(VERILATOR) $(TOP_LONG_FLAGS) $(TOP_WAIVERS) \
 	  -f $(TOP_FILELIST) -f $(TOP_MACROS) -f dv/top/tb.f $(TOP_CXX_SOURCES) -Mdir $(@D)
