@@ -104,33 +104,28 @@ as the row says.
 | formal proofs | as in CI | 73 proved | `make formal` |
 | mutation table, deliberate test bugs | rows of the CI units | 82 killed, 2 proved equivalent, 2 waived with reasons, rows 73 and 82 survived (known issues) | `make mutants` |
 | line and branch coverage | unit and top-level tests | 98.3% of lines, 99.1% of branches | `make coverage` |
-| engine at 3.0 ns, slow corner | default parameters, commit 1a12bc4 (the RTL of this tree) | +7 ps in the estimate; latest path -585.6 ps on the netlist as written (known issues) | `make synth` |
-| engine size | default parameters, commit 1a12bc4 | 461,677 cells, 120,794 registers | `make synth` |
-| macro bits by group against the specification's budget | default parameters, commit 1a12bc4 | along-track 24.5 of 28.4, lanes 8.7 of 7.7, other 1.5 of 0.5 Mbit | `make synth` |
-| layouts of ingest, control, lane and cube writer at 3.0 ns, WC and BC | commit 05bc209 (ingest's drop tag outputs came after it; ingest again on this tree below) | every net routed, no router DRC violation, worst setup +231.8 ps (lane, WC), worst hold +6.9 ps (lane, WC) | `make pnr` |
-| routed netlists of those four layouts against their RTL | as laid out | equivalent, exit status 0 for each | `make equiv` |
+| engine at 3.0 ns, slow corner | default parameters, this tree's RTL | +7 ps in the estimate; latest path -585.6 ps on the netlist as written (known issues) | `make synth` |
+| engine size | default parameters, this tree's RTL | 461,677 cells, 120,794 registers | `make synth` |
+| macro bits by group against the specification's budget | default parameters, this tree's RTL | along-track 24.5 of 28.4, lanes 8.7 of 7.7, other 1.5 of 0.5 Mbit | `make synth` |
 | cube writer throughput, 9/7 order | 2 to 81 clock write latency, 16 writes outstanding | 1,000 input samples per 1,000 clocks, no stall clock | `make test-cube-writer` |
 | cube writer throughput, 5/3 | levels mixed, 40 to 300 clock write latency | 838 input samples per 1,000 clocks (831 through the LPDDR port) | `make test-cube-writer` |
 | 9/7 fixed quality at one sample per clock (quality192_97) | 2 stripes of 192 bands, quality plane 7, commit 9acc6c1 (the cube writer's row store parts were renamed after it) | passes in 7,365,569 clocks, all 384 packets equal to the model's, coefficient SNR 20.38 dB for engine and model | `make test-top-long` |
 | bad-pixel stage passes every beat once and in order | the stage alone, full size | 5 proofs, unbounded (abc pdr) | `make formal` |
 | mutation rows over the engine's wiring, deliberate test bugs | rows 64 and 66, seven top-level tests each, commit 2c56d50 | row 64 killed, row 66 survived (known issues) | `make mutants MUTANT_UNITS=top` |
-| layouts of control, packetizer, rate allocator and lane at 3.0 ns, WC and BC | commit 3c61a4b (the RTL of this tree in those units) | every net routed, no router DRC violation, worst setup +171.5 ps (packetizer, WC), worst hold +10.2 ps (lane, BC); control +260.8 and +28.7 ps, rate allocator +729.6 and +25.0 ps, lane +422.1 ps | `make pnr` |
-| routed netlists of those four layouts against their RTL | as laid out | equivalent, exit status 0 for each | `make equiv` |
+| `make synth`, then `make pnr`: layouts of the 20 units at 3.0 ns, WC and BC | clean checkout of commit 9e2d446 (this tree's RTL and layout flow), the 18 units and the top's reset synchronizer and memory-error merge, the level-1 along-track stage at 32 bands | both pass, 1,980 s together; every net routed, no router DRC violation, no wiring fault, no constraint gap; worst setup +166.7 ps (cube writer, WC), worst hold +9.6 ps (stream arbiter and reset synchronizer, BC) | `make synth`, `make pnr` |
+| routed netlists of those 20 layouts against their RTL | as laid out | equivalent, exit status 0 for each, 484 s | `make equiv` |
+| engine netlist from unknown state through reset | default parameters, this tree's RTL | every valid, ready, PREADY, PSLVERR and interrupt output known after reset, 2,815 checks passed | `make gates` |
+| one top-level test on the engine netlist, four-state from unknown values | hot_pixel, one lossless stripe of 16 bands, this tree's RTL | 1011 passed, 0 failed in 345,241 clocks, all 262,144 samples equal to the sensor's | `make gates-test` |
+| fixed rate with priorities at 0.5 and 2.0 bits per sample (rate_roi_mixed_half, rate_roi_mixed_two, rate_roi_top_half, rate_roi_top_two) | 16 stripes of 16 bands, the mixed table and every cube at priority 3, commit 8ed34a6 (this tree's RTL) | 101.9 Msamples/s sustained in each (100.8, 99.5, 101.0 and 99.3 end to end), no stripe dropped, 100.0% of the budget in each of the 64 stripes, packets equal to the model's | `make test-top-rate` |
 | fixed rate with priorities at 1.0 bit per sample (rate_roi_mixed_one, rate_roi_top_one) | 16 stripes of 16 bands, a table mixing all four priorities, and every cube at priority 3; the RTL of commit 3c61a4b | 101.9 Msamples/s sustained in both (100.1 and 100.4 end to end), no stripe dropped, 100.0% of the budget in each of the 32 stripes, packets equal to the model's | `make test-top-rate` |
 | rate allocator result with priorities | a stripe alone, random priorities and stripes at the clamp | 398 clocks after the last beat, as without priorities (specification: 400) | `make test-rate-alloc` |
 | priority caps of a job | any table, 16 to 256 bands | ready 23 clocks after the caps unit starts, 24 after START | `make test-control` |
-| random job sequences (random_jobs_1 to random_jobs_10) | seeds 1 to 10, commit 9e51a3e (the RTL of this tree) | all 10 pass, 78,562 checks | `make test-top-random` |
+| random job sequences (random_jobs_1 to random_jobs_10) | seeds 1 to 10, commit 9e51a3e (an earlier RTL, before priority) | all 10 pass, 78,562 checks | `make test-top-random` |
 | fixed rate with the bad-pixel map (rate_badpix_fixed_half, _one, _two) | 16 stripes of 16 bands at 0.5, 1.0 and 2.0 bits per sample, 101 bad elements in clusters (1.2%), commit 2c56d50 | 101.9 Msamples/s sustained in each (101.0, 100.3 and 99.3 end to end), no stripe dropped, 100.0% of the budget in each of the 48 stripes, 51,712 samples replaced as the model replaces them | `make test-top-rate` |
 | lossless with the bad-pixel map (rate_badpix_lossless) | 16 stripes of 16 bands, sensor at 51.9 Msamples/s, the same map, commit 2c56d50 | 52.0 Msamples/s sustained (51.1 end to end), no stripe dropped, all 4,194,304 samples rebuilt exactly as replaced | `make test-top-rate` |
 | bad-pixel map at 256 bands (badpix_random256) | one fixed-quality stripe of 256 bands, 1,317 bad elements in clusters, commit 2c56d50 | passes, 16,039 checks, packets equal to the model's | `make test-top-long` |
-| layout of ingest at 3.0 ns, WC and BC | commit 1a12bc4 (the RTL of this tree) | every net routed, no router DRC violation, worst setup +1091.9 ps (WC), worst hold +27.5 ps (BC), routed netlist equivalent to its RTL | `make pnr-ingest`, `make equiv-ingest` |
-| layouts of the level-3 spectral and cross-track stages at 3.0 ns, WC and BC | commit 1a12bc4, the cross-track stage at 30% utilization | every net routed, no router DRC violation, spectral +440.3 ps setup (WC) and +14.3 ps hold (BC), cross-track +502.6 ps and +25.2 ps, routed netlists equivalent to their RTL | `make pnr-dwt_spectral3`, `make pnr-dwt_cross3`, `make equiv-dwt_spectral3`, `make equiv-dwt_cross3` |
 
-The layouts of the other 12 units and `make gates` and `make gates-test`
-were not run on this tree. The units they cover are unchanged since release
-1.0, except that the engine's netlist now holds the new ingest, control,
-lane and cube writer logic, so the gate-level figures below are of release
-1.0 only.
+The layout figures of each unit are in `doc/synthesis.rst`.
 
 ## Release 1.0
 
@@ -239,10 +234,17 @@ weakness found by reading.
   stripe. A system whose LPDDR answers writes more slowly must keep the
   sensor's bursts at one sample per clock short enough for the input FIFO's
   16,384 entries.
-- The engine is laid out unit by unit, never whole. Its own glue has no
-  layout, and the level-1 along-track stage was laid out at 32 bands, not at
-  the default 256. The stream arbiter, with 2,092 ports and about 1,500
-  cells, is laid out at 5% utilization so that its pins fit the die edge.
+- The engine is laid out unit by unit, never whole. The combinational logic
+  of its top between the units has no layout of its own (its reset
+  synchronizer and memory-error merge are laid out as units), and the
+  level-1 along-track stage was laid out at 32 bands, not at the default
+  256. The stream arbiter, with 2,092 ports and about 1,500 cells, is laid
+  out at 5% utilization so that its pins fit the die edge.
+- No check of `make pnr` counts timing exceptions. A false path left on the
+  reset or on a port would pass the constraint check and hide its paths from
+  the worst slack. The final constraints of every unit hold none today. The
+  constraint check also leaves out ports held constant by a tie cell, and
+  parasitics are extracted at one process corner for both timing corners.
 - The gate-level top-level test (`make gates-test`) takes 10 to 20 minutes
   and is not part of CI. Tests that flip memory bits reach into the RTL's
   hierarchy and cannot run on the netlist, and the copy of the testbench
@@ -386,14 +388,13 @@ weakness found by reading.
   caps rest there on `make test-control`, against the rule, and on the
   wrapper's simulation, which checks the division for every cap, band count
   and S.
-- The rate runs with priorities at 0.5 and 2.0 bits per sample
-  (rate_roi_mixed_half, rate_roi_mixed_two, rate_roi_top_half,
-  rate_roi_top_two in `make test-top-rate`) were not run. Only the two
-  runs at 1.0 bit per sample were.
-- The gate-level runs and the layouts of the units other than control,
-  packetizer, rate allocator, lane, ingest and the level-3 spectral and
-  cross-track stages were not run on the priority RTL (rows above name
-  their commits).
+- Some top-level tests change a memory model's settings (`ready_percent`,
+  `ar_hold`, `aw_hold`, `decode_errors`) from a process woken at a rising
+  clock edge, so whether the model applies the new setting at that edge or
+  the next depends on the simulator's scheduling. Both simulators here apply
+  it at the same edge, and the engine sees only registered responses, so no
+  handshake can be lost or doubled, but the stimulus of those tests could
+  shift by a clock in another simulator.
 - The bad-pixel map keeps every word but the one being written through a
   reset only while the reset reaches the map block and control's request
   register less than one clock period apart (the ingest chapter, Bad-pixel
