@@ -112,7 +112,7 @@ as the row says.
 | 9/7 fixed quality at one sample per clock (quality192_97) | 2 stripes of 192 bands, quality plane 7, commit 9acc6c1 (the cube writer's row store parts were renamed after it) | passes in 7,365,569 clocks, all 384 packets equal to the model's, coefficient SNR 20.38 dB for engine and model | `make test-top-long` |
 | bad-pixel stage passes every beat once and in order | the stage alone, full size | 5 proofs, unbounded (abc pdr) | `make formal` |
 | mutation rows over the engine's wiring, deliberate test bugs | rows 64 and 66, seven top-level tests each, commit 2c56d50 | row 64 killed, row 66 survived (known issues) | `make mutants MUTANT_UNITS=top` |
-| `make synth`, then `make pnr`: layouts of the 20 units at 3.0 ns, WC and BC | clean checkout of commit 9e2d446 (this tree's RTL and layout flow), the 18 units and the top's reset synchronizer and memory-error merge, the level-1 along-track stage at 32 bands | both pass, 1,980 s together; every net routed, no router DRC violation, no wiring fault, no constraint gap; worst setup +166.7 ps (cube writer, WC), worst hold +9.6 ps (stream arbiter and reset synchronizer, BC) | `make synth`, `make pnr` |
+| `make synth`, then `make pnr`: layouts of the 20 units at 3.0 ns, WC and BC | clean checkout of commit 9e2d446 (this tree's RTL and layout flow), the 18 engine units and the top's reset synchronizer and memory-error merge, the level-1 along-track stage at 32 bands | both pass, 1,980 s together; every net routed, no router DRC violation, no wiring fault, no constraint gap; worst setup +166.7 ps (cube writer, WC), worst hold +9.6 ps (stream arbiter and reset synchronizer, BC) | `make synth`, `make pnr` |
 | routed netlists of those 20 layouts against their RTL | as laid out | equivalent, exit status 0 for each, 484 s | `make equiv` |
 | engine netlist from unknown state through reset | default parameters, this tree's RTL | every valid, ready, PREADY, PSLVERR and interrupt output known after reset, 2,815 checks passed | `make gates` |
 | one top-level test on the engine netlist, four-state from unknown values | hot_pixel, one lossless stripe of 16 bands, this tree's RTL | 1011 passed, 0 failed in 345,241 clocks, all 262,144 samples equal to the sensor's | `make gates-test` |
