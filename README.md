@@ -100,7 +100,7 @@ as the row says.
 
 | Figure | Configuration | Result | Target |
 |---|---|---|---|
-| unit and top-level tests, proofs, mutants and coverage | one `.ci/run` on a clean clone of commit 02cc3c7, 91 top-level tests with seed 1 | 2,949,535 checks passed, 0 failed, in 4,258 s; roi_clamp fails as a listed known issue | `make test` and the rest of the CI command |
+| unit and top-level tests, proofs, mutants and coverage | one `.ci/run` on a clean clone of commit 49ec05e, 91 top-level tests with seed 1 | 2,949,535 checks passed, 0 failed, in 5,054 s; roi_clamp fails as a listed known issue | `make test` and the rest of the CI command |
 | formal proofs | as in CI | 73 proved | `make formal` |
 | mutation table, deliberate test bugs | rows of the CI units | 82 killed, 2 proved equivalent, 2 waived with reasons, rows 73 and 82 survived (known issues) | `make mutants` |
 | line and branch coverage | unit and top-level tests | 98.3% of lines, 99.1% of branches | `make coverage` |
