@@ -7,6 +7,20 @@ report=$folder/signoff.rpt
 test -f "$report" || { echo "missing report $report"; exit 1; }
 
 awk -v clock_period=3000 '
+  # reads a report of entry lines, each followed by detail lines, into found
+  # and returns the number of entries
+  function read_report(file, entry, detail, found,    count, status, line) {
+    count = 0
+    status = (getline line < file)
+    if (status < 0) { print "missing report " file; exit 1 }
+    while (status > 0) {
+      if (line ~ entry) found[++count] = line
+      else if (line !~ detail && line != "") { print "unparsed line in " file ": " line; bad = 1 }
+      status = (getline line < file)
+    }
+    return count
+  }
+
   /^design [A-Za-z0-9_]+$/ { design = $2; next }
   /^die [0-9.]+ [0-9.]+$/ { die = $2 " x " $3; next }
   /^cells [0-9]+$/ { cells = $2; next }
@@ -35,26 +49,10 @@ awk -v clock_period=3000 '
     if (constraint_file == "") { print "missing section: constraint report"; bad = 1 }
     if (bad) exit 1
 
-    # the router writes one "violation type" line for each violation
-    drc = 0
-    status = (getline line < drc_file)
-    if (status < 0) { print "missing report " drc_file; exit 1 }
-    while (status > 0) {
-      if (line ~ /^violation type:/) drc++
-      else if (line !~ /^[ \t]/ && line != "") { print "unparsed line in " drc_file ": " line; bad = 1 }
-      status = (getline line < drc_file)
-    }
-
-    # the constraint check writes one "Warning: There ..." line for each kind
-    # of gap, followed by the names behind it, indented
-    gaps = 0
-    status = (getline line < constraint_file)
-    if (status < 0) { print "missing report " constraint_file; exit 1 }
-    while (status > 0) {
-      if (line ~ /^Warning: There (is|are) [0-9]+ /) gap[++gaps] = line
-      else if (line !~ /^  [^ ]/ && line != "") { print "unparsed line in " constraint_file ": " line; bad = 1 }
-      status = (getline line < constraint_file)
-    }
+    # the router writes one "violation type" line for each violation, and the
+    # constraint check one "Warning: There ..." line for each kind of gap
+    drc = read_report(drc_file, "^violation type:", "^[ \t]", violations)
+    gaps = read_report(constraint_file, "^Warning: There (is|are) [0-9]+ ", "^  [^ ]", gap)
 
     printf "unit %s\n", design
     printf "die %s um\n", die
